@@ -1,0 +1,344 @@
+.. ===========================================================================
+.. microarchitecture.rst : Kalix-LP unit partition and unit interfaces
+.. ===========================================================================
+
+=============================
+Kalix-LP Microarchitecture
+=============================
+
+1 Design
+========
+
+The block is built from seven units under ``kx_top``, which holds instances
+and wiring only. All state is in flops. The interface specification defines
+what the ports do; this document fixes how the units divide the work and the
+cycle in which every signal between them is valid.
+
+2 Pipelines
+===========
+
+2.1 Prediction
+--------------
+
+The prediction pipeline has three stages, named by the cycle relative to
+acceptance.
+
+=====  =======================================================================
+Stage  Work
+=====  =======================================================================
+P0     Accept; kx_iso writes the block domain; fold set and tag of both slots;
+       capture thread domain and control fields into P1
+P1     Two kx_table lookup reads and two kx_spec count reads of the slot sets,
+       tag compare, hit way; sample the usefulness gate; register into P2
+P2     Forward the previous cycle's landed bumps by entry and generation, chain
+       slot 1 to slot 0, loop direction, override, late main selection,
+       response, record and bump requests to kx_spec
+=====  =======================================================================
+
+2.2 Commit
+----------
+
+The commit pipeline has three stages per lane.
+
+=====  =======================================================================
+Stage  Work
+=====  =======================================================================
+C      Acceptance; kx_spec retires the head record (or orphan) and advances
+       the head; kx_iso reads the block domain; fold set and tag
+T1     kx_spec reads the retired record and the entry's committed count;
+       kx_table training read of the commit's set; lookahead for lane 1
+T2     Learning, usefulness, allocation, ageing, tokens; row writes to
+       kx_table, count writes and kills to kx_spec; observation outputs
+=====  =======================================================================
+
+2.3 Visibility rules between the pipelines
+-------------------------------------------
+
+A prediction accepted in cycle ``d`` must see every commit accepted before
+``d``. The T2 of a commit accepted in ``d - 1`` is in the prediction's P1
+cycle, so kx_table and kx_spec read ports return write-through data of the
+T2 writes of the same cycle. Commits accepted in ``d`` or later reach T2 in
+P2 or after, and their allocations and invalidations kill the prediction's
+record in kx_spec. A flush in P0 lands before the P1 read. A flush in P1 or
+P2 kills the prediction's record (kx_pred marks a P1 flush match in the
+record request, and kx_spec applies a P2 flush match itself).
+
+A commit accepted in ``c`` is older than a flush of ``c + 1`` or ``c + 2``.
+Its T1 snapshot does not contain those flushes, so kx_train applies a flush
+of its T1 cycle to the row that it writes in T2, and kx_table applies the
+flush of the T2 cycle to every row that it writes.
+
+Every write caused by a record applies only when the record is live. A record
+is live in a cycle when it is not dead, is not killed in that cycle (by a T2
+kill of its entry or a flush match), and its generation equals
+``ent_gen[entry]``. Whenever a generation changes, the cause also kills the
+records of that entry or leaves the entry invalid, so this rule is
+equivalent to the next-state rule of the architecture. An allocation's count
+reset wins over every other count write of the cycle.
+
+3 Conventions
+=============
+
+Per-slot and per-lane fields are packed with element ``i`` at
+``[i*W +: W]``. Per-way fields of one row are packed with way ``w`` at
+``[w*W +: W]``, and a per-slot row is ``WAYS`` such groups. Per-entry
+arrays hold entry ``e = set * WAYS + way`` at ``[e*W +: W]``. The widths
+below use ``SET_W = $clog2(SETS)``, ``ENTRY_W = SET_W + 2``,
+``ENTRIES = SETS * 4``, ``FTQ_PTR_W = $clog2(FTQ_DEPTH) + 1`` and
+``LOG_CNT_W = $clog2(LOG_DEPTH + 1)``. The fixed widths are those of
+``kx_params.vh`` (``DOM_W`` 4, ``TAG_W`` 12, ``CNT_W`` 14, ``CONF_W`` 3,
+``AGE_W`` 3, ``USE_W`` 8). Every unit includes ``kx_params.vh``, and
+``kx_func.vh`` where it needs the folds, ``adv`` or pointer order.
+
+4 Unit interfaces
+=================
+
+4.1 kx_table
+------------
+
+Entry storage (valid, thread, domain, tag, trip, conf, age, gen). Every
+read port is combinational from its set input and returns write-through data
+of the training writes of the same cycle (lane 1 over lane 0 on one set),
+never of the flush.
+
+=====================  =====================  ===  ==================================
+Port                   Width                  Dir  Meaning
+=====================  =====================  ===  ==================================
+``lk_set``             2*SET_W                in   P1 lookup set per slot
+``lk_valid``           2*WAYS                 out  Row per slot
+``lk_thread``          2*WAYS                 out
+``lk_domain``          2*WAYS*DOM_W           out
+``lk_tag``             2*WAYS*TAG_W           out
+``lk_trip``            2*WAYS*CNT_W           out
+``lk_conf``            2*WAYS*CONF_W          out
+``lk_gen``             2*WAYS                 out
+``tr_set``             2*SET_W                in   T1 training read set per lane
+``tr_valid`` ...       as lk_*, plus          out  Same fields as lk_* and
+``tr_age``             2*WAYS*AGE_W                ``tr_age``
+``tw_valid``           2                      in   T2 row write per lane
+``tw_set``             2*SET_W                in
+``tw_row_valid`` ...   2*WAYS etc.            in   Full row: valid, thread, domain,
+                                                   tag, trip, conf, age, gen
+``fl_valid``           1                      in   Decoded flush (kx_iso)
+``fl_kind``            2                      in
+``fl_thread``          1                      in
+``fl_domain``          DOM_W                  in
+``ent_valid``          ENTRIES                out  Current valid bits
+``ent_thread``         ENTRIES                out
+``ent_gen``            ENTRIES                out
+``ent_domain`` ...     ENTRIES*W              out  ``ent_domain``, ``ent_tag``,
+                                                   ``ent_trip``, ``ent_conf``,
+                                                   ``ent_age`` (observation)
+=====================  =====================  ===  ==================================
+
+The next state of an entry is the training write (if any), and then, when
+the written or held value is valid and matches the flush, valid cleared and
+gen inverted.
+
+4.2 kx_spec
+-----------
+
+Speculative and committed counts, the two logs, retire, orphans, rewind,
+correction, pending redirects and kills.
+
+=======================  ==================  ===  ======================================
+Port                     Width               Dir  Meaning
+=======================  ==================  ===  ======================================
+``cr_set``               2*SET_W             in   P1 count read set per slot
+``cr_spec``              2*WAYS*CNT_W        out  Speculative counts; an allocation
+                                                  reset of the same cycle reads 0
+``pq_valid``             2                   in   P2 record and bump per slot
+``pq_thread``            1                   in
+``pq_ftq``               FTQ_PTR_W           in
+``pq_entry``             2*ENTRY_W           in
+``pq_gen``               2                   in
+``pq_old``               2*CNT_W             in   Count before the bump
+``pq_new``               2*CNT_W             in   Bump value
+``pq_loop_dir``          2                   in
+``pq_main_dir``          2                   in
+``pq_override``          2                   in
+``pq_confident``         2                   in
+``pq_domain``            DOM_W               in
+``pq_dead``              2                   in   Killed by a flush in P1
+``pq_landed``            2                   out  The bump was written this cycle
+``cmt_valid``            2                   in   Commit ports, cycle C
+``cmt_thread``           2                   in
+``cmt_ftq``              2*FTQ_PTR_W         in
+``cmt_slot``             2                   in
+``rdr_valid`` ...        as the ports        in   Redirect ports
+``t1_retire``            2                   out  T1: a record was retired
+``t1_orphan``            2                   out  T1: an orphan was removed
+``t1_rec_entry``         2*ENTRY_W           out  T1 record fields
+``t1_rec_gen``           2                   out
+``t1_rec_old``           2*CNT_W             out
+``t1_rec_loop_dir``      2                   out
+``t1_rec_main_dir``      2                   out
+``t1_rec_override``      2                   out
+``t1_rec_confident``     2                   out
+``t1_rec_dead``          2                   out  Includes T2 kills of this cycle
+``t1_commit_count``      2*CNT_W             out  Committed count of the record's
+                                                  entry, write-through of T2 writes
+``t2_ccnt_we``           2                   in   T2 committed count write per lane
+``t2_ccnt_entry``        2*ENTRY_W           in
+``t2_ccnt_value``        2*CNT_W             in
+``t2_kill_valid``        2                   in   T2 kill of all records of an entry
+``t2_kill_entry``        2*ENTRY_W           in
+``t2_alloc_valid``       2                   in   With the kill: both counts reset
+``fl_*``                 as 4.1              in   Decoded flush
+``ent_gen``              ENTRIES             in   Current generations
+``rewind_busy``          1                   out  Registered; a rewind runs or waits
+``pending``              2                   out  A rewind waits, per thread
+``log_free``             2*LOG_CNT_W         out  Free records per log
+``log_occ``              2*LOG_CNT_W         out  Records per log
+``ent_spec``             ENTRIES*CNT_W       out  Observation
+``ent_commit``           ENTRIES*CNT_W       out  Observation
+=======================  ==================  ===  ======================================
+
+The T1 outputs describe the commit accepted in the previous cycle. Lane 1
+retires the head record when lane 0 is of the other thread or retired
+nothing, and the record after the head when lane 0 of the same thread
+retired or removed one. kx_train orders lane 1 after lane 0 for the same
+entry in T2.
+
+4.3 kx_pred
+-----------
+
+=======================  ==================  ===  ======================================
+Port                     Width               Dir  Meaning
+=======================  ==================  ===  ======================================
+``s_req_*``, ``s_main_*``, ``m_rsp_*``       -    Top-level ports
+``rdr_valid``            1                   in   Squash of P0 and P1 of ``rdr_thread``
+``rdr_thread``           1                   in
+``ctrl_en``              1                   in   Captured at P0
+``ctrl_ovr_en``          2                   in   Captured at P0
+``conf_limit``           3                   in   Captured at P0
+``dom_reg``              2*DOM_W             in   kx_iso domain registers
+``useful_next``          2*USE_W             in   kx_train next-state usefulness,
+                                                  sampled in P1
+``rewind_busy``          1                   in   kx_spec
+``log_free``             2*LOG_CNT_W         in   kx_spec
+``fl_*``                 as 4.1              in   Flush kill in P1
+``lk_*``                 as 4.1              -    Lookup ports
+``cr_set``, ``cr_spec``                      -    Count read ports
+``pq_*``                 as 4.2              out  Record and bump requests
+``pq_landed``            2                   in
+``p0_fire``              1                   out  P0 acceptance to kx_iso
+``p0_thread``            1                   out
+``p0_ftq``               FTQ_PTR_W           out
+=======================  ==================  ===  ======================================
+
+4.4 kx_train
+------------
+
+=======================  ==================  ===  ======================================
+Port                     Width               Dir  Meaning
+=======================  ==================  ===  ======================================
+``s_cmt_*``                                  in   Commit ports, cycle C
+``ctrl_train_en``        1                   in   Captured at C
+``t1_domain``            2*DOM_W             in   kx_iso block domain in T1
+``t1_*``                 as 4.2              in   kx_spec retire results
+``tr_set``, ``tr_*``     as 4.1              -    Training read ports (T1)
+``tw_*``                 as 4.1              out  Training row writes (T2)
+``t2_*``                 as 4.2              out  Count writes and kills (T2)
+``fl_*``                 as 4.1              in   Flush of the T1 cycle, applied in T2
+``cd_*``, ``tk_*``       as 4.5              -    kx_share ports
+``useful_next``          2*USE_W             out  Usefulness after this cycle's T2
+``useful``               2*USE_W             out  Current usefulness
+``ovr_inc``              2*2                 out  T2 overrides per thread (0 to 2)
+``ovr_ok_inc``           2*2                 out  T2 correct overrides per thread
+``obs_cmt_*``            as specified        out  Observation, interface section 13.1
+=======================  ==================  ===  ======================================
+
+4.5 kx_share
+------------
+
+=======================  ==================  ===  ======================================
+Port                     Width               Dir  Meaning
+=======================  ==================  ===  ======================================
+``ctrl_active``          2                   in   Register fields, current
+``quota``                2*3                 in
+``tok_depth``            4                   in
+``tok_refill``           8                   in
+``tok_wr``               1                   in   TOKEN written this cycle
+``ent_valid``            ENTRIES             in   kx_table
+``ent_thread``           ENTRIES             in
+``cd_thread``            2                   in   T2 candidate query per lane
+``cd_valid``             2*WAYS              in   Row valid bits (lane 1: after lane 0)
+``cd_owner``             2*WAYS              in   Row thread bits
+``cd_mask``              2*WAYS              out  Candidate ways
+``tk_commit``            2                   in   T2 lane holds a commit
+``tk_thread``            2                   in
+``tk_attempt``           2                   in   T2 allocation attempt per lane
+``tk_grant``             2                   out  A token was available (lane 1 after
+                                                  lane 0)
+``tokens``               2*4                 out  Bucket levels
+``occupancy``            2*9                 out  Valid entries per thread, registered
+=======================  ==================  ===  ======================================
+
+kx_share applies the quota fields and token fields as captured at the
+commit's acceptance, by delaying its own copies two cycles to T2. kx_train
+may add a T1 candidate query for its lookahead, reported with its ports.
+
+4.6 kx_iso
+----------
+
+=======================  ==================  ===  ======================================
+Port                     Width               Dir  Meaning
+=======================  ==================  ===  ======================================
+``dom_we``               2                   in   DOMAIN field write per thread
+``dom_wdata``            2*DOM_W             in
+``dom_reg``              2*DOM_W             out  Domain registers
+``p0_fire``              1                   in   kx_pred acceptance
+``p0_thread``            1                   in
+``p0_ftq``               FTQ_PTR_W           in
+``cmt_valid``            2                   in   Commit ports, cycle C
+``cmt_thread``           2                   in
+``cmt_ftq``              2*FTQ_PTR_W         in
+``t1_domain``            2*DOM_W             out  Block domain, registered into T1
+``s_flush_*``                                in   Flush ports
+``fl_valid``             1                   out  Decoded flush, combinational;
+``fl_kind``              2                   out  kind 3 gives ``fl_valid`` low
+``fl_thread``            1                   out
+``fl_domain``            DOM_W               out
+=======================  ==================  ===  ======================================
+
+4.7 kx_regs
+-----------
+
+=======================  ==================  ===  ======================================
+Port                     Width               Dir  Meaning
+=======================  ==================  ===  ======================================
+``s_apb_*``                                  -    APB4 slave ports
+``ctrl_en``              1                   out  CTRL fields
+``ctrl_ovr_en``          2                   out
+``ctrl_train_en``        1                   out
+``ctrl_active``          2                   out
+``quota``                2*3                 out  QUOTA.Q0, Q1
+``conf_limit``           3                   out
+``tok_depth``            4                   out
+``tok_refill``           8                   out
+``tok_wr``               1                   out  TOKEN write completes this cycle
+``dom_we``               2                   out  DOMAIN write per field
+``dom_wdata``            2*DOM_W             out
+``dom_reg``              2*DOM_W             in   Read-back
+``rewind_busy``          1                   in   STATUS
+``pending``              2                   in
+``log_occ``              2*LOG_CNT_W         in
+``t1_orphan``            2                   in   Orphan count increments
+``useful``               2*USE_W             in   USEFUL
+``occupancy``            2*9                 in   OCCUPANCY
+``ovr_inc``              2*2                 in   Counter increments (T2)
+``ovr_ok_inc``           2*2                 in
+=======================  ==================  ===  ======================================
+
+A counter cleared by a write in cycle ``c`` ignores the increments of cycles
+``c`` to ``c + 2``, which belong to commits accepted up to ``c``.
+
+5 Bound checkers
+================
+
+Each unit has a checker module ``<unit>_chk`` in ``rtl/chk/`` bound to it
+with ``bind``, and ``kx_top_chk`` checks the top-level protocol and the
+invariants of the requirements over the observation nets. The checkers are
+compiled only into simulation and formal builds, listed in
+``rtl/kx_chk.f``.

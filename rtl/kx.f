@@ -1,0 +1,11 @@
++incdir+rtl
+rtl/kx_table.v
+rtl/kx_spec_log.v
+rtl/kx_spec_rewind.v
+rtl/kx_spec.v
+rtl/kx_pred.v
+rtl/kx_share.v
+rtl/kx_train.v
+rtl/kx_iso.v
+rtl/kx_regs.v
+rtl/kx_top.v

@@ -1,0 +1,110 @@
+// ============================================================================
+// kx_func.vh : Kalix-LP shared folds, count advance and pointer order
+// ============================================================================
+//
+// Included inside a module body. The including module declares SET_W,
+// FTQ_DEPTH and FTQ_PTR_W before this file.
+
+// ----------------------------------------------------------------------------
+// Set index fold of branch PC bits 38:2 (pc argument holds bits 38:1)
+// ----------------------------------------------------------------------------
+function [SET_W-1:0] kx_fold_set;
+  input [`KX_PC_W-1:0] pc;
+  integer bit_index;
+  begin
+    kx_fold_set = {SET_W{1'b0}};
+    for (bit_index = `KX_SET_PC_LSB; bit_index <= `KX_PC_MSB; bit_index = bit_index + 1) begin
+      kx_fold_set[(bit_index - `KX_SET_PC_LSB) % SET_W] =
+          kx_fold_set[(bit_index - `KX_SET_PC_LSB) % SET_W] ^ pc[bit_index - `KX_PC_LSB];
+    end
+  end
+endfunction
+
+// ----------------------------------------------------------------------------
+// Tag fold of branch PC bits 38:8
+// ----------------------------------------------------------------------------
+function [`KX_TAG_W-1:0] kx_fold_tag;
+  input [`KX_PC_W-1:0] pc;
+  integer bit_index;
+  begin
+    kx_fold_tag = {`KX_TAG_W{1'b0}};
+    for (bit_index = `KX_TAG_PC_LSB; bit_index <= `KX_PC_MSB; bit_index = bit_index + 1) begin
+      kx_fold_tag[(bit_index - `KX_TAG_PC_LSB) % `KX_TAG_W] =
+          kx_fold_tag[(bit_index - `KX_TAG_PC_LSB) % `KX_TAG_W] ^ pc[bit_index - `KX_PC_LSB];
+    end
+  end
+endfunction
+
+// ----------------------------------------------------------------------------
+// Count advance
+// ----------------------------------------------------------------------------
+function [`KX_CNT_W-1:0] kx_adv;
+  input [`KX_CNT_W-1:0] count;
+  input                 taken;
+  begin
+    if (!taken) begin
+      kx_adv = {`KX_CNT_W{1'b0}};
+    end else if (count == `KX_CNT_MAX) begin
+      kx_adv = `KX_CNT_MAX;
+    end else begin
+      kx_adv = count + 1'b1;
+    end
+  end
+endfunction
+
+// ----------------------------------------------------------------------------
+// FTQ pointer order
+// ----------------------------------------------------------------------------
+// A pointer is a wrap bit above an index below FTQ_DEPTH. Its linear
+// position is index + FTQ_DEPTH * wrap, taken modulo 2 * FTQ_DEPTH.
+function [FTQ_PTR_W-1:0] kx_ptr_lin;
+  input [FTQ_PTR_W-1:0] ptr;
+  begin
+    kx_ptr_lin = ptr[FTQ_PTR_W-1] ? ({1'b0, ptr[FTQ_PTR_W-2:0]} + FTQ_DEPTH)
+                                  : {1'b0, ptr[FTQ_PTR_W-2:0]};
+  end
+endfunction
+
+// True when pointer a lies 1 to FTQ_DEPTH positions after pointer b.
+function kx_ptr_younger;
+  input [FTQ_PTR_W-1:0] ptr_a;
+  input [FTQ_PTR_W-1:0] ptr_b;
+  reg   [FTQ_PTR_W:0]   distance;
+  begin
+    distance = {1'b0, kx_ptr_lin(ptr_a)} + (2 * FTQ_DEPTH) - {1'b0, kx_ptr_lin(ptr_b)};
+    if (distance >= (2 * FTQ_DEPTH)) begin
+      distance = distance - (2 * FTQ_DEPTH);
+    end
+    kx_ptr_younger = (distance >= 1) && (distance <= FTQ_DEPTH);
+  end
+endfunction
+
+// True when (ptr_a, slot_a) is younger than (ptr_b, slot_b).
+function kx_point_younger;
+  input [FTQ_PTR_W-1:0] ptr_a;
+  input                 slot_a;
+  input [FTQ_PTR_W-1:0] ptr_b;
+  input                 slot_b;
+  begin
+    kx_point_younger = kx_ptr_younger(ptr_a, ptr_b) ||
+                       ((ptr_a == ptr_b) && slot_a && !slot_b);
+  end
+endfunction
+
+// ----------------------------------------------------------------------------
+// Flush match on an owner (thread, domain)
+// ----------------------------------------------------------------------------
+function kx_flush_match;
+  input                 flush_valid;
+  input [1:0]           flush_kind;
+  input                 flush_thread;
+  input [`KX_DOM_W-1:0] flush_domain;
+  input                 owner_thread;
+  input [`KX_DOM_W-1:0] owner_domain;
+  begin
+    kx_flush_match = flush_valid &&
+                     ((flush_kind == `KX_FLUSH_ALL) ||
+                      ((flush_kind == `KX_FLUSH_THREAD) && (owner_thread == flush_thread)) ||
+                      ((flush_kind == `KX_FLUSH_DOMAIN) && (owner_domain == flush_domain)));
+  end
+endfunction
