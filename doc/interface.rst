@@ -174,9 +174,7 @@ PC bits 38:0, with ``off_s`` the slot's halfword offset. A commit gives PC
 bits 38:1 directly. PC bit ``i`` is written ``pc[i]``.
 
 The set index is an XOR fold of ``pc[38:2]`` into ``SET_W`` bits (6 at the
-default size), and the tag an XOR fold of ``pc[38:8]`` into 12 bits:
-
-.. code-block:: none
+default size), and the tag an XOR fold of ``pc[38:8]`` into 12 bits::
 
    set = 0;  for i in 2..38:  set[(i - 2) % SET_W] ^= pc[i]
    tag = 0;  for i in 8..38:  tag[(i - 8) % 12]    ^= pc[i]
@@ -412,7 +410,8 @@ these steps in order:
    saturating at -128 and +127. If the record overrode, ``OVR_CNT[t]`` counts
    up, and ``OVR_OK[t]`` also counts when the loop direction equals
    ``s_cmt_taken``.
-3. When the record is live, its entry ``E`` learns with committed count
+3. When the record is live, and its entry lies in ``set(pc)`` (otherwise it
+   is treated as dead), its entry ``E`` learns with committed count
    ``c = E.commit`` as listed in section 7.2, and when the record overrode,
    its loop direction equals ``s_cmt_taken`` and its main direction does
    not, ``E.age`` rises by one, saturating at 7.
@@ -641,7 +640,7 @@ Commit whose record is not the oldest          The older records retire as orpha
 More than 48 blocks of a thread in flight      Ready stays low until records retire
 Redirect naming a block without a delivered    The rewind runs as specified
 response
-Commit PC that differs from the predicted PC   The record's entry is trained
+Record entry outside the commit's set          The record is retired as dead
 ``s_flush_kind`` of 3                          The flush is ignored
 APB access to an unmapped address              ``PSLVERR``, no effect
 =============================================  ===================================

@@ -206,7 +206,7 @@ entry in T2.
 =======================  ==================  ===  ======================================
 Port                     Width               Dir  Meaning
 =======================  ==================  ===  ======================================
-``s_req_*``, ``s_main_*``, ``m_rsp_*``       -    Top-level ports
+``s_req_*`` etc.                             -    Request, main and response ports
 ``rdr_valid``            1                   in   Squash of P0 and P1 of ``rdr_thread``
 ``rdr_thread``           1                   in
 ``ctrl_en``              1                   in   Captured at P0
@@ -219,7 +219,7 @@ Port                     Width               Dir  Meaning
 ``log_free``             2*LOG_CNT_W         in   kx_spec
 ``fl_*``                 as 4.1              in   Flush kill in P1
 ``lk_*``                 as 4.1              -    Lookup ports
-``cr_set``, ``cr_spec``                      -    Count read ports
+``cr_*``                  as 4.2              -    Count read ports
 ``pq_*``                 as 4.2              out  Record and bump requests
 ``pq_landed``            2                   in
 ``p0_fire``              1                   out  P0 acceptance to kx_iso
@@ -233,7 +233,7 @@ Port                     Width               Dir  Meaning
 =======================  ==================  ===  ======================================
 Port                     Width               Dir  Meaning
 =======================  ==================  ===  ======================================
-``s_cmt_*``                                  in   Commit ports, cycle C
+``s_cmt_*``              as the ports        in   Commit ports, cycle C
 ``ctrl_train_en``        1                   in   Captured at C
 ``t1_domain``            2*DOM_W             in   kx_iso block domain in T1
 ``t1_*``                 as 4.2              in   kx_spec retire results
@@ -295,7 +295,7 @@ Port                     Width               Dir  Meaning
 ``cmt_thread``           2                   in
 ``cmt_ftq``              2*FTQ_PTR_W         in
 ``t1_domain``            2*DOM_W             out  Block domain, registered into T1
-``s_flush_*``                                in   Flush ports
+``s_flush_*``            as the ports        in   Flush ports
 ``fl_valid``             1                   out  Decoded flush, combinational;
 ``fl_kind``              2                   out  kind 3 gives ``fl_valid`` low
 ``fl_thread``            1                   out
@@ -308,7 +308,7 @@ Port                     Width               Dir  Meaning
 =======================  ==================  ===  ======================================
 Port                     Width               Dir  Meaning
 =======================  ==================  ===  ======================================
-``s_apb_*``                                  -    APB4 slave ports
+``s_apb_*``              as the ports        -    APB4 slave ports
 ``ctrl_en``              1                   out  CTRL fields
 ``ctrl_ovr_en``          2                   out
 ``ctrl_train_en``        1                   out
