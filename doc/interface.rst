@@ -464,7 +464,8 @@ Each thread has a bucket of at most ``TOKEN.DEPTH`` tokens and a refill
 counter. Step 5 of every commit of ``t`` increments the refill counter of
 ``t``. When the counter reaches ``TOKEN.REFILL`` (0 acts as 1), it returns to
 0 and the bucket gains a token unless it holds ``DEPTH``. A write to
-``TOKEN`` that completes in cycle ``c`` fills both buckets to the new depth
+``TOKEN`` with any strobe set that completes in cycle ``c`` fills both
+buckets to the new depth
 and clears both refill counters, after the commits accepted in cycle ``c``
 and before those of cycle ``c + 1``.
 
@@ -486,8 +487,9 @@ still to write it:
 * a commit accepted before the flush completes its training, and the flush
   then invalidates the entry,
 * an allocation made by such a commit whose thread and block domain match is
-  written invalid with its generation inverted, and the victim's records are
-  still killed,
+  then invalidated by the flush, so its generation is inverted by the
+  allocation and again by the flush, and the victim's records are still
+  killed,
 * a record appended by a request accepted before the flush is dead when its
   thread and domain match.
 
@@ -671,8 +673,8 @@ Net                         Width   Meaning
 ==========================  ======  ===============================================
 
 Fields other than valid are meaningful only under the bits that qualify
-them: entry under retire, count and inval under live, alloc under attempt,
-and alloc_entry under alloc.
+them: entry under retire, inval under live, count under live without
+inval, alloc under attempt, and alloc_entry under alloc.
 
 13.2 Entry state
 ----------------

@@ -1,0 +1,1320 @@
+/* ==========================================================================
+ * test_model.c : hand-worked self-test of the reference model
+ * ========================================================================== */
+
+#include <stdio.h>
+#include <stdint.h>
+
+#include "kx_model.h"
+#include "kx_gshare.h"
+
+/* --------------------------------------------------------------------------
+ * Checks
+ * -------------------------------------------------------------------------- */
+
+static int case_errors;
+
+static void expect(const char *what, long long actual, long long expected,
+                   int line)
+{
+    if (actual == expected)
+        return;
+    if (case_errors < 8)
+        fprintf(stderr, "    line %d: %s = %lld, expected %lld\n", line,
+                what, actual, expected);
+    case_errors++;
+}
+
+#define EXPECT(actual, expected) \
+    expect(#actual, (long long)(actual), (long long)(expected), __LINE__)
+
+/* --------------------------------------------------------------------------
+ * Stimulus helpers
+ * -------------------------------------------------------------------------- */
+
+#define REG_CTRL       0x004
+#define REG_QUOTA      0x008
+#define REG_TOKEN      0x00C
+#define REG_DOMAIN     0x010
+#define REG_STATUS     0x014
+#define REG_USEFUL     0x018
+#define REG_OCCUPANCY  0x01C
+#define REG_OVR_CNT0   0x020
+#define REG_OVR_CNT1   0x024
+#define REG_OVR_OK0    0x028
+#define REG_OVR_OK1    0x02C
+
+typedef struct {
+    int hit;
+    int override_;
+    int loop_dir;
+} prediction_t;
+
+typedef struct {
+    int retire;
+    int orphan;
+    int live;
+    int entry;
+    int count;
+    int inval;
+    int attempt;
+    int alloc;
+    int alloc_entry;
+} commit_t;
+
+typedef struct {
+    int valid;
+    int thread;
+    int domain;
+    int tag;
+    int trip;
+    int conf;
+    int age;
+    int gen;
+    int spec;
+    int commit;
+} entry_t;
+
+static int ftq_depth = 48;
+static int ftq_next[2];
+
+static void start(int sets, int depth)
+{
+    ftq_depth   = depth;
+    ftq_next[0] = 0;
+    ftq_next[1] = 0;
+    kx_model_init(sets, depth, 2 * depth);
+    case_errors = 0;
+}
+
+static int index_width(void)
+{
+    int width = 1;
+
+    while ((1 << width) < ftq_depth)
+        width++;
+    return width;
+}
+
+/* Hands out the next FTQ pointer of a thread, wrap bit above the index. */
+static int new_block(int thread)
+{
+    int pointer = ftq_next[thread];
+    int width   = index_width();
+    int index   = pointer & ((1 << width) - 1);
+    int wrap    = (pointer >> width) & 1;
+
+    index++;
+    if (index == ftq_depth) {
+        index = 0;
+        wrap ^= 1;
+    }
+    ftq_next[thread] = (wrap << width) | index;
+    return pointer;
+}
+
+/* Single branch in slot 0; pc holds PC bits 38:0. */
+static prediction_t predict_one(int thread, int ftq, uint64_t pc,
+                                int main_dir, int main_conf)
+{
+    prediction_t p;
+
+    kx_model_predict(thread, ftq, pc >> 5, 1, (int)((pc >> 1) & 0xF),
+                     main_dir, main_conf, &p.hit, &p.override_, &p.loop_dir);
+    return p;
+}
+
+static prediction_t predict_two(int thread, int ftq, uint64_t block_pc,
+                                int slot_valid, int off0, int off1,
+                                int main_dir, int main_conf)
+{
+    prediction_t p;
+
+    kx_model_predict(thread, ftq, block_pc >> 5, slot_valid,
+                     off0 | (off1 << 4), main_dir, main_conf, &p.hit,
+                     &p.override_, &p.loop_dir);
+    return p;
+}
+
+static commit_t commit_one(int thread, int ftq, int slot, uint64_t pc,
+                           int taken, int main_dir)
+{
+    commit_t c;
+
+    kx_model_commit(thread, ftq, slot, pc >> 1, taken, 1, main_dir,
+                    &c.retire, &c.orphan, &c.live, &c.entry, &c.count,
+                    &c.inval, &c.attempt, &c.alloc, &c.alloc_entry);
+    return c;
+}
+
+static entry_t get_entry(int number)
+{
+    entry_t e;
+
+    kx_model_get_entry(number, &e.valid, &e.thread, &e.domain, &e.tag,
+                       &e.trip, &e.conf, &e.age, &e.gen, &e.spec, &e.commit);
+    return e;
+}
+
+/* One backward branch through the front end: predict, redirect when the
+ * final direction was wrong, commit. */
+typedef struct {
+    prediction_t predicted;
+    commit_t     committed;
+} branch_t;
+
+static branch_t run_branch(int thread, uint64_t pc, int taken, int main_dir,
+                           int main_conf)
+{
+    branch_t b;
+    int      ftq = new_block(thread);
+    int      final_dir;
+
+    b.predicted = predict_one(thread, ftq, pc, main_dir, main_conf);
+    final_dir   = b.predicted.override_ ? b.predicted.loop_dir : main_dir;
+    if (final_dir != taken)
+        kx_model_redirect(thread, ftq, 0, 1, taken);
+    b.committed = commit_one(thread, ftq, 0, pc, taken, main_dir);
+    return b;
+}
+
+/* Allocation attempt from a block that misses: main says taken, the branch
+ * falls through. */
+static commit_t allocate_at(int thread, uint64_t pc)
+{
+    return run_branch(thread, pc, 0, 1, 0).committed;
+}
+
+/* One trip of a loop: taken_count taken branches and an exit, main always
+ * taken with confidence 0. Returns the prediction of the exit. */
+static prediction_t run_loop(int thread, uint64_t pc, int taken_count)
+{
+    int i;
+
+    for (i = 0; i < taken_count; i++)
+        run_branch(thread, pc, 1, 1, 0);
+    return run_branch(thread, pc, 0, 1, 0).predicted;
+}
+
+/* --------------------------------------------------------------------------
+ * Cases
+ * -------------------------------------------------------------------------- */
+
+/* PC bits 38, 12, 9, 3 and 1. Set bits: 38 -> 0, 12 -> 4, and 9 and 3 both
+ * land on bit 1 and cancel, so set 17. Tag bits: 38 -> 6, 12 -> 4, 9 -> 1,
+ * so tag 0x052. Entry 17 * 4 + 0 = 68. */
+static void case_fold(void)
+{
+    uint64_t pc = (1ull << 38) | (1ull << 12) | (1ull << 9) | (1ull << 3) |
+                  (1ull << 1);
+    commit_t c;
+    entry_t  e;
+
+    start(64, 48);
+    c = allocate_at(0, pc);
+    EXPECT(c.attempt, 1);
+    EXPECT(c.alloc, 1);
+    EXPECT(c.alloc_entry, 68);
+
+    e = get_entry(68);
+    EXPECT(e.valid, 1);
+    EXPECT(e.thread, 0);
+    EXPECT(e.domain, 0);
+    EXPECT(e.tag, 0x052);
+    EXPECT(e.trip, 0);
+    EXPECT(e.conf, 0);
+    EXPECT(e.age, 3);
+    EXPECT(e.gen, 1);
+    EXPECT(e.spec, 0);
+    EXPECT(e.commit, 0);
+}
+
+/* Loop at 0x1000: set 16, tag 0x010, entry 64. Trip 1 allocates at the exit,
+ * trip 2 learns trip 4, trips 3 to 9 raise conf to 7, trip 10 overrides. */
+static void case_loop_trip4(void)
+{
+    uint64_t     pc = 0x1000;
+    prediction_t exit_prediction;
+    entry_t      e;
+    int          round;
+
+    start(64, 48);
+    run_loop(0, pc, 4);
+    e = get_entry(64);
+    EXPECT(e.valid, 1);
+    EXPECT(e.tag, 0x010);
+    EXPECT(e.trip, 0);
+    EXPECT(kx_model_tokens(0), 3);
+
+    run_loop(0, pc, 4);
+    e = get_entry(64);
+    EXPECT(e.trip, 4);
+    EXPECT(e.conf, 0);
+    EXPECT(e.spec, 0);
+    EXPECT(e.commit, 0);
+    /* eight commits refilled the token */
+    EXPECT(kx_model_tokens(0), 4);
+
+    for (round = 3; round <= 9; round++)
+        exit_prediction = run_loop(0, pc, 4);
+    EXPECT(exit_prediction.hit, 1);
+    EXPECT(exit_prediction.override_, 0);
+    EXPECT(exit_prediction.loop_dir, 0);
+    EXPECT(get_entry(64).conf, 7);
+    EXPECT(kx_model_useful(0), 0);
+    EXPECT(kx_model_reg_read(REG_OVR_CNT0), 0);
+
+    exit_prediction = run_loop(0, pc, 4);
+    EXPECT(exit_prediction.hit, 1);
+    EXPECT(exit_prediction.override_, 1);
+    EXPECT(exit_prediction.loop_dir, 0);
+
+    /* Only the exit disagrees with main, so useful +1 and age 3 -> 4. */
+    e = get_entry(64);
+    EXPECT(e.conf, 7);
+    EXPECT(e.trip, 4);
+    EXPECT(e.age, 4);
+    EXPECT(e.spec, 0);
+    EXPECT(e.commit, 0);
+    EXPECT(kx_model_useful(0), 1);
+    EXPECT(kx_model_reg_read(REG_USEFUL), 0x00000001);
+    EXPECT(kx_model_reg_read(REG_OVR_CNT0), 5);
+    EXPECT(kx_model_reg_read(REG_OVR_OK0), 5);
+    EXPECT(kx_model_log_occupancy(0), 0);
+    EXPECT(kx_model_reg_read(REG_STATUS), 0);
+
+    /* each overriding exit raises age by one, up to 7 */
+    for (round = 11; round <= 14; round++)
+        run_loop(0, pc, 4);
+    EXPECT(get_entry(64).age, 7);
+    run_loop(0, pc, 4);
+    EXPECT(get_entry(64).age, 7);
+    EXPECT(kx_model_useful(0), 6);
+}
+
+/* Block 0x3000, offsets 4 and 5: both slots at PC 0x3008 and 0x300A, set 50,
+ * tag 0x030, entry 200. */
+static void case_two_slots(void)
+{
+    uint64_t     block = 0x3000;
+    uint64_t     slot0 = 0x3008;
+    uint64_t     slot1 = 0x300A;
+    int          k1;
+    int          k2;
+    int          k3;
+    int          k4;
+    prediction_t p;
+    commit_t     c;
+    entry_t      e;
+
+    start(64, 48);
+    c = allocate_at(0, slot0);
+    EXPECT(c.alloc_entry, 200);
+    EXPECT(get_entry(200).tag, 0x030);
+
+    /* count 0 equals trip 0, so loop not taken; main taken leaves spec 1 */
+    k1 = new_block(0);
+    p  = predict_two(0, k1, block, 0x1, 4, 0, 0x1, 0);
+    EXPECT(p.hit, 0x1);
+    EXPECT(p.loop_dir, 0x0);
+    EXPECT(get_entry(200).spec, 1);
+
+    /* slot 0 sees 1 (loop taken, main not taken, spec 0), slot 1 sees 0 */
+    k2 = new_block(0);
+    p  = predict_two(0, k2, block, 0x3, 4, 5, 0x2, 0);
+    EXPECT(p.hit, 0x3);
+    EXPECT(p.override_, 0x0);
+    EXPECT(p.loop_dir, 0x1);
+    EXPECT(get_entry(200).spec, 1);
+    EXPECT(kx_model_log_occupancy(0), 3);
+
+    /* slot 0 final taken, so slot 1 is not live */
+    k3 = new_block(0);
+    p  = predict_two(0, k3, block, 0x3, 4, 5, 0x3, 0);
+    EXPECT(p.hit, 0x1);
+    EXPECT(p.loop_dir, 0x1);
+    EXPECT(get_entry(200).spec, 2);
+    EXPECT(kx_model_log_occupancy(0), 4);
+
+    c = commit_one(0, k1, 0, slot0, 1, 1);
+    EXPECT(c.retire, 1);
+    EXPECT(c.live, 1);
+    EXPECT(c.entry, 200);
+    EXPECT(c.count, 1);
+
+    /* count 1 differs from trip 0, so trip becomes 1 */
+    c = commit_one(0, k2, 0, slot0, 0, 0);
+    EXPECT(c.live, 1);
+    EXPECT(c.count, 0);
+    EXPECT(get_entry(200).trip, 1);
+
+    c = commit_one(0, k2, 1, slot1, 1, 1);
+    EXPECT(c.live, 1);
+    EXPECT(c.count, 1);
+
+    c = commit_one(0, k3, 0, slot0, 1, 1);
+    EXPECT(c.live, 1);
+    EXPECT(c.count, 2);
+
+    e = get_entry(200);
+    EXPECT(e.spec, 2);
+    EXPECT(e.commit, 2);
+    EXPECT(e.trip, 1);
+    EXPECT(kx_model_log_occupancy(0), 0);
+
+    /* both loop taken against trip 1; slot 1 goes from 0 to 1 */
+    k4 = new_block(0);
+    p  = predict_two(0, k4, block, 0x3, 4, 5, 0x2, 0);
+    EXPECT(p.hit, 0x3);
+    EXPECT(p.loop_dir, 0x3);
+    EXPECT(get_entry(200).spec, 1);
+
+    /* slot 1 is younger than slot 0 of its block */
+    kx_model_redirect(0, k4, 0, 0, 0);
+    EXPECT(kx_model_log_occupancy(0), 1);
+    EXPECT(get_entry(200).spec, 0);
+
+    /* a commit of slot 1 finds slot 0 older, an orphan */
+    c = commit_one(0, k4, 1, slot1, 1, 1);
+    EXPECT(c.orphan, 1);
+    EXPECT(c.retire, 0);
+    EXPECT(kx_model_log_occupancy(0), 0);
+}
+
+/* E at 0x1000 (entry 64), F at 0x2000 (set 32, entry 128). */
+static void case_redirect_undo(void)
+{
+    int      p1;
+    int      p2;
+    int      p3;
+    int      p4;
+    commit_t c;
+    entry_t  e;
+
+    start(64, 48);
+    EXPECT(allocate_at(0, 0x1000).alloc_entry, 64);
+    EXPECT(allocate_at(0, 0x2000).alloc_entry, 128);
+
+    p1 = new_block(0);
+    p2 = new_block(0);
+    p3 = new_block(0);
+    p4 = new_block(0);
+    predict_one(0, p1, 0x1000, 1, 0);
+    predict_one(0, p2, 0x1000, 1, 0);
+    predict_one(0, p3, 0x2000, 1, 0);
+    predict_one(0, p4, 0x1000, 1, 0);
+    EXPECT(get_entry(64).spec, 3);
+    EXPECT(get_entry(128).spec, 1);
+
+    /* P4 restores E to 2, P3 restores F to 0, then P2 is corrected to
+     * adv(1, 0) = 0 */
+    kx_model_redirect(0, p2, 0, 1, 0);
+    EXPECT(get_entry(64).spec, 0);
+    EXPECT(get_entry(128).spec, 0);
+    EXPECT(kx_model_log_occupancy(0), 2);
+
+    /* equal point applies its own correction, adv(1, 1) = 2 */
+    kx_model_redirect(0, p2, 0, 1, 1);
+    EXPECT(get_entry(64).spec, 2);
+    EXPECT(kx_model_log_occupancy(0), 2);
+
+    /* younger point removes nothing and, without mispredict, corrects nothing */
+    kx_model_redirect(0, p4, 0, 0, 0);
+    EXPECT(get_entry(64).spec, 2);
+    EXPECT(kx_model_log_occupancy(0), 2);
+
+    c = commit_one(0, p1, 0, 0x1000, 1, 1);
+    EXPECT(c.count, 1);
+    c = commit_one(0, p2, 0, 0x1000, 1, 1);
+    EXPECT(c.retire, 1);
+    EXPECT(c.live, 1);
+    EXPECT(c.count, 2);
+    EXPECT(c.attempt, 0);
+
+    e = get_entry(64);
+    EXPECT(e.spec, 2);
+    EXPECT(e.commit, 2);
+    EXPECT(e.trip, 0);
+    EXPECT(kx_model_log_occupancy(0), 0);
+}
+
+/* The point record of a mispredict commits after the redirect removed a
+ * younger record of the same entry. */
+static void case_correction_commit(void)
+{
+    int          p1;
+    int          p2;
+    int          p3;
+    prediction_t p;
+    commit_t     c;
+
+    start(64, 48);
+    allocate_at(0, 0x1000);
+
+    p1 = new_block(0);
+    p2 = new_block(0);
+    predict_one(0, p1, 0x1000, 0, 0);
+    predict_one(0, p2, 0x1000, 1, 0);
+    EXPECT(get_entry(64).spec, 1);
+
+    /* P2 restores 0, P1 is corrected to adv(0, 1) = 1 */
+    kx_model_redirect(0, p1, 0, 1, 1);
+    EXPECT(get_entry(64).spec, 1);
+    EXPECT(kx_model_log_occupancy(0), 1);
+
+    c = commit_one(0, p1, 0, 0x1000, 1, 0);
+    EXPECT(c.retire, 1);
+    EXPECT(c.live, 1);
+    EXPECT(c.entry, 64);
+    EXPECT(c.count, 1);
+    EXPECT(c.attempt, 0);
+    EXPECT(get_entry(64).commit, 1);
+
+    /* count 1 against trip 0 predicts taken */
+    p3 = new_block(0);
+    p  = predict_one(0, p3, 0x1000, 1, 0);
+    EXPECT(p.hit, 1);
+    EXPECT(p.loop_dir, 1);
+    EXPECT(get_entry(64).spec, 2);
+    c = commit_one(0, p3, 0, 0x1000, 1, 1);
+    EXPECT(c.count, 2);
+    EXPECT(get_entry(64).commit, 2);
+}
+
+/* Commits that skip records. 0x2000 never allocates (main is right). */
+static void case_orphan(void)
+{
+    int      p1;
+    int      p2;
+    int      p3;
+    int      i;
+    commit_t c;
+    entry_t  e;
+
+    start(64, 48);
+    allocate_at(0, 0x1000);
+
+    p1 = new_block(0);
+    p2 = new_block(0);
+    predict_one(0, p1, 0x1000, 1, 0);
+    predict_one(0, p2, 0x1000, 1, 0);
+
+    c = commit_one(0, p2, 0, 0x1000, 1, 1);
+    EXPECT(c.retire, 0);
+    EXPECT(c.orphan, 1);
+    EXPECT(c.live, 0);
+    EXPECT(kx_model_reg_read(REG_STATUS), 0x01000000);
+    EXPECT(kx_model_log_occupancy(0), 1);
+
+    /* the orphan changes no count */
+    e = get_entry(64);
+    EXPECT(e.commit, 0);
+    EXPECT(e.spec, 2);
+
+    /* a record younger than the commit is left alone */
+    c = commit_one(0, p1, 0, 0x1000, 1, 1);
+    EXPECT(c.retire, 0);
+    EXPECT(c.orphan, 0);
+    EXPECT(kx_model_log_occupancy(0), 1);
+    EXPECT(get_entry(64).commit, 0);
+
+    p3 = new_block(0);
+    predict_one(0, p3, 0x2000, 1, 0);
+    c = commit_one(0, p3, 0, 0x2000, 1, 1);
+    EXPECT(c.orphan, 1);
+    EXPECT(kx_model_reg_read(REG_STATUS), 0x02000000);
+    EXPECT(kx_model_log_occupancy(0), 0);
+
+    /* 298 more orphans saturate at 255 */
+    for (i = 0; i < 298; i++) {
+        int hit_block  = new_block(0);
+        int miss_block = new_block(0);
+
+        predict_one(0, hit_block, 0x1000, 1, 0);
+        predict_one(0, miss_block, 0x2000, 1, 0);
+        c = commit_one(0, miss_block, 0, 0x2000, 1, 1);
+        EXPECT(c.orphan, 1);
+    }
+    EXPECT(kx_model_reg_read(REG_STATUS), 0xFF000000);
+    EXPECT(kx_model_log_occupancy(0), 0);
+}
+
+/* TOKEN DEPTH 2, REFILL 3. Sets: 0x1000 -> 16, 0x2000 -> 32, 0x4000 -> 1,
+ * 0x8000 -> 2. */
+static void case_tokens(void)
+{
+    commit_t c;
+
+    start(64, 48);
+    kx_model_reg_write(REG_TOKEN, 0x00000302, 0xF);
+    EXPECT(kx_model_reg_read(REG_TOKEN), 0x00000302);
+    EXPECT(kx_model_tokens(0), 2);
+    EXPECT(kx_model_tokens(1), 2);
+
+    c = allocate_at(0, 0x1000);
+    EXPECT(c.attempt, 1);
+    EXPECT(c.alloc, 1);
+    EXPECT(c.alloc_entry, 64);
+    EXPECT(kx_model_tokens(0), 1);
+
+    c = allocate_at(0, 0x2000);
+    EXPECT(c.alloc_entry, 128);
+    EXPECT(kx_model_tokens(0), 0);
+
+    /* empty bucket drops the attempt; the third commit refills one token */
+    c = allocate_at(0, 0x4000);
+    EXPECT(c.attempt, 0);
+    EXPECT(c.alloc, 0);
+    EXPECT(get_entry(4).valid, 0);
+    EXPECT(kx_model_tokens(0), 1);
+
+    c = allocate_at(0, 0x4000);
+    EXPECT(c.attempt, 1);
+    EXPECT(c.alloc, 1);
+    EXPECT(c.alloc_entry, 4);
+    EXPECT(kx_model_tokens(0), 0);
+
+    c = allocate_at(0, 0x8000);
+    EXPECT(c.attempt, 0);
+    EXPECT(get_entry(8).valid, 0);
+
+    /* a commit without an attempt still counts toward the refill */
+    c = run_branch(0, 0x8000, 1, 1, 0).committed;
+    EXPECT(c.attempt, 0);
+    EXPECT(kx_model_tokens(0), 1);
+    EXPECT(kx_model_tokens(1), 2);
+
+    kx_model_reg_write(REG_TOKEN, 0x00000302, 0xF);
+    EXPECT(kx_model_tokens(0), 2);
+    EXPECT(kx_model_tokens(1), 2);
+
+    /* REFILL 0 acts as 1, so the token comes back in the same commit */
+    kx_model_reg_write(REG_TOKEN, 0x00000002, 0xF);
+    c = allocate_at(0, 0x8000);
+    EXPECT(c.alloc_entry, 8);
+    EXPECT(kx_model_tokens(0), 2);
+}
+
+/* Set 10 (PC bits 3 and 5) with tags from pairs of bits i and i + 6, which
+ * cancel in the set fold. Entries 40 to 43. */
+#define PC_A  0x00028ull
+#define PC_B  0x04128ull
+#define PC_C  0x08228ull
+#define PC_D  0x10428ull
+#define PC_E  0x20828ull
+#define PC_F  0x41028ull
+
+static void case_quota(void)
+{
+    commit_t c;
+    entry_t  e;
+    int      i;
+
+    start(64, 48);
+    kx_model_reg_write(REG_TOKEN, 0x0000010F, 0xF);
+
+    /* both threads into one set, lane 0 then lane 1 */
+    c = allocate_at(0, PC_A);
+    EXPECT(c.alloc_entry, 40);
+    c = allocate_at(1, PC_D);
+    EXPECT(c.alloc_entry, 41);
+    c = allocate_at(0, PC_B);
+    EXPECT(c.alloc_entry, 42);
+    c = allocate_at(1, PC_E);
+    EXPECT(c.alloc_entry, 43);
+    EXPECT(get_entry(42).tag, 0x041);
+    EXPECT(get_entry(41).tag, 0x104);
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00020002);
+
+    /* at quota 2, thread 0 ages only its own ways */
+    c = allocate_at(0, PC_C);
+    EXPECT(c.attempt, 1);
+    EXPECT(c.alloc, 0);
+    for (i = 0; i < 3; i++) {
+        c = allocate_at(1, PC_F);
+        EXPECT(c.attempt, 1);
+        EXPECT(c.alloc, 0);
+    }
+    EXPECT(get_entry(40).age, 2);
+    EXPECT(get_entry(41).age, 0);
+    EXPECT(get_entry(42).age, 2);
+    EXPECT(get_entry(43).age, 0);
+
+    /* thread 1 idle gives q0 = 4; Q1 = 1 puts thread 1 above its quota */
+    kx_model_reg_write(REG_CTRL, 0x0000001F, 0xF);
+    kx_model_reg_write(REG_QUOTA, 0x00000412, 0xF);
+
+    c = allocate_at(0, PC_C);
+    EXPECT(c.alloc, 1);
+    EXPECT(c.alloc_entry, 41);
+    e = get_entry(41);
+    EXPECT(e.thread, 0);
+    EXPECT(e.tag, 0x082);
+    EXPECT(e.age, 3);
+    EXPECT(e.gen, 0);
+
+    /* thread 1 at its quota of 1 may only replace its own way */
+    c = allocate_at(1, PC_F);
+    EXPECT(c.alloc, 1);
+    EXPECT(c.alloc_entry, 43);
+    e = get_entry(43);
+    EXPECT(e.thread, 1);
+    EXPECT(e.tag, 0x410);
+    EXPECT(e.gen, 0);
+    EXPECT(get_entry(40).age, 2);
+    EXPECT(get_entry(42).age, 2);
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00010003);
+}
+
+static void case_overflow(void)
+{
+    int      i;
+    int      pa;
+    int      pb;
+    commit_t c;
+    entry_t  e;
+
+    start(64, 48);
+    allocate_at(0, 0x1000);
+    for (i = 0; i < 16383; i++)
+        run_branch(0, 0x1000, 1, 1, 0);
+    e = get_entry(64);
+    EXPECT(e.valid, 1);
+    EXPECT(e.commit, 16383);
+    EXPECT(e.spec, 16383);
+
+    /* spec saturates; the first taken commit past 16,383 invalidates */
+    pa = new_block(0);
+    pb = new_block(0);
+    EXPECT(predict_one(0, pa, 0x1000, 1, 0).loop_dir, 1);
+    predict_one(0, pb, 0x1000, 1, 0);
+    EXPECT(get_entry(64).spec, 16383);
+
+    c = commit_one(0, pa, 0, 0x1000, 1, 1);
+    EXPECT(c.retire, 1);
+    EXPECT(c.live, 1);
+    EXPECT(c.inval, 1);
+    e = get_entry(64);
+    EXPECT(e.valid, 0);
+    EXPECT(e.gen, 0);
+
+    c = commit_one(0, pb, 0, 0x1000, 1, 1);
+    EXPECT(c.retire, 1);
+    EXPECT(c.live, 0);
+    EXPECT(c.inval, 0);
+    EXPECT(kx_model_log_occupancy(0), 0);
+}
+
+/* Thread 0 domain 0 at 0x1000 (64), thread 1 domain 0 at 0x4000 (4),
+ * thread 0 domain 1 at 0x2000 (128), thread 1 domain 1 at 0x8000 (8). */
+static void case_flush(void)
+{
+    int      b0;
+    int      b1;
+    int      b2;
+    int      b3;
+    commit_t c;
+
+    start(64, 48);
+    allocate_at(0, 0x1000);
+    allocate_at(1, 0x4000);
+    kx_model_reg_write(REG_DOMAIN, 0x00000011, 0xF);
+    allocate_at(0, 0x2000);
+    allocate_at(1, 0x8000);
+    EXPECT(get_entry(128).domain, 1);
+    EXPECT(get_entry(8).domain, 1);
+
+    b1 = new_block(0);
+    b3 = new_block(1);
+    EXPECT(predict_one(0, b1, 0x2000, 1, 0).hit, 1);
+    EXPECT(predict_one(1, b3, 0x8000, 1, 0).hit, 1);
+    kx_model_reg_write(REG_DOMAIN, 0x00000000, 0xF);
+    b0 = new_block(0);
+    b2 = new_block(1);
+    EXPECT(predict_one(0, b0, 0x1000, 1, 0).hit, 1);
+    EXPECT(predict_one(1, b2, 0x4000, 1, 0).hit, 1);
+
+    /* domain flush */
+    kx_model_flush(1, 0, 1);
+    EXPECT(get_entry(128).valid, 0);
+    EXPECT(get_entry(128).gen, 0);
+    EXPECT(get_entry(8).valid, 0);
+    EXPECT(get_entry(8).gen, 0);
+    EXPECT(get_entry(64).valid, 1);
+    EXPECT(get_entry(4).valid, 1);
+
+    c = commit_one(0, b1, 0, 0x2000, 1, 1);
+    EXPECT(c.retire, 1);
+    EXPECT(c.live, 0);
+    c = commit_one(0, b0, 0, 0x1000, 1, 1);
+    EXPECT(c.live, 1);
+    EXPECT(c.count, 1);
+    c = commit_one(1, b3, 0, 0x8000, 1, 1);
+    EXPECT(c.live, 0);
+    c = commit_one(1, b2, 0, 0x4000, 1, 1);
+    EXPECT(c.live, 1);
+    EXPECT(c.count, 1);
+
+    /* kind 3 is ignored */
+    kx_model_flush(3, 0, 0);
+    EXPECT(get_entry(64).valid, 1);
+    EXPECT(get_entry(4).valid, 1);
+
+    /* thread flush */
+    b2 = new_block(1);
+    b0 = new_block(0);
+    predict_one(1, b2, 0x4000, 1, 0);
+    predict_one(0, b0, 0x1000, 1, 0);
+    kx_model_flush(0, 1, 0);
+    EXPECT(get_entry(4).valid, 0);
+    EXPECT(get_entry(4).gen, 0);
+    EXPECT(get_entry(64).valid, 1);
+    c = commit_one(1, b2, 0, 0x4000, 1, 1);
+    EXPECT(c.retire, 1);
+    EXPECT(c.live, 0);
+    c = commit_one(0, b0, 0, 0x1000, 1, 1);
+    EXPECT(c.live, 1);
+    EXPECT(c.count, 2);
+
+    /* flush all; invalid entries keep their generation */
+    b0 = new_block(0);
+    predict_one(0, b0, 0x1000, 1, 0);
+    kx_model_flush(2, 0, 0);
+    EXPECT(get_entry(64).valid, 0);
+    EXPECT(get_entry(64).gen, 0);
+    EXPECT(get_entry(128).gen, 0);
+    EXPECT(get_entry(8).gen, 0);
+    EXPECT(get_entry(4).gen, 0);
+    c = commit_one(0, b0, 0, 0x1000, 1, 1);
+    EXPECT(c.live, 0);
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0);
+}
+
+/* A record killed by a flush whose entry is reallocated to the same
+ * generation must still be removed without undo. */
+static void case_dead_record(void)
+{
+    int point;
+    int killed;
+    int q;
+
+    start(64, 48);
+    allocate_at(0, 0x1000);
+    EXPECT(get_entry(64).gen, 1);
+
+    point  = new_block(0);
+    killed = new_block(0);
+    predict_one(0, point, 0x2000, 1, 0);
+    EXPECT(predict_one(0, killed, 0x1000, 1, 0).hit, 1);
+    EXPECT(get_entry(64).spec, 1);
+
+    kx_model_flush(1, 0, 0);
+    EXPECT(get_entry(64).gen, 0);
+
+    /* thread 1 takes way 0 back to generation 1 */
+    EXPECT(allocate_at(1, 0x1000).alloc_entry, 64);
+    EXPECT(get_entry(64).gen, 1);
+    q = new_block(1);
+    predict_one(1, q, 0x1000, 1, 0);
+    q = new_block(1);
+    predict_one(1, q, 0x1000, 1, 0);
+    EXPECT(get_entry(64).spec, 2);
+
+    /* a dead point record takes no correction */
+    kx_model_redirect(0, killed, 0, 1, 1);
+    EXPECT(kx_model_log_occupancy(0), 1);
+    EXPECT(get_entry(64).spec, 2);
+
+    kx_model_redirect(0, point, 0, 0, 0);
+    EXPECT(kx_model_log_occupancy(0), 0);
+    EXPECT(kx_model_log_occupancy(1), 2);
+    EXPECT(get_entry(64).spec, 2);
+}
+
+/* Loops X at 0x1000 (64) and Y at 0x2000 (128), both learned to trip 4 and
+ * conf 7 by nine trips. */
+static void case_useful_gate(void)
+{
+    branch_t b;
+    int      round;
+    int      block;
+
+    start(64, 48);
+    for (round = 0; round < 9; round++)
+        run_loop(0, 0x1000, 4);
+    for (round = 0; round < 9; round++)
+        run_loop(0, 0x2000, 4);
+    EXPECT(get_entry(64).conf, 7);
+    EXPECT(get_entry(128).conf, 7);
+    EXPECT(kx_model_useful(0), 0);
+
+    /* X runs 5 taken: the fifth overrides not taken and is wrong */
+    run_loop(0, 0x1000, 5);
+    EXPECT(kx_model_useful(0), -1);
+    EXPECT(kx_model_reg_read(REG_USEFUL), 0x000000FF);
+    EXPECT(get_entry(64).trip, 5);
+    EXPECT(get_entry(64).conf, 0);
+    EXPECT(kx_model_reg_read(REG_OVR_CNT0), 5);
+    EXPECT(kx_model_reg_read(REG_OVR_OK0), 4);
+
+    /* negative usefulness blocks Y's overrides; its exit brings it back */
+    b = run_branch(0, 0x2000, 1, 1, 0);
+    EXPECT(b.predicted.hit, 1);
+    EXPECT(b.predicted.override_, 0);
+    EXPECT(b.predicted.loop_dir, 1);
+    run_branch(0, 0x2000, 1, 1, 0);
+    run_branch(0, 0x2000, 1, 1, 0);
+    run_branch(0, 0x2000, 1, 1, 0);
+    b = run_branch(0, 0x2000, 0, 1, 0);
+    EXPECT(b.predicted.override_, 0);
+    EXPECT(b.predicted.loop_dir, 0);
+    EXPECT(kx_model_useful(0), 0);
+    EXPECT(get_entry(128).conf, 7);
+    EXPECT(kx_model_reg_read(REG_OVR_CNT0), 5);
+
+    b = run_branch(0, 0x2000, 1, 1, 0);
+    EXPECT(b.predicted.override_, 1);
+
+    /* OVR_EN[0] clear */
+    kx_model_reg_write(REG_CTRL, 0x0000003D, 0xF);
+    b = run_branch(0, 0x2000, 1, 1, 0);
+    EXPECT(b.predicted.hit, 1);
+    EXPECT(b.predicted.override_, 0);
+    kx_model_reg_write(REG_CTRL, 0x0000003F, 0xF);
+
+    /* CONF_LIMIT 2 */
+    kx_model_reg_write(REG_QUOTA, 0x00000222, 0xF);
+    b = run_branch(0, 0x2000, 1, 1, 2);
+    EXPECT(b.predicted.override_, 0);
+    b = run_branch(0, 0x2000, 1, 1, 1);
+    EXPECT(b.predicted.override_, 1);
+    b = run_branch(0, 0x2000, 0, 1, 1);
+    EXPECT(b.predicted.override_, 1);
+    EXPECT(b.predicted.loop_dir, 0);
+
+    EXPECT(kx_model_useful(0), 1);
+    EXPECT(kx_model_reg_read(REG_OVR_CNT0), 8);
+    EXPECT(kx_model_reg_read(REG_OVR_OK0), 7);
+    EXPECT(kx_model_reg_read(REG_OVR_CNT1), 0);
+
+    /* a dead record still moves usefulness and the counters */
+    block = new_block(0);
+    b.predicted = predict_one(0, block, 0x2000, 0, 0);
+    EXPECT(b.predicted.override_, 1);
+    EXPECT(b.predicted.loop_dir, 1);
+    kx_model_flush(2, 0, 0);
+    b.committed = commit_one(0, block, 0, 0x2000, 1, 0);
+    EXPECT(b.committed.retire, 1);
+    EXPECT(b.committed.live, 0);
+    EXPECT(kx_model_useful(0), 2);
+    EXPECT(kx_model_reg_read(REG_OVR_CNT0), 9);
+    EXPECT(kx_model_reg_read(REG_OVR_OK0), 8);
+}
+
+static void case_counter_clear(void)
+{
+    int round;
+    int i;
+
+    start(64, 48);
+    for (round = 0; round < 10; round++)
+        run_loop(0, 0x1000, 4);
+    EXPECT(kx_model_reg_read(REG_OVR_CNT0), 5);
+    EXPECT(kx_model_reg_read(REG_OVR_OK0), 5);
+
+    /* no strobe, no clear */
+    kx_model_reg_write(REG_OVR_CNT0, 0xFFFFFFFF, 0x0);
+    EXPECT(kx_model_reg_read(REG_OVR_CNT0), 5);
+
+    /* any strobe clears, whatever the data */
+    kx_model_reg_write(REG_OVR_CNT0, 0x12345678, 0x1);
+    EXPECT(kx_model_reg_read(REG_OVR_CNT0), 0);
+    EXPECT(kx_model_reg_read(REG_OVR_OK0), 5);
+
+    run_loop(0, 0x1000, 4);
+    EXPECT(kx_model_reg_read(REG_OVR_CNT0), 5);
+    EXPECT(kx_model_reg_read(REG_OVR_OK0), 10);
+
+    /* a clear in the cycle of a commit drops that commit */
+    run_branch(0, 0x1000, 1, 1, 0);
+    kx_model_reg_write(REG_OVR_OK0, 0, 0x8);
+    EXPECT(kx_model_reg_read(REG_OVR_OK0), 0);
+    for (i = 0; i < 3; i++)
+        run_branch(0, 0x1000, 1, 1, 0);
+    run_branch(0, 0x1000, 0, 1, 0);
+    EXPECT(kx_model_reg_read(REG_OVR_OK0), 4);
+    EXPECT(kx_model_reg_read(REG_OVR_CNT0), 10);
+    EXPECT(kx_model_reg_read(REG_OVR_OK1), 0);
+}
+
+static void case_registers(void)
+{
+    start(64, 48);
+    EXPECT(kx_model_reg_read(0x000), 0x4B580100);
+    EXPECT(kx_model_reg_read(REG_CTRL), 0x0000003F);
+    EXPECT(kx_model_reg_read(REG_QUOTA), 0x00000422);
+    EXPECT(kx_model_reg_read(REG_TOKEN), 0x00000804);
+    EXPECT(kx_model_reg_read(REG_DOMAIN), 0);
+    EXPECT(kx_model_reg_read(REG_STATUS), 0);
+    EXPECT(kx_model_reg_read(REG_USEFUL), 0);
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0);
+    EXPECT(kx_model_tokens(0), 4);
+    EXPECT(kx_model_tokens(1), 4);
+
+    kx_model_reg_write(0x000, 0xFFFFFFFF, 0xF);
+    EXPECT(kx_model_reg_read(0x000), 0x4B580100);
+
+    kx_model_reg_write(REG_CTRL, 0xFFFFFFC0, 0xF);
+    EXPECT(kx_model_reg_read(REG_CTRL), 0);
+    kx_model_reg_write(REG_CTRL, 0xFFFFFFFF, 0xF);
+    EXPECT(kx_model_reg_read(REG_CTRL), 0x0000003F);
+
+    /* byte 0 only: Q0 = Q1 = 7, CONF_LIMIT kept */
+    kx_model_reg_write(REG_QUOTA, 0xFFFFFFFF, 0x1);
+    EXPECT(kx_model_reg_read(REG_QUOTA), 0x00000477);
+
+    /* byte 1 only: REFILL 0x1F, DEPTH kept, buckets reloaded */
+    allocate_at(0, 0x1000);
+    EXPECT(kx_model_tokens(0), 3);
+    kx_model_reg_write(REG_TOKEN, 0x00001F03, 0x2);
+    EXPECT(kx_model_reg_read(REG_TOKEN), 0x00001F04);
+    EXPECT(kx_model_tokens(0), 4);
+
+    /* paddr bits 1:0 are not decoded */
+    kx_model_reg_write(0x013, 0x000000A5, 0x1);
+    EXPECT(kx_model_reg_read(REG_DOMAIN), 0x000000A5);
+    EXPECT(kx_model_reg_read(0x012), 0x000000A5);
+
+    kx_model_reg_write(0x030, 0xFFFFFFFF, 0xF);
+    EXPECT(kx_model_reg_read(0x030), 0);
+    EXPECT(kx_model_reg_read(0xFFC), 0);
+
+    /* EN clear: every slot misses and nothing is logged */
+    kx_model_reg_write(REG_CTRL, 0x0000003E, 0xF);
+    kx_model_reg_write(REG_DOMAIN, 0, 0xF);
+    EXPECT(predict_one(0, new_block(0), 0x1000, 1, 0).hit, 0);
+    EXPECT(kx_model_log_occupancy(0), 0);
+
+    /* TRAIN_EN clear: no attempt */
+    kx_model_reg_write(REG_CTRL, 0x00000037, 0xF);
+    EXPECT(allocate_at(0, 0x2000).attempt, 0);
+    EXPECT(get_entry(128).valid, 0);
+}
+
+/* Formal sizes: 2 sets, FTQ 3 (index 1:0, wrap bit 2), log 6. Set is the
+ * parity of PC bits 38:2, so 0x1000 is in set 1 (entry 4). Pointers run
+ * 0, 1, 2, 4, 5, 6, 0. */
+static void case_small_wrap(void)
+{
+    int pointer;
+    int i;
+
+    start(2, 3);
+    EXPECT(allocate_at(0, 0x1000).alloc_entry, 4);
+
+    for (i = 0; i < 4; i++)
+        new_block(0);
+    pointer = new_block(0);
+    EXPECT(pointer, 6);
+    predict_one(0, pointer, 0x1000, 1, 0);
+    pointer = new_block(0);
+    EXPECT(pointer, 0);
+    predict_one(0, pointer, 0x1000, 1, 0);
+    EXPECT(get_entry(4).spec, 2);
+
+    /* pointer 0 is younger than pointer 6 */
+    kx_model_redirect(0, 6, 0, 0, 0);
+    EXPECT(kx_model_log_occupancy(0), 1);
+    EXPECT(get_entry(4).spec, 1);
+
+    /* slot 1 of block 6 is younger than slot 0, slot 0 is not */
+    kx_model_redirect(0, 6, 1, 0, 0);
+    EXPECT(kx_model_log_occupancy(0), 1);
+    kx_model_redirect(0, 5, 1, 0, 0);
+    EXPECT(kx_model_log_occupancy(0), 0);
+    EXPECT(get_entry(4).spec, 0);
+}
+
+/* A thread at its quota sees no invalid way, and a sibling exactly at its
+ * quota keeps its ways. Same set 10 as above. */
+static void case_quota_edges(void)
+{
+    commit_t c;
+
+    start(64, 48);
+    kx_model_reg_write(REG_TOKEN, 0x0000010F, 0xF);
+
+    /* thread 0 at 2 of 2 with ways 42 and 43 invalid */
+    allocate_at(0, PC_A);
+    allocate_at(0, PC_B);
+    c = allocate_at(0, PC_C);
+    EXPECT(c.attempt, 1);
+    EXPECT(c.alloc, 0);
+    EXPECT(get_entry(40).age, 2);
+    EXPECT(get_entry(41).age, 2);
+    EXPECT(get_entry(42).valid, 0);
+
+    /* thread 1 fills 42 and 43 and ages them to 0 */
+    allocate_at(1, PC_D);
+    allocate_at(1, PC_E);
+    allocate_at(1, PC_F);
+    allocate_at(1, PC_F);
+    allocate_at(1, PC_F);
+    EXPECT(get_entry(42).age, 0);
+    EXPECT(get_entry(43).age, 0);
+
+    /* Q0 = 3, Q1 = 2: thread 1 is not above its quota */
+    kx_model_reg_write(REG_QUOTA, 0x00000423, 0xF);
+    c = allocate_at(0, PC_C);
+    EXPECT(c.attempt, 1);
+    EXPECT(c.alloc, 0);
+    EXPECT(get_entry(40).age, 1);
+    EXPECT(get_entry(41).age, 1);
+    EXPECT(get_entry(42).age, 0);
+
+    /* Q1 = 1: now it is */
+    kx_model_reg_write(REG_QUOTA, 0x00000413, 0xF);
+    c = allocate_at(0, PC_C);
+    EXPECT(c.alloc, 1);
+    EXPECT(c.alloc_entry, 42);
+    EXPECT(get_entry(42).thread, 0);
+}
+
+/* An allocation kills the victim's records. Thread 1 holds set 10; thread 0
+ * replaces way 40 and is then flushed, which brings the generation back to
+ * the one the record of thread 1 carries. */
+static void case_allocation_kill(void)
+{
+    int      record_block;
+    int      i;
+    commit_t c;
+
+    start(64, 48);
+    kx_model_reg_write(REG_TOKEN, 0x0000010F, 0xF);
+    kx_model_reg_write(REG_CTRL, 0x0000002F, 0xF);
+    EXPECT(allocate_at(1, PC_A).alloc_entry, 40);
+    EXPECT(allocate_at(1, PC_B).alloc_entry, 41);
+    EXPECT(allocate_at(1, PC_C).alloc_entry, 42);
+    EXPECT(allocate_at(1, PC_D).alloc_entry, 43);
+
+    record_block = new_block(1);
+    EXPECT(predict_one(1, record_block, PC_A, 1, 0).hit, 1);
+
+    /* thread 0 alone active: q1 = 2, so all four ways are candidates */
+    kx_model_reg_write(REG_CTRL, 0x0000001F, 0xF);
+    for (i = 0; i < 3; i++)
+        EXPECT(allocate_at(0, PC_E).alloc, 0);
+    c = allocate_at(0, PC_E);
+    EXPECT(c.alloc_entry, 40);
+    EXPECT(get_entry(40).gen, 0);
+
+    kx_model_flush(0, 0, 0);
+    EXPECT(get_entry(40).valid, 0);
+    EXPECT(get_entry(40).gen, 1);
+
+    /* without the kill this record would be live again */
+    c = commit_one(1, record_block, 0, PC_A, 1, 1);
+    EXPECT(c.retire, 1);
+    EXPECT(c.live, 0);
+}
+
+/* Y at 0x2000 (set 32, entry 128) learned to conf 7 and overrides disabled.
+ * Commits name Y's records with a PC in set 16, so each record is retired
+ * as dead but still moves usefulness: loop taken, main not taken. */
+static void case_useful_saturation(void)
+{
+    int      round;
+    int      block;
+    int      i;
+    commit_t c;
+    entry_t  e;
+
+    start(64, 48);
+    for (round = 0; round < 9; round++)
+        run_loop(0, 0x2000, 4);
+    kx_model_reg_write(REG_CTRL, 0x0000003D, 0xF);
+
+    for (i = 0; i < 130; i++) {
+        block = new_block(0);
+        predict_one(0, block, 0x2000, 0, 0);
+        kx_model_commit(0, block, 0, 0x1000 >> 1, 0, 0, 0, &c.retire,
+                        &c.orphan, &c.live, &c.entry, &c.count, &c.inval,
+                        &c.attempt, &c.alloc, &c.alloc_entry);
+        EXPECT(c.retire, 1);
+        EXPECT(c.live, 0);
+        EXPECT(c.entry, 128);
+    }
+    EXPECT(kx_model_useful(0), -128);
+    EXPECT(kx_model_reg_read(REG_USEFUL), 0x00000080);
+
+    e = get_entry(128);
+    EXPECT(e.conf, 7);
+    EXPECT(e.trip, 4);
+    EXPECT(e.commit, 0);
+
+    for (i = 0; i < 260; i++) {
+        block = new_block(0);
+        predict_one(0, block, 0x2000, 0, 0);
+        kx_model_commit(0, block, 0, 0x1000 >> 1, 1, 0, 0, &c.retire,
+                        &c.orphan, &c.live, &c.entry, &c.count, &c.inval,
+                        &c.attempt, &c.alloc, &c.alloc_entry);
+    }
+    EXPECT(kx_model_useful(0), 127);
+    EXPECT(kx_model_reg_read(REG_USEFUL), 0x0000007F);
+    EXPECT(get_entry(128).commit, 0);
+    EXPECT(kx_model_reg_read(REG_OVR_CNT0), 0);
+}
+
+/* Commits use the domain recorded when the block was requested, also for a
+ * request with no slot, which is how a squashed request is modelled. */
+static void case_block_domain(void)
+{
+    int          block;
+    prediction_t p;
+    commit_t     c;
+
+    start(64, 48);
+    kx_model_reg_write(REG_DOMAIN, 0x00000003, 0xF);
+    block = new_block(0);
+    predict_one(0, block, 0x1000, 1, 0);
+    kx_model_reg_write(REG_DOMAIN, 0x00000000, 0xF);
+    kx_model_redirect(0, block, 0, 1, 0);
+    c = commit_one(0, block, 0, 0x1000, 0, 1);
+    EXPECT(c.alloc_entry, 64);
+    EXPECT(get_entry(64).domain, 3);
+
+    kx_model_reg_write(REG_DOMAIN, 0x00000005, 0xF);
+    block = new_block(0);
+    kx_model_predict(0, block, 0x2000 >> 5, 0, 0, 0, 0, &p.hit, &p.override_,
+                     &p.loop_dir);
+    EXPECT(p.hit, 0);
+    kx_model_reg_write(REG_DOMAIN, 0x00000000, 0xF);
+    c = commit_one(0, block, 0, 0x2000, 0, 1);
+    EXPECT(c.alloc_entry, 128);
+    EXPECT(get_entry(128).domain, 5);
+
+    /* a hit needs the domain of the request */
+    EXPECT(predict_one(0, new_block(0), 0x1000, 1, 0).hit, 0);
+    kx_model_reg_write(REG_DOMAIN, 0x00000003, 0xF);
+    EXPECT(predict_one(0, new_block(0), 0x1000, 1, 0).hit, 1);
+    EXPECT(predict_one(1, new_block(1), 0x1000, 1, 0).hit, 0);
+}
+
+/* Loop at 0x1004 (set 17) learned to conf 7, then met as slot 1 behind a
+ * missing slot 0 at 0x1000. CONF_LIMIT 2 tests the per-slot confidence. */
+static void case_slot1_confidence(void)
+{
+    int          round;
+    prediction_t p;
+
+    start(64, 48);
+    for (round = 0; round < 9; round++)
+        run_loop(0, 0x1004, 4);
+    EXPECT(get_entry(68).conf, 7);
+    kx_model_reg_write(REG_QUOTA, 0x00000222, 0xF);
+
+    /* slot 0 confidence 3, slot 1 confidence 0 */
+    p = predict_two(0, new_block(0), 0x1000, 0x3, 0, 2, 0x2, 0x3);
+    EXPECT(p.hit, 0x2);
+    EXPECT(p.override_, 0x2);
+    EXPECT(p.loop_dir, 0x2);
+    EXPECT(get_entry(68).spec, 1);
+
+    /* slot 0 confidence 0, slot 1 confidence 2 */
+    p = predict_two(0, new_block(0), 0x1000, 0x3, 0, 2, 0x2, 0x8);
+    EXPECT(p.hit, 0x2);
+    EXPECT(p.override_, 0x0);
+    EXPECT(p.loop_dir, 0x2);
+    EXPECT(get_entry(68).spec, 2);
+}
+
+/* gshare with 10 index bits and 8 history bits. Counters start weakly not
+ * taken. Eight taken updates land on eight different histories; the ninth
+ * and tenth both use history 0xFF. */
+static void case_gshare(void)
+{
+    uint64_t pc = 0x1000 >> 1;
+    int      dir;
+    int      conf;
+    int      i;
+
+    case_errors = 0;
+    kx_gshare_init(10, 8);
+    kx_gshare_predict(0, pc, &dir, &conf);
+    EXPECT(dir, 0);
+    EXPECT(conf, 0);
+
+    for (i = 0; i < 9; i++)
+        kx_gshare_update(0, pc, 1);
+    kx_gshare_predict(0, pc, &dir, &conf);
+    EXPECT(dir, 1);
+    EXPECT(conf, 0);
+
+    kx_gshare_update(0, pc, 1);
+    kx_gshare_predict(0, pc, &dir, &conf);
+    EXPECT(dir, 1);
+    EXPECT(conf, 3);
+
+    /* thread 1 history is still 0, whose counter was raised once */
+    kx_gshare_predict(1, pc, &dir, &conf);
+    EXPECT(dir, 1);
+    EXPECT(conf, 0);
+
+    kx_gshare_reset();
+    kx_gshare_predict(0, pc, &dir, &conf);
+    EXPECT(dir, 0);
+    EXPECT(conf, 0);
+}
+
+/* --------------------------------------------------------------------------
+ * Runner
+ * -------------------------------------------------------------------------- */
+
+typedef struct {
+    const char *name;
+    void      (*run)(void);
+} test_case_t;
+
+int main(void)
+{
+    static const test_case_t cases[] = {
+        { "fold of a known pc",                    case_fold              },
+        { "loop of trip 4 to confidence 7",        case_loop_trip4        },
+        { "both slots on one entry",               case_two_slots         },
+        { "redirect undo and correction",          case_redirect_undo     },
+        { "correction then commit",                case_correction_commit },
+        { "orphan records",                        case_orphan            },
+        { "token bucket empty and refill",         case_tokens            },
+        { "candidates under quotas",               case_quota             },
+        { "trip count past 16383",                 case_overflow          },
+        { "flush of each kind",                    case_flush             },
+        { "dead record removed without undo",      case_dead_record       },
+        { "usefulness and override gating",        case_useful_gate       },
+        { "counter clear",                         case_counter_clear     },
+        { "register access",                       case_registers         },
+        { "pointer wrap at formal sizes",          case_small_wrap        },
+        { "quota edges",                           case_quota_edges       },
+        { "allocation kills victim records",       case_allocation_kill   },
+        { "usefulness saturation, record off set", case_useful_saturation },
+        { "block domain at request",               case_block_domain      },
+        { "slot 1 main confidence",                case_slot1_confidence  },
+        { "gshare counters and history",           case_gshare            }
+    };
+    int count  = (int)(sizeof(cases) / sizeof(cases[0]));
+    int passed = 0;
+    int failed = 0;
+    int i;
+
+    for (i = 0; i < count; i++) {
+        cases[i].run();
+        if (case_errors == 0) {
+            printf("PASS  %s\n", cases[i].name);
+            passed++;
+        } else {
+            printf("FAIL  %s (%d mismatches)\n", cases[i].name, case_errors);
+            failed++;
+        }
+    }
+    printf("%d passed, %d failed\n", passed, failed);
+    return failed != 0;
+}
