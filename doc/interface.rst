@@ -332,7 +332,7 @@ otherwise, or the corrected direction after a mispredict (section 6.4).
 ----------
 
 A commit lane of thread ``t`` looks at the oldest record of ``t`` (for lane 1,
-the record after it when lane 0 of the same thread retired one):
+the record after it when lane 0 of the same thread retired or removed one):
 
 * When the record carries the commit's pointer and slot, the commit retires
   it and trains with it (section 7).
@@ -341,9 +341,9 @@ the record after it when lane 0 of the same thread retired one):
   then behaves as a commit without a record.
 * Otherwise the commit has no record and the log is unchanged.
 
-A commit retires at most one record. A commit whose pointer and slot name a
-record that is not the oldest of its thread, or of a block that was never
-predicted, is a protocol error.
+A commit retires at most one record. A commit must be accepted after the
+cycle in which its block's response was delivered. A commit whose pointer and
+slot name a record that is not the oldest of its thread is a protocol error.
 
 6.3 Redirect
 ------------
@@ -361,8 +361,9 @@ of ``t``. Its effect is complete in its acceptance cycle:
 
 To squash a whole block, the front end names the last slot of the block
 before it. The redirect must name a block whose response was delivered in an
-earlier cycle and that has not fully committed, except that its last branch
-may commit in the redirect cycle or later.
+earlier cycle. That block may have committed already. In particular, the
+block immediately older than the oldest block in flight squashes every record
+of the thread.
 
 A second redirect of the same thread while the first is still rewinding is
 applied in the same way. A point younger than the first point removes
@@ -379,9 +380,11 @@ sets is never lost to the commit, whatever the cycle of the commit.
 6.5 Rewind timing
 -----------------
 
-The rewind removes records at 8 per cycle. For a redirect that removes ``n``
-records and starts when no other rewind runs, ``s_req_ready`` is low for at
-most ``ceil(n / 8) + 2`` cycles, counted from the cycle after the redirect.
+The rewind removes ``LOG_BANKS`` records per cycle (8 at the default size).
+For a redirect that removes ``n`` records and starts when no other rewind
+runs, ``s_req_ready`` is low for at most ``ceil(n / LOG_BANKS) + 2`` cycles,
+counted from the cycle after the redirect, which is 14 cycles for a full log
+of 96 records.
 The request in P2 in the redirect cycle, accepted two cycles earlier, still
 responds and logs its records, which the rewind then removes and counts in
 ``n``.
@@ -583,12 +586,13 @@ Offset   Name            Access  Reset          Description
 0x014    ``STATUS``      RO      0x00000000     Rewind and log status
 0x018    ``USEFUL``      RO      0x00000000     Usefulness counters
 0x01C    ``OCCUPANCY``   RO      0x00000000     Valid entries per thread
-0x020    ``OVR_CNT0``    RW0C    0x00000000     Overrides of thread 0
-0x024    ``OVR_CNT1``    RW0C    0x00000000     Overrides of thread 1
-0x028    ``OVR_OK0``     RW0C    0x00000000     Correct overrides of thread 0
-0x02C    ``OVR_OK1``     RW0C    0x00000000     Correct overrides of thread 1
+0x020    ``OVR_CNT0``    RWC     0x00000000     Overrides of thread 0
+0x024    ``OVR_CNT1``    RWC     0x00000000     Overrides of thread 1
+0x028    ``OVR_OK0``     RWC     0x00000000     Correct overrides of thread 0
+0x02C    ``OVR_OK1``     RWC     0x00000000     Correct overrides of thread 1
 =======  ==============  ======  =============  ===============================
 
+Access RWC means that a read returns the value and a write clears it.
 Unlisted bits read as 0 and ignore writes.
 
 11.3 Fields
@@ -624,8 +628,8 @@ Register        Bits     Field         Description
 
 A write to an ``OVR_*`` counter with any strobe set clears it to 0,
 whatever the data. The cleared counter then counts only the commits accepted
-after the write's cycle. ``USEFUL``, ``OCCUPANCY`` and the counters are exact
-at a quiet point (section 13.3). ``STATUS`` fields other than ``ORPHAN``
+after the write's cycle. ``USEFUL``, ``OCCUPANCY``, ``STATUS.ORPHAN`` and the
+counters are exact at a quiet point (section 13.3). ``STATUS`` fields other than ``ORPHAN``
 depend on pipeline timing and are not predicted by the reference model.
 
 12 Error behaviour
@@ -639,6 +643,7 @@ Error                                          Effect
 =============================================  ===================================
 Commit whose record is not the oldest          The older records retire as orphans
                                                one per commit
+Commit accepted before its block's response    The record is not retired
 More than 48 blocks of a thread in flight      Ready stays low until records retire
 Redirect naming a block without a delivered    The rewind runs as specified
 response
@@ -710,9 +715,9 @@ field for the valid entries.
 14 Parameters
 =============
 
-The parameters of ``kx_top`` are listed below. Formal runs use 2 sets with
-6-record logs and 3 FTQ entries, and every rule above holds with 48 replaced
-by ``FTQ_DEPTH`` and 96 by ``LOG_DEPTH``.
+The parameters of ``kx_top`` are listed below. Formal runs use 2 sets, 3 FTQ
+entries and 6-record logs of 2 banks, and every rule above holds with 48
+replaced by ``FTQ_DEPTH``, 96 by ``LOG_DEPTH`` and 8 by ``LOG_BANKS``.
 
 ==============  =======  ====================================================
 Parameter       Default  Meaning

@@ -51,22 +51,58 @@ T2     Learning, usefulness, allocation, ageing, tokens; row writes to
        kx_table, count writes and kills to kx_spec; observation outputs
 =====  =======================================================================
 
-2.3 Visibility rules between the pipelines
--------------------------------------------
+2.3 Rewind
+----------
+
+The rewind engine of kx_spec walks one log in two stages. The redirect of
+cycle ``r`` is registered, and ``rewind_busy`` is high from ``r + 1``.
+
+=========  ==================================================================
+Cycle      Work
+=========  ==================================================================
+r + 1      Stage A reads the ``LOG_BANKS`` records below the tail (including
+           the records that P2 appended in ``r``), compares them with the
+           point and finds the first record that is not younger
+r + 2 ...  Stage A reads the next group while stage B writes the undo counts
+           of the previous group; the walk ends at the first record that is
+           not younger or at the head
+last       The correction is written with the last undo group or in the cycle
+           after it; ``rewind_busy`` falls so that ready is high at most
+           ``ceil(n / LOG_BANKS) + 2`` cycles after ``r``
+=========  ==================================================================
+
+The correction register of each thread holds the point record's entry,
+generation and old count with a dead bit. It is loaded by the walk or by a
+commit lane that retires the point record while the redirect runs or waits,
+and it takes the same kills as a log record.
+
+2.4 Visibility rules between the pipelines
+------------------------------------------
 
 A prediction accepted in cycle ``d`` must see every commit accepted before
 ``d``. The T2 of a commit accepted in ``d - 1`` is in the prediction's P1
 cycle, so kx_table and kx_spec read ports return write-through data of the
 T2 writes of the same cycle. Commits accepted in ``d`` or later reach T2 in
 P2 or after, and their allocations and invalidations kill the prediction's
-record in kx_spec. A flush in P0 lands before the P1 read. A flush in P1 or
+record in kx_spec.
+
+The P2 forwarding of the previous cycle's bump uses ``pq_landed``, which is
+high when the bump was written or when a flush of that cycle alone stopped
+it. Such a flush is ordered after the next request, which must still see the
+bump. A T2 kill of that cycle does stop the forwarding, because the next
+request already sees the new owner through write-through. When both slots of
+the previous cycle bumped one entry, slot 1's value is forwarded. A flush in P0 lands before the P1 read. A flush in P1 or
 P2 kills the prediction's record (kx_pred marks a P1 flush match in the
 record request, and kx_spec applies a P2 flush match itself).
 
 A commit accepted in ``c`` is older than a flush of ``c + 1`` or ``c + 2``.
 Its T1 snapshot does not contain those flushes, so kx_train applies a flush
 of its T1 cycle to the row that it writes in T2, and kx_table applies the
-flush of the T2 cycle to every row that it writes.
+flush of the T2 cycle to every row that it writes. For the same reason
+``t1_rec_dead`` holds the stored dead bit, the kills and flushes of cycle C
+and the T2 kills of the T1 cycle, but never a flush of the T1 or T2 cycle.
+When both lanes write one set, lane 1's row is built on lane 0's T2 row
+(all four ways), and every ``cd_*`` input of lane 1 is taken after lane 0.
 
 Every write caused by a record applies only when the record is live. A record
 is live in a cycle when it is not dead, is not killed in that cycle (by a T2
@@ -96,7 +132,10 @@ below use ``SET_W = $clog2(SETS)``, ``ENTRY_W = SET_W + 2``,
 4.1 kx_table
 ------------
 
-Entry storage (valid, thread, domain, tag, trip, conf, age, gen). Every
+Entry storage (valid, thread, domain, tag, trip, conf, age, gen). The
+table has two lookup read ports and three write ports. The two training
+write ports are read-modify-write ports that read the set they modify, and
+the third write port is the flush invalidation. Every
 read port is combinational from its set input and returns write-through data
 of the training writes of the same cycle (lane 1 over lane 0 on one set),
 never of the flush.
@@ -160,7 +199,8 @@ Port                     Width               Dir  Meaning
 ``pq_confident``         2                   in
 ``pq_domain``            DOM_W               in
 ``pq_dead``              2                   in   Killed by a flush in P1
-``pq_landed``            2                   out  The bump was written this cycle
+``pq_landed``            2                   out  The bump was written, or only a
+                                                  flush of this cycle stopped it
 ``cmt_valid``            2                   in   Commit ports, cycle C
 ``cmt_thread``           2                   in
 ``cmt_ftq``              2*FTQ_PTR_W         in
@@ -276,7 +316,9 @@ Port                     Width               Dir  Meaning
 =======================  ==================  ===  ======================================
 
 kx_share applies the quota fields and token fields as captured at the
-commit's acceptance, by delaying its own copies two cycles to T2. kx_train
+commit's acceptance, by delaying its own copies two cycles to T2. A
+``tok_wr`` of cycle ``c`` is delayed in the same way and applied in
+``c + 2`` after that cycle's grants and refills. kx_train
 may add a T1 candidate query for its lookahead, reported with its ports.
 
 4.6 kx_iso
