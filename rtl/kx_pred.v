@@ -1,0 +1,448 @@
+// ============================================================================
+// kx_pred.v : Two-slot lookup, override and bump pipeline
+// ============================================================================
+
+`include "kx_params.vh"
+
+module kx_pred #(
+    parameter SETS      = `KX_SETS,
+    parameter FTQ_DEPTH = `KX_FTQ_DEPTH,
+    parameter LOG_DEPTH = `KX_LOG_DEPTH
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Prediction request
+    input  wire                           s_req_valid,
+    output wire                           s_req_ready,
+    input  wire                           s_req_thread,
+    input  wire [    $clog2(FTQ_DEPTH):0] s_req_ftq,
+    input  wire [          `KX_BLK_W-1:0] s_req_pc,
+    input  wire [          `KX_SLOTS-1:0] s_req_slot_valid,
+    input  wire [`KX_SLOTS*`KX_OFF_W-1:0] s_req_slot_off,
+
+    // Main prediction, valid in P2
+    input wire [            `KX_SLOTS-1:0] s_main_dir,
+    input wire [`KX_SLOTS*`KX_MCONF_W-1:0] s_main_conf,
+
+    // Prediction response
+    output wire                       m_rsp_valid,
+    output wire                       m_rsp_thread,
+    output wire [$clog2(FTQ_DEPTH):0] m_rsp_ftq,
+    output wire [      `KX_SLOTS-1:0] m_rsp_hit,
+    output wire [      `KX_SLOTS-1:0] m_rsp_override,
+    output wire [      `KX_SLOTS-1:0] m_rsp_loop_dir,
+
+    // Redirect squash
+    input wire rdr_valid,
+    input wire rdr_thread,
+
+    // Control fields
+    input wire                             ctrl_en,
+    input wire [          `KX_THREADS-1:0] ctrl_ovr_en,
+    input wire [           `KX_CONF_W-1:0] conf_limit,
+    input wire [`KX_THREADS*`KX_DOM_W-1:0] dom_reg,
+    // Only the sign bit of each counter gates overrides.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`KX_THREADS*`KX_USE_W-1:0] useful_next,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Log state
+    input wire                                       rewind_busy,
+    input wire [`KX_THREADS*$clog2(LOG_DEPTH+1)-1:0] log_free,
+
+    // Decoded flush
+    input wire                 fl_valid,
+    input wire [          1:0] fl_kind,
+    input wire                 fl_thread,
+    input wire [`KX_DOM_W-1:0] fl_domain,
+
+    // Lookup read
+    output wire [       `KX_SLOTS*$clog2(SETS)-1:0] lk_set,
+    input  wire [           `KX_SLOTS*`KX_WAYS-1:0] lk_valid,
+    input  wire [           `KX_SLOTS*`KX_WAYS-1:0] lk_thread,
+    input  wire [ `KX_SLOTS*`KX_WAYS*`KX_DOM_W-1:0] lk_domain,
+    input  wire [ `KX_SLOTS*`KX_WAYS*`KX_TAG_W-1:0] lk_tag,
+    input  wire [ `KX_SLOTS*`KX_WAYS*`KX_CNT_W-1:0] lk_trip,
+    input  wire [`KX_SLOTS*`KX_WAYS*`KX_CONF_W-1:0] lk_conf,
+    input  wire [           `KX_SLOTS*`KX_WAYS-1:0] lk_gen,
+
+    // Count read
+    output wire [      `KX_SLOTS*$clog2(SETS)-1:0] cr_set,
+    input  wire [`KX_SLOTS*`KX_WAYS*`KX_CNT_W-1:0] cr_spec,
+
+    // Record and bump requests
+    output wire [                 `KX_SLOTS-1:0] pq_valid,
+    output wire                                  pq_thread,
+    output wire [           $clog2(FTQ_DEPTH):0] pq_ftq,
+    output wire [`KX_SLOTS*($clog2(SETS)+2)-1:0] pq_entry,
+    output wire [                 `KX_SLOTS-1:0] pq_gen,
+    output wire [       `KX_SLOTS*`KX_CNT_W-1:0] pq_old,
+    output wire [       `KX_SLOTS*`KX_CNT_W-1:0] pq_new,
+    output wire [                 `KX_SLOTS-1:0] pq_loop_dir,
+    output wire [                 `KX_SLOTS-1:0] pq_main_dir,
+    output wire [                 `KX_SLOTS-1:0] pq_override,
+    output wire [                 `KX_SLOTS-1:0] pq_confident,
+    output wire [                 `KX_DOM_W-1:0] pq_domain,
+    output wire [                 `KX_SLOTS-1:0] pq_dead,
+    input  wire [                 `KX_SLOTS-1:0] pq_landed,
+
+    // Acceptance to kx_iso
+    output wire                       p0_fire,
+    output wire                       p0_thread,
+    output wire [$clog2(FTQ_DEPTH):0] p0_ftq
+);
+
+  localparam SET_W = $clog2(SETS);
+  localparam FTQ_PTR_W = $clog2(FTQ_DEPTH) + 1;
+  localparam LOG_CNT_W = $clog2(LOG_DEPTH + 1);
+  localparam WAYS = `KX_WAYS;
+  localparam WAY_W = `KX_WAY_W;
+  localparam ENTRY_W = SET_W + WAY_W;
+  localparam SLOTS = `KX_SLOTS;
+  localparam DOM_W = `KX_DOM_W;
+  localparam TAG_W = `KX_TAG_W;
+  localparam CNT_W = `KX_CNT_W;
+  localparam CONF_W = `KX_CONF_W;
+  localparam MCONF_W = `KX_MCONF_W;
+  localparam OFF_W = `KX_OFF_W;
+  localparam [LOG_CNT_W-1:0] BLOCK_RECORDS = 2;
+
+  `include "kx_func.vh"
+
+  // --------------------------------------------------------------------------
+  // Pipeline state
+  // --------------------------------------------------------------------------
+  reg                     ready_en_reg;
+
+  reg                     p1_valid_reg;
+  reg                     p1_thread_reg;
+  reg [    FTQ_PTR_W-1:0] p1_ftq_reg;
+  reg [        DOM_W-1:0] p1_domain_reg;
+  reg [        SLOTS-1:0] p1_present_reg;
+  reg [  SLOTS*SET_W-1:0] p1_set_reg;
+  reg [  SLOTS*TAG_W-1:0] p1_tag_reg;
+  reg                     p1_en_reg;
+  reg                     p1_ovr_en_reg;
+  reg [       CONF_W-1:0] p1_conf_limit_reg;
+
+  reg                     p2_valid_reg;
+  reg                     p2_thread_reg;
+  reg [    FTQ_PTR_W-1:0] p2_ftq_reg;
+  reg [        DOM_W-1:0] p2_domain_reg;
+  reg [        SLOTS-1:0] p2_present_reg;
+  reg [        SLOTS-1:0] p2_hit_reg;
+  reg [SLOTS*ENTRY_W-1:0] p2_entry_reg;
+  reg [        SLOTS-1:0] p2_gen_reg;
+  reg [  SLOTS*CNT_W-1:0] p2_trip_reg;
+  reg [  SLOTS*CNT_W-1:0] p2_count_reg;
+  reg [        SLOTS-1:0] p2_confident_reg;
+  reg                     p2_same_entry_reg;
+  reg                     p2_ovr_ok_reg;
+  reg [       CONF_W-1:0] p2_conf_limit_reg;
+  reg                     p2_dead_reg;
+
+  reg [        SLOTS-1:0] fwd_valid_reg;
+  reg [SLOTS*ENTRY_W-1:0] fwd_entry_reg;
+  reg [        SLOTS-1:0] fwd_gen_reg;
+  reg [  SLOTS*CNT_W-1:0] fwd_count_reg;
+
+  // --------------------------------------------------------------------------
+  // Ready
+  // --------------------------------------------------------------------------
+  // Held low in the first cycle after reset because every input is ignored
+  // then.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_en_reg <= 1'b0;
+    end else begin
+      ready_en_reg <= 1'b1;
+    end
+  end
+
+  // Log room per thread, ahead of the thread select
+  wire [`KX_THREADS-1:0] room;
+
+  genvar thread;
+  generate
+    for (thread = 0; thread < `KX_THREADS; thread = thread + 1) begin : g_room
+      wire [LOG_CNT_W-1:0] free = log_free[thread*LOG_CNT_W+:LOG_CNT_W];
+      wire [LOG_CNT_W-1:0] reserve_p1 =
+          (p1_valid_reg && (p1_thread_reg == thread)) ? BLOCK_RECORDS : {LOG_CNT_W{1'b0}};
+      wire [LOG_CNT_W-1:0] reserve_p2 =
+          (p2_valid_reg && (p2_thread_reg == thread)) ? BLOCK_RECORDS : {LOG_CNT_W{1'b0}};
+      wire [LOG_CNT_W-1:0] need = BLOCK_RECORDS + reserve_p1 + reserve_p2;
+
+      assign room[thread] = (free >= need);
+    end
+  endgenerate
+
+  assign s_req_ready = rst_n && ready_en_reg && !rewind_busy && room[s_req_thread];
+
+  // --------------------------------------------------------------------------
+  // P0 acceptance
+  // --------------------------------------------------------------------------
+  wire accept = s_req_valid && s_req_ready;
+  wire squash_p0 = rdr_valid && (rdr_thread == s_req_thread);
+  wire squash_p1 = rdr_valid && (rdr_thread == p1_thread_reg);
+
+  assign p0_fire   = accept;
+  assign p0_thread = s_req_thread;
+  assign p0_ftq    = s_req_ftq;
+
+  // Slot folds on PC bits 38:1
+  wire [SLOTS*SET_W-1:0] p0_set;
+  wire [SLOTS*TAG_W-1:0] p0_tag;
+
+  genvar slot;
+  genvar way_index;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_fold
+      wire [`KX_PC_W-1:0] pc = {s_req_pc, s_req_slot_off[slot*OFF_W+:OFF_W]};
+
+      assign p0_set[slot*SET_W+:SET_W] = kx_fold_set(pc);
+      assign p0_tag[slot*TAG_W+:TAG_W] = kx_fold_tag(pc);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid_reg <= 1'b0;
+    end else begin
+      p1_valid_reg <= accept && !squash_p0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      p1_thread_reg     <= s_req_thread;
+      p1_ftq_reg        <= s_req_ftq;
+      p1_domain_reg     <= dom_reg[s_req_thread*DOM_W+:DOM_W];
+      p1_present_reg    <= s_req_slot_valid;
+      p1_set_reg        <= p0_set;
+      p1_tag_reg        <= p0_tag;
+      p1_en_reg         <= ctrl_en;
+      p1_ovr_en_reg     <= ctrl_ovr_en[s_req_thread];
+      p1_conf_limit_reg <= conf_limit;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // P1 lookup
+  // --------------------------------------------------------------------------
+  assign lk_set = p1_set_reg;
+  assign cr_set = p1_set_reg;
+
+  wire [        SLOTS-1:0] p1_hit;
+  wire [SLOTS*ENTRY_W-1:0] p1_entry;
+  wire [        SLOTS-1:0] p1_gen;
+  wire [  SLOTS*CNT_W-1:0] p1_trip;
+  wire [  SLOTS*CNT_W-1:0] p1_count;
+  wire [        SLOTS-1:0] p1_confident;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_lookup
+      wire [ WAYS-1:0] match;
+      wire [WAY_W-1:0] way;
+
+      for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin : g_way
+        localparam FIELD = slot * WAYS + way_index;
+
+        assign match[way_index] = lk_valid[FIELD] &&
+                                  (lk_thread[FIELD] == p1_thread_reg) &&
+                                  (lk_domain[FIELD*DOM_W+:DOM_W] == p1_domain_reg) &&
+                                  (lk_tag[FIELD*TAG_W+:TAG_W] == p1_tag_reg[slot*TAG_W+:TAG_W]);
+      end
+
+      // Lowest matching way. At most one way matches while the table holds
+      // no duplicate triple.
+      assign way = match[0] ? 2'd0 : match[1] ? 2'd1 : match[2] ? 2'd2 : 2'd3;
+
+      wire [       WAYS-1:0] row_gen = lk_gen[slot*WAYS+:WAYS];
+      wire [ WAYS*CNT_W-1:0] row_trip = lk_trip[slot*WAYS*CNT_W+:WAYS*CNT_W];
+      wire [ WAYS*CNT_W-1:0] row_count = cr_spec[slot*WAYS*CNT_W+:WAYS*CNT_W];
+      wire [WAYS*CONF_W-1:0] row_conf = lk_conf[slot*WAYS*CONF_W+:WAYS*CONF_W];
+
+      assign p1_hit[slot] = p1_en_reg && p1_present_reg[slot] && (|match);
+      assign p1_entry[slot*ENTRY_W+:ENTRY_W] = {p1_set_reg[slot*SET_W+:SET_W], way};
+      assign p1_gen[slot] = row_gen[way];
+      assign p1_trip[slot*CNT_W+:CNT_W] = row_trip[way*CNT_W+:CNT_W];
+      assign p1_count[slot*CNT_W+:CNT_W] = row_count[way*CNT_W+:CNT_W];
+      assign p1_confident[slot] = (row_conf[way*CONF_W+:CONF_W] == `KX_CONF_MAX);
+    end
+  endgenerate
+
+  wire p1_same_entry = p1_hit[0] && p1_hit[1] &&
+                       (p1_entry[0+:ENTRY_W] == p1_entry[ENTRY_W+:ENTRY_W]);
+  wire p1_useful_ok = !useful_next[p1_thread_reg*`KX_USE_W+`KX_USE_W-1];
+
+  // A flush in this cycle comes after the request in order, so the request
+  // still sees the entries and only its records are marked dead.
+  wire p1_dead = kx_flush_match(
+      fl_valid, fl_kind, fl_thread, fl_domain, p1_thread_reg, p1_domain_reg
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p2_valid_reg <= 1'b0;
+    end else begin
+      p2_valid_reg <= p1_valid_reg && !squash_p1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p1_valid_reg) begin
+      p2_thread_reg     <= p1_thread_reg;
+      p2_ftq_reg        <= p1_ftq_reg;
+      p2_domain_reg     <= p1_domain_reg;
+      p2_present_reg    <= p1_present_reg;
+      p2_hit_reg        <= p1_hit;
+      p2_entry_reg      <= p1_entry;
+      p2_gen_reg        <= p1_gen;
+      p2_trip_reg       <= p1_trip;
+      p2_count_reg      <= p1_count;
+      p2_confident_reg  <= p1_confident;
+      p2_same_entry_reg <= p1_same_entry;
+      p2_ovr_ok_reg     <= p1_ovr_en_reg && p1_useful_ok;
+      p2_conf_limit_reg <= p1_conf_limit_reg;
+      p2_dead_reg       <= p1_dead;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // P2 count select
+  // --------------------------------------------------------------------------
+  // The stored count and both forwarded bumps are advanced and compared with
+  // the trip in parallel, and the entry match only selects among them.
+  wire [SLOTS*CNT_W-1:0] count;
+  wire [SLOTS*CNT_W-1:0] count_inc;
+  wire [      SLOTS-1:0] loop_dir;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_count
+      wire [ENTRY_W-1:0] entry = p2_entry_reg[slot*ENTRY_W+:ENTRY_W];
+      wire [CNT_W-1:0] trip = p2_trip_reg[slot*CNT_W+:CNT_W];
+      wire [CNT_W-1:0] stored = p2_count_reg[slot*CNT_W+:CNT_W];
+      wire [CNT_W-1:0] bump_0 = fwd_count_reg[0+:CNT_W];
+      wire [CNT_W-1:0] bump_1 = fwd_count_reg[CNT_W+:CNT_W];
+
+      wire forward_0 = fwd_valid_reg[0] && (fwd_entry_reg[0+:ENTRY_W] == entry) &&
+                       (fwd_gen_reg[0] == p2_gen_reg[slot]);
+      wire forward_1 = fwd_valid_reg[1] && (fwd_entry_reg[ENTRY_W+:ENTRY_W] == entry) &&
+                       (fwd_gen_reg[1] == p2_gen_reg[slot]);
+
+      // Slot 1 on the entry of slot 0 is live only after a not-taken slot 0,
+      // which leaves the count at 0.
+      wire chain;
+      if (slot == 0) begin : g_first
+        assign chain = 1'b0;
+      end else begin : g_second
+        assign chain = p2_same_entry_reg;
+      end
+
+      wire [CNT_W-1:0] stored_inc = kx_adv(stored, 1'b1);
+      wire [CNT_W-1:0] bump_0_inc = kx_adv(bump_0, 1'b1);
+      wire [CNT_W-1:0] bump_1_inc = kx_adv(bump_1, 1'b1);
+      wire [CNT_W-1:0] zero_inc = kx_adv({CNT_W{1'b0}}, 1'b1);
+
+      wire stored_loop = (stored != trip);
+      wire bump_0_loop = (bump_0 != trip);
+      wire bump_1_loop = (bump_1 != trip);
+      wire zero_loop = (trip != {CNT_W{1'b0}});
+
+      assign count[slot*CNT_W+:CNT_W] = chain ? {CNT_W{1'b0}} :
+                                        forward_1 ? bump_1 :
+                                        forward_0 ? bump_0 : stored;
+      assign count_inc[slot*CNT_W+:CNT_W] = chain ? zero_inc :
+                                            forward_1 ? bump_1_inc :
+                                            forward_0 ? bump_0_inc : stored_inc;
+      assign loop_dir[slot] = chain ? zero_loop :
+                              forward_1 ? bump_1_loop :
+                              forward_0 ? bump_0_loop : stored_loop;
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // P2 override and final direction
+  // --------------------------------------------------------------------------
+  // Everything below the main inputs is a select, to keep the late path short.
+  wire [SLOTS-1:0] override_raw;
+  wire [SLOTS-1:0] final_raw;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_override
+      wire [MCONF_W-1:0] main_conf = s_main_conf[slot*MCONF_W+:MCONF_W];
+      wire               main_low = ({1'b0, main_conf} < p2_conf_limit_reg);
+      wire               eligible = p2_hit_reg[slot] && p2_confident_reg[slot] && p2_ovr_ok_reg;
+
+      assign override_raw[slot] = eligible && main_low;
+      assign final_raw[slot] = override_raw[slot] ? loop_dir[slot] : s_main_dir[slot];
+    end
+  endgenerate
+
+  wire [SLOTS-1:0] live;
+  assign live[0] = p2_present_reg[0];
+  assign live[1] = p2_present_reg[1] && (!p2_present_reg[0] || !final_raw[0]);
+
+  wire [SLOTS-1:0] live_hit = live & p2_hit_reg;
+  wire [SLOTS-1:0] live_override = live & override_raw;
+
+  // --------------------------------------------------------------------------
+  // Response
+  // --------------------------------------------------------------------------
+  // Fields are held at 0 between responses so that no unreset state shows.
+  assign m_rsp_valid    = p2_valid_reg;
+  assign m_rsp_thread   = p2_valid_reg && p2_thread_reg;
+  assign m_rsp_ftq      = {FTQ_PTR_W{p2_valid_reg}} & p2_ftq_reg;
+  assign m_rsp_hit      = {SLOTS{p2_valid_reg}} & live_hit;
+  assign m_rsp_override = {SLOTS{p2_valid_reg}} & live_override;
+  assign m_rsp_loop_dir = {SLOTS{p2_valid_reg}} & live_hit & loop_dir;
+
+  // --------------------------------------------------------------------------
+  // Record and bump requests
+  // --------------------------------------------------------------------------
+  wire [SLOTS*CNT_W-1:0] count_new;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_bump
+      assign count_new[slot*CNT_W+:CNT_W] = final_raw[slot] ? count_inc[slot*CNT_W+:CNT_W] :
+                                                              {CNT_W{1'b0}};
+    end
+  endgenerate
+
+  assign pq_valid     = {SLOTS{p2_valid_reg}} & live_hit;
+  assign pq_thread    = p2_thread_reg;
+  assign pq_ftq       = p2_ftq_reg;
+  assign pq_entry     = p2_entry_reg;
+  assign pq_gen       = p2_gen_reg;
+  assign pq_old       = count;
+  assign pq_new       = count_new;
+  assign pq_loop_dir  = loop_dir;
+  assign pq_main_dir  = s_main_dir;
+  assign pq_override  = live_override;
+  assign pq_confident = p2_confident_reg;
+  assign pq_domain    = p2_domain_reg;
+  assign pq_dead      = {SLOTS{p2_dead_reg}};
+
+  // --------------------------------------------------------------------------
+  // Bump forwarding
+  // --------------------------------------------------------------------------
+  // pq_landed also covers a bump that only a flush of this cycle stopped,
+  // because the next request is ordered before that flush.
+  wire [SLOTS-1:0] forward_next = pq_landed;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fwd_valid_reg <= {SLOTS{1'b0}};
+    end else begin
+      fwd_valid_reg <= forward_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    fwd_entry_reg <= pq_entry;
+    fwd_gen_reg   <= pq_gen;
+    fwd_count_reg <= count_new;
+  end
+
+endmodule

@@ -1,0 +1,242 @@
+// ============================================================================
+// kx_table.v : Entry storage with lookup and training ports
+// ============================================================================
+
+`include "kx_params.vh"
+
+module kx_table #(
+    parameter SETS = `KX_SETS
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Lookup read, one row per slot
+    input  wire [       `KX_SLOTS*$clog2(SETS)-1:0] lk_set,
+    output wire [           `KX_SLOTS*`KX_WAYS-1:0] lk_valid,
+    output wire [           `KX_SLOTS*`KX_WAYS-1:0] lk_thread,
+    output wire [ `KX_SLOTS*`KX_WAYS*`KX_DOM_W-1:0] lk_domain,
+    output wire [ `KX_SLOTS*`KX_WAYS*`KX_TAG_W-1:0] lk_tag,
+    output wire [ `KX_SLOTS*`KX_WAYS*`KX_CNT_W-1:0] lk_trip,
+    output wire [`KX_SLOTS*`KX_WAYS*`KX_CONF_W-1:0] lk_conf,
+    output wire [           `KX_SLOTS*`KX_WAYS-1:0] lk_gen,
+
+    // Training read, one row per lane
+    input  wire [       `KX_LANES*$clog2(SETS)-1:0] tr_set,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] tr_valid,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] tr_thread,
+    output wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] tr_domain,
+    output wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] tr_tag,
+    output wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] tr_trip,
+    output wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] tr_conf,
+    output wire [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] tr_age,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] tr_gen,
+
+    // Training row write, one row per lane
+    input wire [                    `KX_LANES-1:0] tw_valid,
+    input wire [       `KX_LANES*$clog2(SETS)-1:0] tw_set,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_valid,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_thread,
+    input wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] tw_row_domain,
+    input wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] tw_row_tag,
+    input wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] tw_row_trip,
+    input wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] tw_row_conf,
+    input wire [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] tw_row_age,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_gen,
+
+    // Decoded flush
+    input wire                 fl_valid,
+    input wire [          1:0] fl_kind,
+    input wire                 fl_thread,
+    input wire [`KX_DOM_W-1:0] fl_domain,
+
+    // Current entry state
+    output wire [           SETS*`KX_WAYS-1:0] ent_valid,
+    output wire [           SETS*`KX_WAYS-1:0] ent_thread,
+    output wire [           SETS*`KX_WAYS-1:0] ent_gen,
+    output wire [ SETS*`KX_WAYS*`KX_DOM_W-1:0] ent_domain,
+    output wire [ SETS*`KX_WAYS*`KX_TAG_W-1:0] ent_tag,
+    output wire [ SETS*`KX_WAYS*`KX_CNT_W-1:0] ent_trip,
+    output wire [SETS*`KX_WAYS*`KX_CONF_W-1:0] ent_conf,
+    output wire [ SETS*`KX_WAYS*`KX_AGE_W-1:0] ent_age
+);
+
+  localparam SET_W = $clog2(SETS);
+  localparam FTQ_DEPTH = `KX_FTQ_DEPTH;
+  localparam FTQ_PTR_W = $clog2(FTQ_DEPTH) + 1;
+  localparam WAYS = `KX_WAYS;
+  localparam DOM_ROW_W = WAYS * `KX_DOM_W;
+  localparam TAG_ROW_W = WAYS * `KX_TAG_W;
+  localparam CNT_ROW_W = WAYS * `KX_CNT_W;
+  localparam CONF_ROW_W = WAYS * `KX_CONF_W;
+  localparam AGE_ROW_W = WAYS * `KX_AGE_W;
+  localparam READ_PORTS = `KX_SLOTS + `KX_LANES;
+
+  `include "kx_func.vh"
+
+  // --------------------------------------------------------------------------
+  // Storage
+  // --------------------------------------------------------------------------
+  reg  [                 WAYS-1:0] valid_reg                                            [0:SETS-1];
+  reg  [                 WAYS-1:0] gen_reg                                              [0:SETS-1];
+  reg  [                 WAYS-1:0] thread_reg                                           [0:SETS-1];
+  reg  [            DOM_ROW_W-1:0] domain_reg                                           [0:SETS-1];
+  reg  [            TAG_ROW_W-1:0] tag_reg                                              [0:SETS-1];
+  reg  [            CNT_ROW_W-1:0] trip_reg                                             [0:SETS-1];
+  reg  [           CONF_ROW_W-1:0] conf_reg                                             [0:SETS-1];
+  reg  [            AGE_ROW_W-1:0] age_reg                                              [0:SETS-1];
+
+  // --------------------------------------------------------------------------
+  // Write rows per lane
+  // --------------------------------------------------------------------------
+  wire [                SET_W-1:0] write_set_0 = tw_set[0+:SET_W];
+  wire [                SET_W-1:0] write_set_1 = tw_set[SET_W+:SET_W];
+
+  wire [                 WAYS-1:0] write_valid_0 = tw_row_valid[0+:WAYS];
+  wire [                 WAYS-1:0] write_valid_1 = tw_row_valid[WAYS+:WAYS];
+  wire [                 WAYS-1:0] write_gen_0 = tw_row_gen[0+:WAYS];
+  wire [                 WAYS-1:0] write_gen_1 = tw_row_gen[WAYS+:WAYS];
+  wire [                 WAYS-1:0] write_thread_0 = tw_row_thread[0+:WAYS];
+  wire [                 WAYS-1:0] write_thread_1 = tw_row_thread[WAYS+:WAYS];
+  wire [            DOM_ROW_W-1:0] write_domain_0 = tw_row_domain[0+:DOM_ROW_W];
+  wire [            DOM_ROW_W-1:0] write_domain_1 = tw_row_domain[DOM_ROW_W+:DOM_ROW_W];
+  wire [            TAG_ROW_W-1:0] write_tag_0 = tw_row_tag[0+:TAG_ROW_W];
+  wire [            TAG_ROW_W-1:0] write_tag_1 = tw_row_tag[TAG_ROW_W+:TAG_ROW_W];
+  wire [            CNT_ROW_W-1:0] write_trip_0 = tw_row_trip[0+:CNT_ROW_W];
+  wire [            CNT_ROW_W-1:0] write_trip_1 = tw_row_trip[CNT_ROW_W+:CNT_ROW_W];
+  wire [           CONF_ROW_W-1:0] write_conf_0 = tw_row_conf[0+:CONF_ROW_W];
+  wire [           CONF_ROW_W-1:0] write_conf_1 = tw_row_conf[CONF_ROW_W+:CONF_ROW_W];
+  wire [            AGE_ROW_W-1:0] write_age_0 = tw_row_age[0+:AGE_ROW_W];
+  wire [            AGE_ROW_W-1:0] write_age_1 = tw_row_age[AGE_ROW_W+:AGE_ROW_W];
+
+  // --------------------------------------------------------------------------
+  // Read ports
+  // --------------------------------------------------------------------------
+  // Ports 0 and 1 are the lookup slots, 2 and 3 the training lanes. Every
+  // port forwards the training rows of this cycle, lane 1 over lane 0, but
+  // not the flush, which the readers apply themselves.
+  wire [     READ_PORTS*SET_W-1:0] read_set = {tr_set, lk_set};
+  wire [      READ_PORTS*WAYS-1:0] read_valid;
+  wire [      READ_PORTS*WAYS-1:0] read_thread;
+  wire [      READ_PORTS*WAYS-1:0] read_gen;
+  wire [ READ_PORTS*DOM_ROW_W-1:0] read_domain;
+  wire [ READ_PORTS*TAG_ROW_W-1:0] read_tag;
+  wire [ READ_PORTS*CNT_ROW_W-1:0] read_trip;
+  wire [READ_PORTS*CONF_ROW_W-1:0] read_conf;
+  wire [  `KX_LANES*AGE_ROW_W-1:0] read_age;
+
+  genvar port;
+  generate
+    for (port = 0; port < READ_PORTS; port = port + 1) begin : g_read
+      wire [SET_W-1:0] set = read_set[port*SET_W+:SET_W];
+      wire bypass_0 = tw_valid[0] && (write_set_0 == set);
+      wire bypass_1 = tw_valid[1] && (write_set_1 == set);
+
+      assign read_valid[port*WAYS+:WAYS] = bypass_1 ? write_valid_1 :
+                                           bypass_0 ? write_valid_0 : valid_reg[set];
+      assign read_thread[port*WAYS+:WAYS] = bypass_1 ? write_thread_1 :
+                                            bypass_0 ? write_thread_0 : thread_reg[set];
+      assign read_gen[port*WAYS+:WAYS] = bypass_1 ? write_gen_1 :
+                                         bypass_0 ? write_gen_0 : gen_reg[set];
+      assign read_domain[port*DOM_ROW_W+:DOM_ROW_W] = bypass_1 ? write_domain_1 :
+                                                      bypass_0 ? write_domain_0 : domain_reg[set];
+      assign read_tag[port*TAG_ROW_W+:TAG_ROW_W] = bypass_1 ? write_tag_1 :
+                                                   bypass_0 ? write_tag_0 : tag_reg[set];
+      assign read_trip[port*CNT_ROW_W+:CNT_ROW_W] = bypass_1 ? write_trip_1 :
+                                                    bypass_0 ? write_trip_0 : trip_reg[set];
+      assign read_conf[port*CONF_ROW_W+:CONF_ROW_W] = bypass_1 ? write_conf_1 :
+                                                      bypass_0 ? write_conf_0 : conf_reg[set];
+
+      // Age is read by the training lanes only
+      if (port >= `KX_SLOTS) begin : g_age
+        assign read_age[(port-`KX_SLOTS)*AGE_ROW_W+:AGE_ROW_W] = bypass_1 ? write_age_1 :
+                                                                 bypass_0 ? write_age_0 :
+                                                                 age_reg[set];
+      end
+    end
+  endgenerate
+
+  assign lk_valid  = read_valid[0+:`KX_SLOTS*WAYS];
+  assign lk_thread = read_thread[0+:`KX_SLOTS*WAYS];
+  assign lk_gen    = read_gen[0+:`KX_SLOTS*WAYS];
+  assign lk_domain = read_domain[0+:`KX_SLOTS*DOM_ROW_W];
+  assign lk_tag    = read_tag[0+:`KX_SLOTS*TAG_ROW_W];
+  assign lk_trip   = read_trip[0+:`KX_SLOTS*CNT_ROW_W];
+  assign lk_conf   = read_conf[0+:`KX_SLOTS*CONF_ROW_W];
+
+  assign tr_valid  = read_valid[`KX_SLOTS*WAYS+:`KX_LANES*WAYS];
+  assign tr_thread = read_thread[`KX_SLOTS*WAYS+:`KX_LANES*WAYS];
+  assign tr_gen    = read_gen[`KX_SLOTS*WAYS+:`KX_LANES*WAYS];
+  assign tr_domain = read_domain[`KX_SLOTS*DOM_ROW_W+:`KX_LANES*DOM_ROW_W];
+  assign tr_tag    = read_tag[`KX_SLOTS*TAG_ROW_W+:`KX_LANES*TAG_ROW_W];
+  assign tr_trip   = read_trip[`KX_SLOTS*CNT_ROW_W+:`KX_LANES*CNT_ROW_W];
+  assign tr_conf   = read_conf[`KX_SLOTS*CONF_ROW_W+:`KX_LANES*CONF_ROW_W];
+  assign tr_age    = read_age;
+
+  // --------------------------------------------------------------------------
+  // Next state per set
+  // --------------------------------------------------------------------------
+  genvar set_index;
+  genvar way;
+  generate
+    for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin : g_set
+      wire write_0 = tw_valid[0] && (write_set_0 == set_index);
+      wire write_1 = tw_valid[1] && (write_set_1 == set_index);
+      wire write_any = write_0 || write_1;
+
+      wire [WAYS-1:0] valid_written = write_1 ? write_valid_1 :
+                                      write_0 ? write_valid_0 : valid_reg[set_index];
+      wire [WAYS-1:0] gen_written = write_1 ? write_gen_1 :
+                                    write_0 ? write_gen_0 : gen_reg[set_index];
+      wire [WAYS-1:0] thread_written = write_1 ? write_thread_1 :
+                                       write_0 ? write_thread_0 : thread_reg[set_index];
+      wire [DOM_ROW_W-1:0] domain_written = write_1 ? write_domain_1 :
+                                            write_0 ? write_domain_0 : domain_reg[set_index];
+      wire [WAYS-1:0] flushed;
+
+      // Flush after the write
+      for (way = 0; way < WAYS; way = way + 1) begin : g_way
+        assign flushed[way] = valid_written[way] && kx_flush_match(
+            fl_valid,
+            fl_kind,
+            fl_thread,
+            fl_domain,
+            thread_written[way],
+            domain_written[way*`KX_DOM_W+:`KX_DOM_W]
+        );
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_reg[set_index] <= {WAYS{1'b0}};
+          gen_reg[set_index]   <= {WAYS{1'b0}};
+        end else begin
+          valid_reg[set_index] <= valid_written & ~flushed;
+          gen_reg[set_index]   <= gen_written ^ flushed;
+        end
+      end
+
+      // Data fields have no reset
+      always @(posedge clk) begin
+        if (write_any) begin
+          thread_reg[set_index] <= thread_written;
+          domain_reg[set_index] <= domain_written;
+          tag_reg[set_index]    <= write_1 ? write_tag_1 : write_tag_0;
+          trip_reg[set_index]   <= write_1 ? write_trip_1 : write_trip_0;
+          conf_reg[set_index]   <= write_1 ? write_conf_1 : write_conf_0;
+          age_reg[set_index]    <= write_1 ? write_age_1 : write_age_0;
+        end
+      end
+
+      // Flattened entry arrays
+      assign ent_valid[set_index*WAYS+:WAYS] = valid_reg[set_index];
+      assign ent_gen[set_index*WAYS+:WAYS] = gen_reg[set_index];
+      assign ent_thread[set_index*WAYS+:WAYS] = thread_reg[set_index];
+      assign ent_domain[set_index*DOM_ROW_W+:DOM_ROW_W] = domain_reg[set_index];
+      assign ent_tag[set_index*TAG_ROW_W+:TAG_ROW_W] = tag_reg[set_index];
+      assign ent_trip[set_index*CNT_ROW_W+:CNT_ROW_W] = trip_reg[set_index];
+      assign ent_conf[set_index*CONF_ROW_W+:CONF_ROW_W] = conf_reg[set_index];
+      assign ent_age[set_index*AGE_ROW_W+:AGE_ROW_W] = age_reg[set_index];
+    end
+  endgenerate
+
+endmodule
