@@ -1,0 +1,293 @@
+// ============================================================================
+// kx_spec_chk.sv : Log, rewind budget and count invariant checker
+// ============================================================================
+
+`include "kx_params.vh"
+
+module kx_spec_chk #(
+    parameter SETS      = `KX_SETS,
+    parameter FTQ_DEPTH = `KX_FTQ_DEPTH,
+    parameter LOG_DEPTH = `KX_LOG_DEPTH,
+    parameter LOG_BANKS = `KX_LOG_BANKS,
+    parameter REC_W     = $clog2(FTQ_DEPTH) + $clog2(SETS) + `KX_CNT_W + `KX_DOM_W + 10
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Entry state
+    input logic [SETS*`KX_WAYS-1:0] ent_valid,
+    input logic [SETS*`KX_WAYS-1:0] ent_gen,
+    input logic [SETS*`KX_WAYS*`KX_CNT_W-1:0] spec_reg,
+    input logic [SETS*`KX_WAYS*`KX_CNT_W-1:0] commit_reg,
+
+    // Log state, thread 0 and thread 1
+    input logic [$clog2(LOG_DEPTH)-1:0] head0,
+    input logic [$clog2(LOG_DEPTH)-1:0] tail0,
+    input logic [$clog2(LOG_DEPTH+1)-1:0] occ0,
+    input logic [LOG_DEPTH*REC_W-1:0] rec0,
+    input logic [LOG_DEPTH-1:0] dead0,
+    input logic [`KX_SLOTS-1:0] app0,
+    input logic [1:0] ret0,
+    input logic [$clog2(LOG_BANKS+1)-1:0] pop0,
+    input logic [$clog2(LOG_DEPTH)-1:0] head1,
+    input logic [$clog2(LOG_DEPTH)-1:0] tail1,
+    input logic [$clog2(LOG_DEPTH+1)-1:0] occ1,
+    input logic [LOG_DEPTH*REC_W-1:0] rec1,
+    input logic [LOG_DEPTH-1:0] dead1,
+    input logic [`KX_SLOTS-1:0] app1,
+    input logic [1:0] ret1,
+    input logic [$clog2(LOG_BANKS+1)-1:0] pop1,
+
+    // Rewind
+    input logic rdr_valid,
+    input logic rewind_busy,
+    input logic run,
+    input logic run_thread,
+    input logic finish,
+
+    // Commit pipeline and kills
+    input logic [`KX_LANES-1:0] t1_retire,
+    input logic [`KX_LANES-1:0] t2_ccnt_we,
+    input logic [`KX_LANES*($clog2(SETS)+2)-1:0] t2_ccnt_entry,
+    input logic [`KX_LANES*`KX_CNT_W-1:0] t2_ccnt_value,
+    input logic [`KX_LANES-1:0] t2_kill_valid,
+    input logic [`KX_LANES-1:0] t2_alloc_valid,
+    input logic fl_valid
+);
+
+  localparam ENTRIES = SETS * `KX_WAYS;
+  localparam ENTRY_W = $clog2(SETS) + 2;
+  localparam FTQ_PTR_W = $clog2(FTQ_DEPTH) + 1;
+  localparam CNT_W = `KX_CNT_W;
+  localparam DOM_W = `KX_DOM_W;
+  localparam POS_W = $clog2(LOG_DEPTH);
+  localparam LOG_CNT_W = $clog2(LOG_DEPTH + 1);
+  localparam CYCLE_W = 16;
+
+  localparam R_DOM = 0;
+  localparam R_FDIR = R_DOM + DOM_W;
+  localparam R_CONF = R_FDIR + 1;
+  localparam R_OVR = R_CONF + 1;
+  localparam R_MAIN = R_OVR + 1;
+  localparam R_LOOP = R_MAIN + 1;
+  localparam R_OLD = R_LOOP + 1;
+  localparam R_GEN = R_OLD + CNT_W;
+  localparam R_ENTRY = R_GEN + 1;
+  localparam R_SLOT = R_ENTRY + ENTRY_W;
+  localparam R_FTQ = R_SLOT + 1;
+
+  initial begin
+    assert_record_width :
+    assert (REC_W == R_FTQ + FTQ_PTR_W)
+    else $fatal(1, "REC_W %0d does not match the record layout", REC_W);
+  end
+
+  function automatic logic [CNT_W-1:0] adv(input logic [CNT_W-1:0] count, input logic taken);
+    if (!taken) return '0;
+    if (count == `KX_CNT_MAX) return count;
+    return count + 1'b1;
+  endfunction
+
+  function automatic logic [POS_W-1:0] pos_step(input logic [POS_W-1:0] pos, input int delta);
+    int sum;
+    sum = int'(pos) + delta;
+    if (sum >= LOG_DEPTH) sum = sum - LOG_DEPTH;
+    return sum[POS_W-1:0];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Log as a FIFO
+  // --------------------------------------------------------------------------
+  logic [LOG_CNT_W-1:0] app_num0;
+  logic [LOG_CNT_W-1:0] app_num1;
+
+  assign app_num0 = LOG_CNT_W'(app0[0]) + LOG_CNT_W'(app0[1]);
+  assign app_num1 = LOG_CNT_W'(app1[0]) + LOG_CNT_W'(app1[1]);
+
+  assert_occ_range :
+  assert property (@(posedge clk) disable iff (!rst_n) (occ0 <= LOG_DEPTH) && (occ1 <= LOG_DEPTH));
+
+  assert_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n) (pos_step(
+      head0, int'(occ0) % LOG_DEPTH
+  ) == tail0) && (pos_step(
+      head1, int'(occ1) % LOG_DEPTH
+  ) == tail1));
+
+  assert_no_append_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (int'(occ0) + int'(app_num0) <= LOG_DEPTH) && (int'(occ1) + int'(app_num1) <= LOG_DEPTH));
+
+  assert_retire_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (int'(ret0) + int'(pop0) <= int'(occ0)) && (int'(ret1) + int'(pop1) <= int'(occ1)));
+
+  assert_no_append_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run |-> (run_thread ? (app1 == '0) : (app0 == '0)));
+
+  assert_pop_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((pop0 != '0) |-> (run && !run_thread)) and ((pop1 != '0) |-> (run && run_thread)));
+
+  // --------------------------------------------------------------------------
+  // Rewind budget
+  // --------------------------------------------------------------------------
+  // Only a rewind that starts from idle and sees no further redirect is
+  // measured. Merged and pending redirects have no bound of their own.
+  logic [CYCLE_W-1:0] busy_cycles;
+  logic [CYCLE_W-1:0] removed;
+  logic               alone;
+  logic [CYCLE_W-1:0] budget;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_cycles <= '0;
+      removed     <= '0;
+      alone       <= 1'b0;
+    end else if (!rewind_busy) begin
+      busy_cycles <= '0;
+      removed     <= CYCLE_W'(pop0) + CYCLE_W'(pop1);
+      alone       <= 1'b1;
+    end else begin
+      busy_cycles <= busy_cycles + 1'b1;
+      removed     <= removed + CYCLE_W'(pop0) + CYCLE_W'(pop1);
+      if (rdr_valid) begin
+        alone <= 1'b0;
+      end
+    end
+  end
+
+  assign budget = CYCLE_W'((int'(removed) + LOG_BANKS - 1) / LOG_BANKS + 2);
+
+  assert_rewind_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rewind_busy && alone && !rdr_valid) |-> (busy_cycles < budget));
+
+  // --------------------------------------------------------------------------
+  // Count invariant after a rewind
+  // --------------------------------------------------------------------------
+  // Checked in the cycle after the finish, on register state, when no other
+  // rewind starts. A waiting rewind may still owe a correction, and a T1
+  // record, a kill or a flush leaves an entry between the log and the
+  // committed count, so those cycles are skipped.
+  logic                     finish_seen;
+  logic [ENTRIES*CNT_W-1:0] expect_count;
+  logic                     count_ok;
+  int                       bad_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      finish_seen <= 1'b0;
+    end else begin
+      finish_seen <= finish;
+    end
+  end
+
+  always_comb begin
+    logic [  REC_W-1:0] rec;
+    logic [ENTRY_W-1:0] entry;
+    logic [  POS_W-1:0] pos;
+
+    rec = '0;
+    entry = '0;
+    count_ok = 1'b1;
+    bad_entry = 0;
+    expect_count = commit_reg;
+    for (int lane = 0; lane < `KX_LANES; lane++) begin
+      if (t2_ccnt_we[lane]) begin
+        expect_count[t2_ccnt_entry[lane*ENTRY_W+:ENTRY_W]*CNT_W+:CNT_W] =
+            t2_ccnt_value[lane*CNT_W+:CNT_W];
+      end
+    end
+
+    pos = head0;
+    for (int index = 0; index < LOG_DEPTH; index++) begin
+      if (index < int'(occ0)) begin
+        rec   = rec0[pos*REC_W+:REC_W];
+        entry = rec[R_ENTRY+:ENTRY_W];
+        if (!dead0[pos] && (rec[R_GEN] == ent_gen[entry])) begin
+          expect_count[entry*CNT_W+:CNT_W] = adv(expect_count[entry*CNT_W+:CNT_W], rec[R_FDIR]);
+        end
+      end
+      pos = pos_step(pos, 1);
+    end
+
+    pos = head1;
+    for (int index = 0; index < LOG_DEPTH; index++) begin
+      if (index < int'(occ1)) begin
+        rec   = rec1[pos*REC_W+:REC_W];
+        entry = rec[R_ENTRY+:ENTRY_W];
+        if (!dead1[pos] && (rec[R_GEN] == ent_gen[entry])) begin
+          expect_count[entry*CNT_W+:CNT_W] = adv(expect_count[entry*CNT_W+:CNT_W], rec[R_FDIR]);
+        end
+      end
+      pos = pos_step(pos, 1);
+    end
+
+    count_ok  = 1'b1;
+    bad_entry = 0;
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (ent_valid[index] &&
+          (spec_reg[index*CNT_W+:CNT_W] != expect_count[index*CNT_W+:CNT_W])) begin
+        count_ok  = 1'b0;
+        bad_entry = index;
+      end
+    end
+  end
+
+  assert_count_invariant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (finish_seen && !run && (t1_retire == '0) && (t2_kill_valid == '0) && (t2_alloc_valid == '0) &&
+       !fl_valid) |-> count_ok)
+  else
+    $error(
+        "entry %0d spec %0d, commit and log give %0d",
+        bad_entry,
+        spec_reg[bad_entry*CNT_W+:CNT_W],
+        expect_count[bad_entry*CNT_W+:CNT_W]
+    );
+
+endmodule
+
+bind kx_top kx_spec_chk #(
+    .SETS     (SETS),
+    .FTQ_DEPTH(FTQ_DEPTH),
+    .LOG_DEPTH(LOG_DEPTH),
+    .LOG_BANKS(LOG_BANKS)
+) u_kx_spec_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ent_valid     (u_table.ent_valid),
+    .ent_gen       (u_spec.ent_gen),
+    .spec_reg      (u_spec.spec_reg),
+    .commit_reg    (u_spec.commit_reg),
+    .head0         (u_spec.gen_log[0].u_log.head_reg),
+    .tail0         (u_spec.gen_log[0].u_log.tail_reg),
+    .occ0          (u_spec.gen_log[0].u_log.occ_reg),
+    .rec0          (u_spec.gen_log[0].u_log.rec_reg),
+    .dead0         (u_spec.gen_log[0].u_log.dead_reg),
+    .app0          (u_spec.gen_log[0].u_log.app_valid),
+    .ret0          (u_spec.gen_log[0].u_log.ret_num),
+    .pop0          (u_spec.gen_log[0].u_log.pop_num),
+    .head1         (u_spec.gen_log[1].u_log.head_reg),
+    .tail1         (u_spec.gen_log[1].u_log.tail_reg),
+    .occ1          (u_spec.gen_log[1].u_log.occ_reg),
+    .rec1          (u_spec.gen_log[1].u_log.rec_reg),
+    .dead1         (u_spec.gen_log[1].u_log.dead_reg),
+    .app1          (u_spec.gen_log[1].u_log.app_valid),
+    .ret1          (u_spec.gen_log[1].u_log.ret_num),
+    .pop1          (u_spec.gen_log[1].u_log.pop_num),
+    .rdr_valid     (u_spec.rdr_valid),
+    .rewind_busy   (u_spec.rewind_busy),
+    .run           (u_spec.u_rewind.run_reg),
+    .run_thread    (u_spec.u_rewind.run_thread_reg),
+    .finish        (u_spec.u_rewind.finish_now),
+    .t1_retire     (u_spec.t1_retire),
+    .t2_ccnt_we    (u_spec.t2_ccnt_we),
+    .t2_ccnt_entry (u_spec.t2_ccnt_entry),
+    .t2_ccnt_value (u_spec.t2_ccnt_value),
+    .t2_kill_valid (u_spec.t2_kill_valid),
+    .t2_alloc_valid(u_spec.t2_alloc_valid),
+    .fl_valid      (u_spec.fl_valid)
+);

@@ -1,0 +1,495 @@
+// ============================================================================
+// kx_spec.v : Speculative and committed counts, logs and rewind
+// ============================================================================
+
+`include "kx_params.vh"
+
+module kx_spec #(
+    parameter SETS      = `KX_SETS,
+    parameter FTQ_DEPTH = `KX_FTQ_DEPTH,
+    parameter LOG_DEPTH = `KX_LOG_DEPTH,
+    parameter LOG_BANKS = `KX_LOG_BANKS
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // P1 count read
+    input  wire [      `KX_SLOTS*$clog2(SETS)-1:0] cr_set,
+    output wire [`KX_SLOTS*`KX_WAYS*`KX_CNT_W-1:0] cr_spec,
+
+    // P2 record and bump
+    input  wire [                 `KX_SLOTS-1:0] pq_valid,
+    input  wire                                  pq_thread,
+    input  wire [       $clog2(FTQ_DEPTH)+1-1:0] pq_ftq,
+    input  wire [`KX_SLOTS*($clog2(SETS)+2)-1:0] pq_entry,
+    input  wire [                 `KX_SLOTS-1:0] pq_gen,
+    input  wire [       `KX_SLOTS*`KX_CNT_W-1:0] pq_old,
+    input  wire [       `KX_SLOTS*`KX_CNT_W-1:0] pq_new,
+    input  wire [                 `KX_SLOTS-1:0] pq_loop_dir,
+    input  wire [                 `KX_SLOTS-1:0] pq_main_dir,
+    input  wire [                 `KX_SLOTS-1:0] pq_override,
+    input  wire [                 `KX_SLOTS-1:0] pq_confident,
+    input  wire [                 `KX_DOM_W-1:0] pq_domain,
+    input  wire [                 `KX_SLOTS-1:0] pq_dead,
+    output wire [                 `KX_SLOTS-1:0] pq_landed,
+
+    // Commit, cycle C
+    input wire [                      `KX_LANES-1:0] cmt_valid,
+    input wire [                      `KX_LANES-1:0] cmt_thread,
+    input wire [`KX_LANES*($clog2(FTQ_DEPTH)+1)-1:0] cmt_ftq,
+    input wire [                      `KX_LANES-1:0] cmt_slot,
+
+    // Redirect
+    input wire                           rdr_valid,
+    input wire                           rdr_thread,
+    input wire [$clog2(FTQ_DEPTH)+1-1:0] rdr_ftq,
+    input wire                           rdr_slot,
+    input wire                           rdr_mispredict,
+    input wire                           rdr_taken,
+
+    // T1 retire results
+    output wire [                 `KX_LANES-1:0] t1_retire,
+    output wire [                 `KX_LANES-1:0] t1_orphan,
+    output wire [`KX_LANES*($clog2(SETS)+2)-1:0] t1_rec_entry,
+    output wire [                 `KX_LANES-1:0] t1_rec_gen,
+    output wire [       `KX_LANES*`KX_CNT_W-1:0] t1_rec_old,
+    output wire [                 `KX_LANES-1:0] t1_rec_loop_dir,
+    output wire [                 `KX_LANES-1:0] t1_rec_main_dir,
+    output wire [                 `KX_LANES-1:0] t1_rec_override,
+    output wire [                 `KX_LANES-1:0] t1_rec_confident,
+    output wire [                 `KX_LANES-1:0] t1_rec_dead,
+    output wire [       `KX_LANES*`KX_CNT_W-1:0] t1_commit_count,
+
+    // T2 count writes and kills
+    input wire [                 `KX_LANES-1:0] t2_ccnt_we,
+    input wire [`KX_LANES*($clog2(SETS)+2)-1:0] t2_ccnt_entry,
+    input wire [       `KX_LANES*`KX_CNT_W-1:0] t2_ccnt_value,
+    input wire [                 `KX_LANES-1:0] t2_kill_valid,
+    input wire [`KX_LANES*($clog2(SETS)+2)-1:0] t2_kill_entry,
+    input wire [                 `KX_LANES-1:0] t2_alloc_valid,
+
+    // Flush and generations
+    input wire                     fl_valid,
+    input wire [              1:0] fl_kind,
+    input wire                     fl_thread,
+    input wire [    `KX_DOM_W-1:0] fl_domain,
+    input wire [SETS*`KX_WAYS-1:0] ent_gen,
+
+    // Status and observation
+    output wire                                       rewind_busy,
+    output wire [                    `KX_THREADS-1:0] pending,
+    output wire [`KX_THREADS*$clog2(LOG_DEPTH+1)-1:0] log_free,
+    output wire [`KX_THREADS*$clog2(LOG_DEPTH+1)-1:0] log_occ,
+    output wire [        SETS*`KX_WAYS*`KX_CNT_W-1:0] ent_spec,
+    output wire [        SETS*`KX_WAYS*`KX_CNT_W-1:0] ent_commit
+);
+
+  localparam WAYS = `KX_WAYS;
+  localparam SET_W = $clog2(SETS);
+  localparam ENTRY_W = SET_W + `KX_WAY_W;
+  localparam ENTRIES = SETS * WAYS;
+  localparam FTQ_PTR_W = $clog2(FTQ_DEPTH) + 1;
+  localparam CNT_W = `KX_CNT_W;
+  localparam DOM_W = `KX_DOM_W;
+  localparam POS_W = $clog2(LOG_DEPTH);
+  localparam LOG_CNT_W = $clog2(LOG_DEPTH + 1);
+  localparam BANK_CNT_W = $clog2(LOG_BANKS + 1);
+
+  // --------------------------------------------------------------------------
+  // Record layout
+  // --------------------------------------------------------------------------
+  localparam R_DOM = 0;
+  localparam R_FDIR = R_DOM + DOM_W;
+  localparam R_CONF = R_FDIR + 1;
+  localparam R_OVR = R_CONF + 1;
+  localparam R_MAIN = R_OVR + 1;
+  localparam R_LOOP = R_MAIN + 1;
+  localparam R_OLD = R_LOOP + 1;
+  localparam R_GEN = R_OLD + CNT_W;
+  localparam R_ENTRY = R_GEN + 1;
+  localparam R_SLOT = R_ENTRY + ENTRY_W;
+  localparam R_FTQ = R_SLOT + 1;
+  localparam REC_W = R_FTQ + FTQ_PTR_W;
+
+  `include "kx_func.vh"
+
+  function automatic kill_hit;
+    input [ENTRY_W-1:0] entry;
+    input thread;
+    input [DOM_W-1:0] domain;
+    begin
+      kill_hit = (t2_kill_valid[0] && (t2_kill_entry[0+:ENTRY_W] == entry)) ||
+                 (t2_kill_valid[1] && (t2_kill_entry[ENTRY_W+:ENTRY_W] == entry)) ||
+                 kx_flush_match(fl_valid, fl_kind, fl_thread, fl_domain, thread, domain);
+    end
+  endfunction
+
+  function automatic entry_kill_hit;
+    input [ENTRY_W-1:0] entry;
+    begin
+      entry_kill_hit = (t2_kill_valid[0] && (t2_kill_entry[0+:ENTRY_W] == entry)) ||
+                       (t2_kill_valid[1] && (t2_kill_entry[ENTRY_W+:ENTRY_W] == entry));
+    end
+  endfunction
+
+  function automatic alloc_hit;
+    input [ENTRY_W-1:0] entry;
+    begin
+      alloc_hit = (t2_alloc_valid[0] && (t2_kill_entry[0+:ENTRY_W] == entry)) ||
+                  (t2_alloc_valid[1] && (t2_kill_entry[ENTRY_W+:ENTRY_W] == entry));
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Counts
+  // --------------------------------------------------------------------------
+  // Counts are data. An allocation resets both before the entry is valid.
+  reg [ENTRIES*CNT_W-1:0] spec_reg;
+  reg [ENTRIES*CNT_W-1:0] commit_reg;
+
+  // --------------------------------------------------------------------------
+  // Logs
+  // --------------------------------------------------------------------------
+  wire [`KX_THREADS*POS_W-1:0] log_tail;
+  wire [`KX_THREADS*2*REC_W-1:0] hd_rec;
+  wire [`KX_THREADS*2-1:0] hd_dead;
+  wire [`KX_THREADS*LOG_BANKS*REC_W-1:0] grp_rec;
+  wire [`KX_THREADS*LOG_BANKS-1:0] grp_dead;
+  wire [`KX_THREADS*2-1:0] log_ret;
+  wire [`KX_THREADS*BANK_CNT_W-1:0] pop_num;
+  wire [`KX_THREADS-1:0] fdir_we;
+  wire [POS_W-1:0] fdir_pos;
+  wire fdir_value;
+
+  genvar log_thread;
+  generate
+    for (log_thread = 0; log_thread < `KX_THREADS; log_thread = log_thread + 1) begin : gen_log
+      wire [`KX_SLOTS-1:0] app_valid = pq_valid & {`KX_SLOTS{pq_thread == log_thread}};
+
+      kx_spec_log #(
+          .THREAD   (log_thread),
+          .SETS     (SETS),
+          .FTQ_DEPTH(FTQ_DEPTH),
+          .LOG_DEPTH(LOG_DEPTH),
+          .LOG_BANKS(LOG_BANKS),
+          .REC_W    (REC_W)
+      ) u_log (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .app_valid    (app_valid),
+          .app_ftq      (pq_ftq),
+          .app_entry    (pq_entry),
+          .app_gen      (pq_gen),
+          .app_old      (pq_old),
+          .app_loop_dir (pq_loop_dir),
+          .app_main_dir (pq_main_dir),
+          .app_override (pq_override),
+          .app_confident(pq_confident),
+          .app_domain   (pq_domain),
+          .app_dead     (pq_dead),
+          .kill_valid   (t2_kill_valid),
+          .kill_entry   (t2_kill_entry),
+          .fl_valid     (fl_valid),
+          .fl_kind      (fl_kind),
+          .fl_thread    (fl_thread),
+          .fl_domain    (fl_domain),
+          .ret_num      (log_ret[log_thread*2+:2]),
+          .pop_num      (pop_num[log_thread*BANK_CNT_W+:BANK_CNT_W]),
+          .fdir_we      (fdir_we[log_thread]),
+          .fdir_pos     (fdir_pos),
+          .fdir_value   (fdir_value),
+          .tail_pos     (log_tail[log_thread*POS_W+:POS_W]),
+          .occ          (log_occ[log_thread*LOG_CNT_W+:LOG_CNT_W]),
+          .free         (log_free[log_thread*LOG_CNT_W+:LOG_CNT_W]),
+          .hd_rec       (hd_rec[log_thread*2*REC_W+:2*REC_W]),
+          .hd_dead      (hd_dead[log_thread*2+:2]),
+          .grp_rec      (grp_rec[log_thread*LOG_BANKS*REC_W+:LOG_BANKS*REC_W]),
+          .grp_dead     (grp_dead[log_thread*LOG_BANKS+:LOG_BANKS])
+      );
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Retire, cycle C
+  // --------------------------------------------------------------------------
+  // Lane 1 looks one record further when lane 0 took the head of its thread.
+  wire lane0_thread = cmt_thread[0];
+  wire lane1_thread = cmt_thread[1];
+  wire [FTQ_PTR_W-1:0] lane0_ftq = cmt_ftq[0+:FTQ_PTR_W];
+  wire [FTQ_PTR_W-1:0] lane1_ftq = cmt_ftq[FTQ_PTR_W+:FTQ_PTR_W];
+
+  wire [LOG_CNT_W-1:0] lane0_occ = log_occ[lane0_thread*LOG_CNT_W+:LOG_CNT_W];
+  wire [LOG_CNT_W-1:0] lane1_occ = log_occ[lane1_thread*LOG_CNT_W+:LOG_CNT_W];
+  wire [REC_W-1:0] lane0_rec = hd_rec[lane0_thread*2*REC_W+:REC_W];
+  wire lane0_dead = hd_dead[lane0_thread*2];
+
+  wire lane0_avail = cmt_valid[0] && (lane0_occ != {LOG_CNT_W{1'b0}});
+  wire lane0_match = lane0_avail && (lane0_rec[R_FTQ+:FTQ_PTR_W] == lane0_ftq) &&
+                     (lane0_rec[R_SLOT] == cmt_slot[0]);
+  wire lane0_orphan = lane0_avail && !lane0_match && kx_point_younger(
+      lane0_ftq, cmt_slot[0], lane0_rec[R_FTQ+:FTQ_PTR_W], lane0_rec[R_SLOT]
+  );
+  wire lane0_take = lane0_match || lane0_orphan;
+
+  wire lane1_after = lane0_take && (lane1_thread == lane0_thread);
+  wire [REC_W-1:0] lane1_rec = hd_rec[(lane1_thread*2+lane1_after)*REC_W+:REC_W];
+  wire lane1_dead = hd_dead[lane1_thread*2+lane1_after];
+  wire lane1_avail = cmt_valid[1] && (lane1_occ > {{(LOG_CNT_W - 1) {1'b0}}, lane1_after});
+  wire lane1_match = lane1_avail && (lane1_rec[R_FTQ+:FTQ_PTR_W] == lane1_ftq) &&
+                     (lane1_rec[R_SLOT] == cmt_slot[1]);
+  wire lane1_orphan = lane1_avail && !lane1_match && kx_point_younger(
+      lane1_ftq, cmt_slot[1], lane1_rec[R_FTQ+:FTQ_PTR_W], lane1_rec[R_SLOT]
+  );
+  wire lane1_take = lane1_match || lane1_orphan;
+
+  assign log_ret[0+:2] = {1'b0, lane0_take && !lane0_thread} + {1'b0, lane1_take && !lane1_thread};
+  assign log_ret[2+:2] = {1'b0, lane0_take && lane0_thread} + {1'b0, lane1_take && lane1_thread};
+
+  // --------------------------------------------------------------------------
+  // T1 record registers
+  // --------------------------------------------------------------------------
+  reg [`KX_LANES-1:0] t1_retire_reg;
+  reg [`KX_LANES-1:0] t1_orphan_reg;
+  reg [`KX_LANES*REC_W-1:0] t1_rec_reg;
+  reg [`KX_LANES-1:0] t1_dead_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t1_retire_reg <= {`KX_LANES{1'b0}};
+      t1_orphan_reg <= {`KX_LANES{1'b0}};
+    end else begin
+      t1_retire_reg <= {lane1_match, lane0_match};
+      t1_orphan_reg <= {lane1_orphan, lane0_orphan};
+    end
+  end
+
+  // Read out from the old position in C, before an append can reuse it
+  always @(posedge clk) begin
+    t1_rec_reg  <= {lane1_rec, lane0_rec};
+    t1_dead_reg <= {lane1_dead, lane0_dead};
+  end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < `KX_LANES; lane = lane + 1) begin : gen_t1
+      wire [  REC_W-1:0] rec = t1_rec_reg[lane*REC_W+:REC_W];
+      wire [ENTRY_W-1:0] entry = rec[R_ENTRY+:ENTRY_W];
+      reg  [  CNT_W-1:0] count;
+
+      // Committed count with this cycle's T2 writes passed through
+      always @* begin
+        count = commit_reg[entry*CNT_W+:CNT_W];
+        if (t2_ccnt_we[0] && (t2_ccnt_entry[0+:ENTRY_W] == entry)) begin
+          count = t2_ccnt_value[0+:CNT_W];
+        end
+        if (t2_ccnt_we[1] && (t2_ccnt_entry[ENTRY_W+:ENTRY_W] == entry)) begin
+          count = t2_ccnt_value[CNT_W+:CNT_W];
+        end
+        if (alloc_hit(entry)) begin
+          count = {CNT_W{1'b0}};
+        end
+      end
+
+      // Flushes of the T1 cycle are younger than the commit and do not count
+      assign t1_rec_dead[lane] = t1_dead_reg[lane] ||
+                                 (t2_kill_valid[0] && (t2_kill_entry[0+:ENTRY_W] == entry)) ||
+                                 (t2_kill_valid[1] && (t2_kill_entry[ENTRY_W+:ENTRY_W] == entry));
+      assign t1_rec_entry[lane*ENTRY_W+:ENTRY_W] = entry;
+      assign t1_rec_gen[lane] = rec[R_GEN];
+      assign t1_rec_old[lane*CNT_W+:CNT_W] = rec[R_OLD+:CNT_W];
+      assign t1_rec_loop_dir[lane] = rec[R_LOOP];
+      assign t1_rec_main_dir[lane] = rec[R_MAIN];
+      assign t1_rec_override[lane] = rec[R_OVR];
+      assign t1_rec_confident[lane] = rec[R_CONF];
+      assign t1_commit_count[lane*CNT_W+:CNT_W] = count;
+    end
+  endgenerate
+
+  assign t1_retire = t1_retire_reg;
+  assign t1_orphan = t1_orphan_reg;
+
+  // --------------------------------------------------------------------------
+  // Rewind engine
+  // --------------------------------------------------------------------------
+  wire [LOG_BANKS-1:0] undo_we;
+  wire [LOG_BANKS*ENTRY_W-1:0] undo_entry;
+  wire [LOG_BANKS*CNT_W-1:0] undo_value;
+  wire corr_we;
+  wire [ENTRY_W-1:0] corr_entry;
+  wire [CNT_W-1:0] corr_value;
+
+  kx_spec_rewind #(
+      .SETS     (SETS),
+      .FTQ_DEPTH(FTQ_DEPTH),
+      .LOG_DEPTH(LOG_DEPTH),
+      .LOG_BANKS(LOG_BANKS),
+      .REC_W    (REC_W)
+  ) u_rewind (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rdr_valid     (rdr_valid),
+      .rdr_thread    (rdr_thread),
+      .rdr_ftq       (rdr_ftq),
+      .rdr_slot      (rdr_slot),
+      .rdr_mispredict(rdr_mispredict),
+      .rdr_taken     (rdr_taken),
+      .grp_rec       (grp_rec),
+      .grp_dead      (grp_dead),
+      .log_tail      (log_tail),
+      .log_occ       (log_occ),
+      .log_ret       (log_ret),
+      .ho_valid      ({lane1_match, lane0_match}),
+      .ho_thread     (cmt_thread),
+      .ho_ftq        (cmt_ftq),
+      .ho_slot       (cmt_slot),
+      .ho_entry      ({lane1_rec[R_ENTRY+:ENTRY_W], lane0_rec[R_ENTRY+:ENTRY_W]}),
+      .ho_gen        ({lane1_rec[R_GEN], lane0_rec[R_GEN]}),
+      .ho_old        ({lane1_rec[R_OLD+:CNT_W], lane0_rec[R_OLD+:CNT_W]}),
+      .ho_domain     ({lane1_rec[R_DOM+:DOM_W], lane0_rec[R_DOM+:DOM_W]}),
+      .ho_dead       ({lane1_dead, lane0_dead}),
+      .kill_valid    (t2_kill_valid),
+      .kill_entry    (t2_kill_entry),
+      .fl_valid      (fl_valid),
+      .fl_kind       (fl_kind),
+      .fl_thread     (fl_thread),
+      .fl_domain     (fl_domain),
+      .ent_gen       (ent_gen),
+      .pop_num       (pop_num),
+      .fdir_we       (fdir_we),
+      .fdir_pos      (fdir_pos),
+      .fdir_value    (fdir_value),
+      .undo_we       (undo_we),
+      .undo_entry    (undo_entry),
+      .undo_value    (undo_value),
+      .corr_we       (corr_we),
+      .corr_entry    (corr_entry),
+      .corr_value    (corr_value),
+      .rewind_busy   (rewind_busy),
+      .pending       (pending)
+  );
+
+  // --------------------------------------------------------------------------
+  // Bump qualification
+  // --------------------------------------------------------------------------
+  reg [`KX_SLOTS-1:0] bump_we;
+  reg [`KX_SLOTS-1:0] bump_fwd;
+  reg [`KX_SLOTS-1:0] bump_blocked;
+  integer slot;
+  integer rec_index;
+
+  always @* begin
+    for (slot = 0; slot < `KX_SLOTS; slot = slot + 1) begin
+      bump_we[slot] = pq_valid[slot] && !pq_dead[slot] &&
+          !kill_hit(pq_entry[slot*ENTRY_W+:ENTRY_W], pq_thread, pq_domain) &&
+          (pq_gen[slot] == ent_gen[pq_entry[slot*ENTRY_W+:ENTRY_W]]);
+      bump_fwd[slot] = pq_valid[slot] && !pq_dead[slot] &&
+          !entry_kill_hit(pq_entry[slot*ENTRY_W+:ENTRY_W]) &&
+          (pq_gen[slot] == ent_gen[pq_entry[slot*ENTRY_W+:ENTRY_W]]);
+      bump_blocked[slot] = alloc_hit(pq_entry[slot*ENTRY_W+:ENTRY_W]) ||
+          (corr_we && (corr_entry == pq_entry[slot*ENTRY_W+:ENTRY_W]));
+      for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
+        if (undo_we[rec_index] &&
+            (undo_entry[rec_index*ENTRY_W+:ENTRY_W] == pq_entry[slot*ENTRY_W+:ENTRY_W])) begin
+          bump_blocked[slot] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A flush of this cycle is ordered after the request now in P1, which must
+  // still see the bump, so the forwarding flag ignores the flush.
+  assign pq_landed[1] = bump_fwd[1] && !bump_blocked[1];
+  assign pq_landed[0] = bump_fwd[0] && !bump_blocked[0] &&
+                        !(bump_fwd[1] && (pq_entry[ENTRY_W+:ENTRY_W] == pq_entry[0+:ENTRY_W]));
+
+  // --------------------------------------------------------------------------
+  // Count writes
+  // --------------------------------------------------------------------------
+  // Speculative: allocation reset, correction, undo group, slot 1, slot 0.
+  // Committed: allocation reset, lane 1, lane 0.
+  genvar entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : gen_count
+      wire    [ENTRY_W-1:0] entry_id = entry;
+      wire                  alloc_here = alloc_hit(entry_id);
+      reg                   spec_we;
+      reg     [  CNT_W-1:0] spec_value;
+      reg                   commit_we;
+      reg     [  CNT_W-1:0] commit_value;
+      integer               group_index;
+
+      always @* begin
+        spec_we = 1'b0;
+        spec_value = pq_new[0+:CNT_W];
+        if (bump_we[0] && (pq_entry[0+:ENTRY_W] == entry_id)) begin
+          spec_we = 1'b1;
+        end
+        if (bump_we[1] && (pq_entry[ENTRY_W+:ENTRY_W] == entry_id)) begin
+          spec_we = 1'b1;
+          spec_value = pq_new[CNT_W+:CNT_W];
+        end
+        for (group_index = 0; group_index < LOG_BANKS; group_index = group_index + 1) begin
+          if (undo_we[group_index] && (undo_entry[group_index*ENTRY_W+:ENTRY_W] == entry_id)) begin
+            spec_we = 1'b1;
+            spec_value = undo_value[group_index*CNT_W+:CNT_W];
+          end
+        end
+        if (corr_we && (corr_entry == entry_id)) begin
+          spec_we = 1'b1;
+          spec_value = corr_value;
+        end
+        if (alloc_here) begin
+          spec_we = 1'b1;
+          spec_value = {CNT_W{1'b0}};
+        end
+      end
+
+      always @* begin
+        commit_we = 1'b0;
+        commit_value = t2_ccnt_value[0+:CNT_W];
+        if (t2_ccnt_we[0] && (t2_ccnt_entry[0+:ENTRY_W] == entry_id)) begin
+          commit_we = 1'b1;
+        end
+        if (t2_ccnt_we[1] && (t2_ccnt_entry[ENTRY_W+:ENTRY_W] == entry_id)) begin
+          commit_we = 1'b1;
+          commit_value = t2_ccnt_value[CNT_W+:CNT_W];
+        end
+        if (alloc_here) begin
+          commit_we = 1'b1;
+          commit_value = {CNT_W{1'b0}};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (spec_we) begin
+          spec_reg[entry*CNT_W+:CNT_W] <= spec_value;
+        end
+        if (commit_we) begin
+          commit_reg[entry*CNT_W+:CNT_W] <= commit_value;
+        end
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // P1 count read
+  // --------------------------------------------------------------------------
+  genvar read_slot;
+  genvar way;
+  generate
+    for (read_slot = 0; read_slot < `KX_SLOTS; read_slot = read_slot + 1) begin : gen_read
+      for (way = 0; way < WAYS; way = way + 1) begin : gen_way
+        wire [`KX_WAY_W-1:0] way_id = way;
+        wire [  ENTRY_W-1:0] read_entry = {cr_set[read_slot*SET_W+:SET_W], way_id};
+
+        assign cr_spec[(read_slot*WAYS+way)*CNT_W+:CNT_W] = alloc_hit(
+            read_entry
+        ) ? {CNT_W{1'b0}} : spec_reg[read_entry*CNT_W+:CNT_W];
+      end
+    end
+  endgenerate
+
+  assign ent_spec   = spec_reg;
+  assign ent_commit = commit_reg;
+
+endmodule

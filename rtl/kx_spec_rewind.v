@@ -1,0 +1,443 @@
+// ============================================================================
+// kx_spec_rewind.v : Rewind walk, correction and pending redirects
+// ============================================================================
+
+`include "kx_params.vh"
+
+module kx_spec_rewind #(
+    parameter SETS      = `KX_SETS,
+    parameter FTQ_DEPTH = `KX_FTQ_DEPTH,
+    parameter LOG_DEPTH = `KX_LOG_DEPTH,
+    parameter LOG_BANKS = `KX_LOG_BANKS,
+    parameter REC_W     = $clog2(FTQ_DEPTH) + $clog2(SETS) + `KX_CNT_W + `KX_DOM_W + 10
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Redirect
+    input wire                           rdr_valid,
+    input wire                           rdr_thread,
+    input wire [$clog2(FTQ_DEPTH)+1-1:0] rdr_ftq,
+    input wire                           rdr_slot,
+    input wire                           rdr_mispredict,
+    input wire                           rdr_taken,
+
+    // Log state of both threads
+    input wire [    `KX_THREADS*LOG_BANKS*REC_W-1:0] grp_rec,
+    input wire [          `KX_THREADS*LOG_BANKS-1:0] grp_dead,
+    input wire [  `KX_THREADS*$clog2(LOG_DEPTH)-1:0] log_tail,
+    input wire [`KX_THREADS*$clog2(LOG_DEPTH+1)-1:0] log_occ,
+    input wire [                  `KX_THREADS*2-1:0] log_ret,
+
+    // Records retired this cycle
+    input wire [                      `KX_LANES-1:0] ho_valid,
+    input wire [                      `KX_LANES-1:0] ho_thread,
+    input wire [`KX_LANES*($clog2(FTQ_DEPTH)+1)-1:0] ho_ftq,
+    input wire [                      `KX_LANES-1:0] ho_slot,
+    input wire [     `KX_LANES*($clog2(SETS)+2)-1:0] ho_entry,
+    input wire [                      `KX_LANES-1:0] ho_gen,
+    input wire [            `KX_LANES*`KX_CNT_W-1:0] ho_old,
+    input wire [            `KX_LANES*`KX_DOM_W-1:0] ho_domain,
+    input wire [                      `KX_LANES-1:0] ho_dead,
+
+    // Kills and generations
+    input wire [                 `KX_LANES-1:0] kill_valid,
+    input wire [`KX_LANES*($clog2(SETS)+2)-1:0] kill_entry,
+    input wire                                  fl_valid,
+    input wire [                           1:0] fl_kind,
+    input wire                                  fl_thread,
+    input wire [                 `KX_DOM_W-1:0] fl_domain,
+    input wire [             SETS*`KX_WAYS-1:0] ent_gen,
+
+    // Tail removal and corrected direction
+    output wire [`KX_THREADS*$clog2(LOG_BANKS+1)-1:0] pop_num,
+    output wire [                    `KX_THREADS-1:0] fdir_we,
+    output wire [              $clog2(LOG_DEPTH)-1:0] fdir_pos,
+    output wire                                       fdir_value,
+
+    // Count writes
+    output wire [                 LOG_BANKS-1:0] undo_we,
+    output wire [LOG_BANKS*($clog2(SETS)+2)-1:0] undo_entry,
+    output wire [       LOG_BANKS*`KX_CNT_W-1:0] undo_value,
+    output wire                                  corr_we,
+    output wire [          ($clog2(SETS)+2)-1:0] corr_entry,
+    output wire [                 `KX_CNT_W-1:0] corr_value,
+
+    // Status
+    output wire                   rewind_busy,
+    output wire [`KX_THREADS-1:0] pending
+);
+
+  localparam SET_W = $clog2(SETS);
+  localparam ENTRY_W = SET_W + `KX_WAY_W;
+  localparam FTQ_PTR_W = $clog2(FTQ_DEPTH) + 1;
+  localparam CNT_W = `KX_CNT_W;
+  localparam DOM_W = `KX_DOM_W;
+  localparam POS_W = $clog2(LOG_DEPTH);
+  localparam LOG_CNT_W = $clog2(LOG_DEPTH + 1);
+  localparam BANK_CNT_W = $clog2(LOG_BANKS + 1);
+
+  // --------------------------------------------------------------------------
+  // Record layout
+  // --------------------------------------------------------------------------
+  localparam R_DOM = 0;
+  localparam R_FDIR = R_DOM + DOM_W;
+  localparam R_CONF = R_FDIR + 1;
+  localparam R_OVR = R_CONF + 1;
+  localparam R_MAIN = R_OVR + 1;
+  localparam R_LOOP = R_MAIN + 1;
+  localparam R_OLD = R_LOOP + 1;
+  localparam R_GEN = R_OLD + CNT_W;
+  localparam R_ENTRY = R_GEN + 1;
+  localparam R_SLOT = R_ENTRY + ENTRY_W;
+  localparam R_FTQ = R_SLOT + 1;
+
+  `include "kx_func.vh"
+
+  function automatic kill_hit;
+    input [ENTRY_W-1:0] entry;
+    input thread;
+    input [DOM_W-1:0] domain;
+    begin
+      kill_hit = (kill_valid[0] && (kill_entry[0+:ENTRY_W] == entry)) ||
+                 (kill_valid[1] && (kill_entry[ENTRY_W+:ENTRY_W] == entry)) ||
+                 kx_flush_match(fl_valid, fl_kind, fl_thread, fl_domain, thread, domain);
+    end
+  endfunction
+
+  function automatic [POS_W-1:0] pos_sub;
+    input [POS_W-1:0] pos;
+    input [POS_W-1:0] delta;
+    reg [POS_W:0] diff;
+    begin
+      diff = {1'b0, pos} + LOG_DEPTH - {1'b0, delta};
+      if (diff >= LOG_DEPTH) begin
+        diff = diff - LOG_DEPTH;
+      end
+      pos_sub = diff[POS_W-1:0];
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Redirect and point record registers, one per thread
+  // --------------------------------------------------------------------------
+  reg  [          `KX_THREADS-1:0] rdr_valid_reg;
+  reg  [`KX_THREADS*FTQ_PTR_W-1:0] rdr_ftq_reg;
+  reg  [          `KX_THREADS-1:0] rdr_slot_reg;
+  reg  [          `KX_THREADS-1:0] rdr_misp_reg;
+  reg  [          `KX_THREADS-1:0] rdr_taken_reg;
+  reg  [          `KX_THREADS-1:0] point_has_reg;
+  reg  [          `KX_THREADS-1:0] point_inlog_reg;
+  reg  [  `KX_THREADS*ENTRY_W-1:0] point_entry_reg;
+  reg  [          `KX_THREADS-1:0] point_gen_reg;
+  reg  [    `KX_THREADS*CNT_W-1:0] point_old_reg;
+  reg  [    `KX_THREADS*DOM_W-1:0] point_domain_reg;
+  reg  [          `KX_THREADS-1:0] point_dead_reg;
+  reg  [    `KX_THREADS*POS_W-1:0] point_pos_reg;
+
+  // --------------------------------------------------------------------------
+  // Walk state
+  // --------------------------------------------------------------------------
+  reg                              run_reg;
+  reg                              run_thread_reg;
+  reg                              read_reg;
+  reg                              busy_reg;
+  reg  [            LOG_BANKS-1:0] grp_valid_reg;
+  reg  [    LOG_BANKS*ENTRY_W-1:0] grp_entry_reg;
+  reg  [            LOG_BANKS-1:0] grp_gen_reg;
+  reg  [      LOG_BANKS*CNT_W-1:0] grp_old_reg;
+  reg  [      LOG_BANKS*DOM_W-1:0] grp_domain_reg;
+  reg  [            LOG_BANKS-1:0] grp_dead_reg;
+
+  wire                             run_thread = run_thread_reg;
+
+  // --------------------------------------------------------------------------
+  // Incoming redirect
+  // --------------------------------------------------------------------------
+  // A redirect replaces the point of its thread when none is held or its
+  // point is older, merges flags on an equal point and is dropped when
+  // younger.
+  reg  [          `KX_THREADS-1:0] take_new;
+  reg  [          `KX_THREADS-1:0] take_equal;
+  reg  [          `KX_THREADS-1:0] eff_valid;
+  reg  [`KX_THREADS*FTQ_PTR_W-1:0] eff_ftq;
+  reg  [          `KX_THREADS-1:0] eff_slot;
+
+  always @* begin : redirect_decode
+    integer thread;
+
+    for (thread = 0; thread < `KX_THREADS; thread = thread + 1) begin
+      take_new[thread]   = 1'b0;
+      take_equal[thread] = 1'b0;
+      if (rdr_valid && (rdr_thread == thread[0])) begin
+        if (!rdr_valid_reg[thread]) begin
+          take_new[thread] = 1'b1;
+        end else if ((rdr_ftq == rdr_ftq_reg[thread*FTQ_PTR_W+:FTQ_PTR_W]) &&
+                     (rdr_slot == rdr_slot_reg[thread])) begin
+          take_equal[thread] = 1'b1;
+        end else if (!kx_point_younger(
+                rdr_ftq, rdr_slot, rdr_ftq_reg[thread*FTQ_PTR_W+:FTQ_PTR_W], rdr_slot_reg[thread]
+            )) begin
+          take_new[thread] = 1'b1;
+        end
+      end
+      eff_valid[thread] = rdr_valid_reg[thread] || take_new[thread];
+      eff_ftq[thread*FTQ_PTR_W+:FTQ_PTR_W] = take_new[thread] ? rdr_ftq :
+                                             rdr_ftq_reg[thread*FTQ_PTR_W+:FTQ_PTR_W];
+      eff_slot[thread] = take_new[thread] ? rdr_slot : rdr_slot_reg[thread];
+    end
+  end
+
+  wire merge_now = run_reg && (take_new[run_thread] || take_equal[run_thread]);
+
+  // --------------------------------------------------------------------------
+  // Walk read and compare
+  // --------------------------------------------------------------------------
+  wire walk_active = run_reg && read_reg;
+  wire [LOG_BANKS*REC_W-1:0] walk_rec = grp_rec[run_thread*LOG_BANKS*REC_W+:LOG_BANKS*REC_W];
+  wire [LOG_BANKS-1:0] walk_dead = grp_dead[run_thread*LOG_BANKS+:LOG_BANKS];
+  wire [POS_W-1:0] walk_tail = log_tail[run_thread*POS_W+:POS_W];
+  wire [FTQ_PTR_W-1:0] walk_ftq = rdr_ftq_reg[run_thread*FTQ_PTR_W+:FTQ_PTR_W];
+  wire walk_slot = rdr_slot_reg[run_thread];
+
+  // Records retired this cycle are left to the commit, so the walk limit
+  // excludes them and the walk never removes a record that the head frees.
+  wire [LOG_CNT_W-1:0] walk_limit = log_occ[run_thread*LOG_CNT_W+:LOG_CNT_W] -
+                                    {{(LOG_CNT_W - 2) {1'b0}}, log_ret[run_thread*2+:2]};
+
+  reg [LOG_BANKS-1:0] walk_pop;
+  reg [BANK_CNT_W-1:0] walk_pop_num;
+  reg walk_chain;
+  reg [REC_W-1:0] stop_rec;
+  reg stop_dead;
+
+  always @* begin : walk_compare
+    integer rec_index;
+
+    walk_chain = 1'b1;
+    walk_pop_num = {BANK_CNT_W{1'b0}};
+    stop_rec = walk_rec[0+:REC_W];
+    stop_dead = walk_dead[0];
+    for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
+      walk_pop[rec_index] = walk_chain && (rec_index < walk_limit) && kx_point_younger(
+        walk_rec[rec_index*REC_W+R_FTQ+:FTQ_PTR_W],
+        walk_rec[rec_index*REC_W+R_SLOT],
+        walk_ftq,
+        walk_slot
+      );
+      if (walk_chain && !walk_pop[rec_index]) begin
+        stop_rec  = walk_rec[rec_index*REC_W+:REC_W];
+        stop_dead = walk_dead[rec_index];
+      end
+      walk_chain   = walk_pop[rec_index];
+      walk_pop_num = walk_pop_num + {{(BANK_CNT_W - 1) {1'b0}}, walk_pop[rec_index]};
+    end
+  end
+
+  wire [LOG_CNT_W-1:0] walk_pop_wide = {{(LOG_CNT_W - BANK_CNT_W) {1'b0}}, walk_pop_num};
+  wire walk_full = walk_pop_num == LOG_BANKS[BANK_CNT_W-1:0];
+  wire walk_done = !walk_full || (walk_limit == LOG_BANKS[LOG_CNT_W-1:0]);
+  wire walk_found = !walk_full && (walk_pop_wide < walk_limit);
+  wire walk_point = walk_active && walk_found && !take_new[run_thread] &&
+                    (stop_rec[R_FTQ+:FTQ_PTR_W] == walk_ftq) && (stop_rec[R_SLOT] == walk_slot);
+  wire [POS_W-1:0] walk_point_pos = pos_sub(walk_tail, walk_pop_wide[POS_W-1:0] + 1'b1);
+
+  assign pop_num = walk_active ?
+      (run_thread ? {walk_pop_num, {BANK_CNT_W{1'b0}}} : {{BANK_CNT_W{1'b0}}, walk_pop_num}) :
+      {(`KX_THREADS * BANK_CNT_W) {1'b0}};
+
+  // --------------------------------------------------------------------------
+  // Finish
+  // --------------------------------------------------------------------------
+  // A merge in the finishing cycle sends the walk back to reading, and the
+  // correction waits for the merged flags.
+  wire finish_now = run_reg && !read_reg && !merge_now;
+  wire [ENTRY_W-1:0] fin_entry = point_entry_reg[run_thread*ENTRY_W+:ENTRY_W];
+  wire [CNT_W-1:0] fin_old = point_old_reg[run_thread*CNT_W+:CNT_W];
+  wire fin_live = point_has_reg[run_thread] && !point_dead_reg[run_thread] && !kill_hit(
+      fin_entry, run_thread, point_domain_reg[run_thread*DOM_W+:DOM_W]
+  ) && (point_gen_reg[run_thread] == ent_gen[fin_entry]);
+  wire fin_correct = finish_now && rdr_misp_reg[run_thread];
+
+  assign corr_we = fin_correct && fin_live;
+  assign corr_entry = fin_entry;
+  assign corr_value = kx_adv(fin_old, rdr_taken_reg[run_thread]);
+  assign fdir_we[0] = fin_correct && point_inlog_reg[run_thread] && !run_thread;
+  assign fdir_we[1] = fin_correct && point_inlog_reg[run_thread] && run_thread;
+  assign fdir_pos = point_pos_reg[run_thread*POS_W+:POS_W];
+  assign fdir_value = rdr_taken_reg[run_thread];
+
+  // --------------------------------------------------------------------------
+  // Redirect and point record next state
+  // --------------------------------------------------------------------------
+  reg [`KX_THREADS-1:0] valid_next;
+
+  always @(posedge clk) begin : point_control
+    integer thread;
+    integer lane;
+
+    if (!rst_n) begin
+      rdr_valid_reg <= {`KX_THREADS{1'b0}};
+      point_has_reg <= {`KX_THREADS{1'b0}};
+    end else begin
+      rdr_valid_reg <= valid_next;
+      for (thread = 0; thread < `KX_THREADS; thread = thread + 1) begin
+        if (take_new[thread]) begin
+          point_has_reg[thread] <= 1'b0;
+        end
+        if (walk_point && (run_thread == thread[0])) begin
+          point_has_reg[thread] <= 1'b1;
+        end
+        for (lane = 0; lane < `KX_LANES; lane = lane + 1) begin
+          if (ho_valid[lane] && (ho_thread[lane] == thread[0]) && eff_valid[thread] &&
+              (ho_ftq[lane*FTQ_PTR_W+:FTQ_PTR_W] == eff_ftq[thread*FTQ_PTR_W+:FTQ_PTR_W]) &&
+              (ho_slot[lane] == eff_slot[thread])) begin
+            point_has_reg[thread] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always @* begin : valid_update
+    integer thread;
+
+    for (thread = 0; thread < `KX_THREADS; thread = thread + 1) begin
+      valid_next[thread] = eff_valid[thread] && !(finish_now && (run_thread == thread[0]));
+    end
+  end
+
+  // Point fields are data, qualified by the valid and has bits
+  always @(posedge clk) begin : point_fields
+    integer thread;
+    integer lane;
+
+    for (thread = 0; thread < `KX_THREADS; thread = thread + 1) begin
+      if (take_new[thread]) begin
+        rdr_ftq_reg[thread*FTQ_PTR_W+:FTQ_PTR_W] <= rdr_ftq;
+        rdr_slot_reg[thread] <= rdr_slot;
+        rdr_misp_reg[thread] <= rdr_mispredict;
+        rdr_taken_reg[thread] <= rdr_taken;
+      end else if (take_equal[thread]) begin
+        rdr_misp_reg[thread] <= rdr_misp_reg[thread] || rdr_mispredict;
+        if (rdr_mispredict) begin
+          rdr_taken_reg[thread] <= rdr_taken;
+        end
+      end
+
+      if (kill_hit(
+              point_entry_reg[thread*ENTRY_W+:ENTRY_W],
+              thread[0],
+              point_domain_reg[thread*DOM_W+:DOM_W]
+          )) begin
+        point_dead_reg[thread] <= 1'b1;
+      end
+
+      if (walk_point && (run_thread == thread[0])) begin
+        point_inlog_reg[thread] <= 1'b1;
+        point_entry_reg[thread*ENTRY_W+:ENTRY_W] <= stop_rec[R_ENTRY+:ENTRY_W];
+        point_gen_reg[thread] <= stop_rec[R_GEN];
+        point_old_reg[thread*CNT_W+:CNT_W] <= stop_rec[R_OLD+:CNT_W];
+        point_domain_reg[thread*DOM_W+:DOM_W] <= stop_rec[R_DOM+:DOM_W];
+        point_dead_reg[thread] <= stop_dead;
+        point_pos_reg[thread*POS_W+:POS_W] <= walk_point_pos;
+      end
+
+      for (lane = 0; lane < `KX_LANES; lane = lane + 1) begin
+        if (ho_valid[lane] && (ho_thread[lane] == thread[0]) && eff_valid[thread] &&
+            (ho_ftq[lane*FTQ_PTR_W+:FTQ_PTR_W] == eff_ftq[thread*FTQ_PTR_W+:FTQ_PTR_W]) &&
+            (ho_slot[lane] == eff_slot[thread])) begin
+          point_inlog_reg[thread] <= 1'b0;
+          point_entry_reg[thread*ENTRY_W+:ENTRY_W] <= ho_entry[lane*ENTRY_W+:ENTRY_W];
+          point_gen_reg[thread] <= ho_gen[lane];
+          point_old_reg[thread*CNT_W+:CNT_W] <= ho_old[lane*CNT_W+:CNT_W];
+          point_domain_reg[thread*DOM_W+:DOM_W] <= ho_domain[lane*DOM_W+:DOM_W];
+          point_dead_reg[thread] <= ho_dead[lane];
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Walk control
+  // --------------------------------------------------------------------------
+  wire run_keep = run_reg && !finish_now;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg        <= 1'b0;
+      run_thread_reg <= 1'b0;
+      read_reg       <= 1'b0;
+      busy_reg       <= 1'b0;
+      grp_valid_reg  <= {LOG_BANKS{1'b0}};
+    end else begin
+      if (run_keep) begin
+        read_reg <= (read_reg && !walk_done) || merge_now;
+      end else if (|valid_next) begin
+        run_reg        <= 1'b1;
+        run_thread_reg <= valid_next[1];
+        read_reg       <= 1'b1;
+      end else begin
+        run_reg  <= 1'b0;
+        read_reg <= 1'b0;
+      end
+      busy_reg      <= |valid_next;
+      grp_valid_reg <= walk_active ? walk_pop : {LOG_BANKS{1'b0}};
+    end
+  end
+
+  // Group data is qualified by grp_valid_reg
+  always @(posedge clk) begin : group_capture
+    integer rec_index;
+
+    for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
+      grp_entry_reg[rec_index*ENTRY_W+:ENTRY_W] <= walk_rec[rec_index*REC_W+R_ENTRY+:ENTRY_W];
+      grp_gen_reg[rec_index] <= walk_rec[rec_index*REC_W+R_GEN];
+      grp_old_reg[rec_index*CNT_W+:CNT_W] <= walk_rec[rec_index*REC_W+R_OLD+:CNT_W];
+      grp_domain_reg[rec_index*DOM_W+:DOM_W] <= walk_rec[rec_index*REC_W+R_DOM+:DOM_W];
+      grp_dead_reg[rec_index] <= walk_dead[rec_index];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Undo writes
+  // --------------------------------------------------------------------------
+  // Among the live records of one entry in a group, the oldest (highest
+  // index) writes.
+  reg [LOG_BANKS-1:0] grp_live;
+  reg [LOG_BANKS-1:0] grp_win;
+
+  always @* begin : undo_select
+    integer rec_index;
+    integer older;
+
+    for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
+      grp_live[rec_index] = grp_valid_reg[rec_index] && !grp_dead_reg[rec_index] && !kill_hit(
+        grp_entry_reg[rec_index*ENTRY_W+:ENTRY_W],
+        run_thread,
+        grp_domain_reg[rec_index*DOM_W+:DOM_W]
+      ) && (grp_gen_reg[rec_index] == ent_gen[grp_entry_reg[rec_index*ENTRY_W+:ENTRY_W]]);
+    end
+    for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
+      grp_win[rec_index] = grp_live[rec_index];
+      for (older = rec_index + 1; older < LOG_BANKS; older = older + 1) begin
+        if (grp_live[older] && (grp_entry_reg[older*ENTRY_W+:ENTRY_W] ==
+                                grp_entry_reg[rec_index*ENTRY_W+:ENTRY_W])) begin
+          grp_win[rec_index] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign undo_we = grp_win;
+  assign undo_entry = grp_entry_reg;
+  assign undo_value = grp_old_reg;
+
+  // --------------------------------------------------------------------------
+  // Status
+  // --------------------------------------------------------------------------
+  assign rewind_busy = busy_reg;
+  assign pending[0] = rdr_valid_reg[0] && !(run_reg && !run_thread);
+  assign pending[1] = rdr_valid_reg[1] && !(run_reg && run_thread);
+
+endmodule
