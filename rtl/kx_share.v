@@ -1,0 +1,238 @@
+// ============================================================================
+// kx_share.v : Quotas, candidate ways, token buckets, occupancy
+// ============================================================================
+
+`include "kx_params.vh"
+
+module kx_share #(
+    parameter SETS = `KX_SETS
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Register fields
+    input wire [`KX_THREADS-1:0] ctrl_active,
+    input wire [            5:0] quota,
+    input wire [            3:0] tok_depth,
+    input wire [            7:0] tok_refill,
+    input wire                   tok_wr,
+
+    // Entry state
+    input wire [SETS*`KX_WAYS-1:0] ent_valid,
+    input wire [SETS*`KX_WAYS-1:0] ent_thread,
+
+    // Candidate query (T2)
+    input  wire [         `KX_LANES-1:0] cd_thread,
+    input  wire [`KX_LANES*`KX_WAYS-1:0] cd_valid,
+    input  wire [`KX_LANES*`KX_WAYS-1:0] cd_owner,
+    output reg  [`KX_LANES*`KX_WAYS-1:0] cd_mask,
+    output wire [     `KX_THREADS*3-1:0] cd_quota,
+
+    // Tokens (T2)
+    input  wire [  `KX_LANES-1:0] tk_commit,
+    input  wire [  `KX_LANES-1:0] tk_thread,
+    input  wire [  `KX_LANES-1:0] tk_attempt,
+    output reg  [  `KX_LANES-1:0] tk_grant,
+    output reg  [`KX_LANES*4-1:0] tk_level,
+
+    // Status
+    output wire [`KX_THREADS*4-1:0] tokens,
+    output wire [`KX_THREADS*9-1:0] occupancy
+);
+
+  localparam WAYS = `KX_WAYS;
+  localparam ENTRIES = SETS * WAYS;
+  localparam QUOTA_W = 3;
+  localparam LEVEL_W = 4;
+  localparam REFILL_W = 8;
+  localparam OCC_W = 9;
+  localparam COUNT_W = 3;
+
+  localparam [31:0] CTRL_RESET = `KX_CTRL_RESET;
+  localparam [31:0] QUOTA_RESET = `KX_QUOTA_RESET;
+  localparam [31:0] TOKEN_RESET = `KX_TOKEN_RESET;
+
+  // --------------------------------------------------------------------------
+  // Control fields delayed to T2
+  // --------------------------------------------------------------------------
+  // Copies are taken every cycle, so the T2 copy is the value of the
+  // acceptance cycle of the commits now in T2.
+  reg [`KX_THREADS-1:0] active_t1_reg;
+  reg [`KX_THREADS-1:0] active_t2_reg;
+  reg [            5:0] quota_t1_reg;
+  reg [            5:0] quota_t2_reg;
+  reg [    LEVEL_W-1:0] depth_t1_reg;
+  reg [    LEVEL_W-1:0] depth_t2_reg;
+  reg [   REFILL_W-1:0] refill_t1_reg;
+  reg [   REFILL_W-1:0] refill_t2_reg;
+  reg                   fill_t1_reg;
+  reg                   fill_t2_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_t1_reg <= CTRL_RESET[5:4];
+      active_t2_reg <= CTRL_RESET[5:4];
+      quota_t1_reg  <= {QUOTA_RESET[6:4], QUOTA_RESET[2:0]};
+      quota_t2_reg  <= {QUOTA_RESET[6:4], QUOTA_RESET[2:0]};
+      depth_t1_reg  <= TOKEN_RESET[3:0];
+      depth_t2_reg  <= TOKEN_RESET[3:0];
+      refill_t1_reg <= TOKEN_RESET[15:8];
+      refill_t2_reg <= TOKEN_RESET[15:8];
+      fill_t1_reg   <= 1'b0;
+      fill_t2_reg   <= 1'b0;
+    end else begin
+      active_t1_reg <= ctrl_active;
+      active_t2_reg <= active_t1_reg;
+      quota_t1_reg  <= quota;
+      quota_t2_reg  <= quota_t1_reg;
+      depth_t1_reg  <= tok_depth;
+      depth_t2_reg  <= depth_t1_reg;
+      refill_t1_reg <= tok_refill;
+      refill_t2_reg <= refill_t1_reg;
+      fill_t1_reg   <= tok_wr;
+      fill_t2_reg   <= fill_t1_reg;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Effective quotas
+  // --------------------------------------------------------------------------
+  reg [`KX_THREADS*QUOTA_W-1:0] quota_eff;
+  integer thread;
+
+  always @* begin
+    for (thread = 0; thread < `KX_THREADS; thread = thread + 1) begin
+      if (active_t2_reg[1-thread] && (quota_t2_reg[thread*QUOTA_W+:QUOTA_W] < WAYS)) begin
+        quota_eff[thread*QUOTA_W+:QUOTA_W] = quota_t2_reg[thread*QUOTA_W+:QUOTA_W];
+      end else begin
+        quota_eff[thread*QUOTA_W+:QUOTA_W] = WAYS;
+      end
+    end
+  end
+
+  assign cd_quota = quota_eff;
+
+  // --------------------------------------------------------------------------
+  // Candidate ways
+  // --------------------------------------------------------------------------
+  reg [WAYS-1:0] own_ways;
+  reg [WAYS-1:0] other_ways;
+  reg [COUNT_W-1:0] own_count;
+  reg [COUNT_W-1:0] other_count;
+  reg [QUOTA_W-1:0] own_quota;
+  reg [QUOTA_W-1:0] other_quota;
+  integer query_lane;
+  integer way;
+
+  always @* begin
+    cd_mask = {`KX_LANES * WAYS{1'b0}};
+    for (query_lane = 0; query_lane < `KX_LANES; query_lane = query_lane + 1) begin
+      own_ways    = cd_valid[query_lane*WAYS+:WAYS] & ~(cd_owner[query_lane*WAYS+:WAYS] ^ {WAYS{cd_thread[query_lane]}});
+      other_ways  = cd_valid[query_lane*WAYS+:WAYS] & (cd_owner[query_lane*WAYS+:WAYS] ^ {WAYS{cd_thread[query_lane]}});
+      own_count = {COUNT_W{1'b0}};
+      other_count = {COUNT_W{1'b0}};
+      for (way = 0; way < WAYS; way = way + 1) begin
+        own_count   = own_count + {{COUNT_W - 1{1'b0}}, own_ways[way]};
+        other_count = other_count + {{COUNT_W - 1{1'b0}}, other_ways[way]};
+      end
+      own_quota   = cd_thread[query_lane] ? quota_eff[QUOTA_W+:QUOTA_W] : quota_eff[0+:QUOTA_W];
+      other_quota = cd_thread[query_lane] ? quota_eff[0+:QUOTA_W] : quota_eff[QUOTA_W+:QUOTA_W];
+      if (own_count < own_quota) begin
+        cd_mask[query_lane*WAYS+:WAYS] = ~cd_valid[query_lane*WAYS+:WAYS] | own_ways |
+                                   ((other_count > other_quota) ? other_ways : {WAYS{1'b0}});
+      end else begin
+        cd_mask[query_lane*WAYS+:WAYS] = own_ways;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Token buckets
+  // --------------------------------------------------------------------------
+  reg [`KX_THREADS*LEVEL_W-1:0] level_reg;
+  reg [`KX_THREADS*REFILL_W-1:0] refill_count_reg;
+  reg [`KX_THREADS*LEVEL_W-1:0] level_next;
+  reg [`KX_THREADS*REFILL_W-1:0] refill_count_next;
+
+  // REFILL of 0 acts as 1
+  wire [REFILL_W-1:0] refill_limit = (refill_t2_reg == {REFILL_W{1'b0}}) ? {{REFILL_W - 1{1'b0}}, 1'b1}
+                                                                         : refill_t2_reg;
+
+  reg [LEVEL_W-1:0] lane_level;
+  reg [REFILL_W:0] lane_count;
+  integer token_lane;
+
+  // Lane 0 takes and counts before lane 1 looks at the bucket
+  always @* begin
+    level_next        = level_reg;
+    refill_count_next = refill_count_reg;
+    tk_grant          = {`KX_LANES{1'b0}};
+    tk_level          = {`KX_LANES * LEVEL_W{1'b0}};
+    for (token_lane = 0; token_lane < `KX_LANES; token_lane = token_lane + 1) begin
+      lane_level = level_next[tk_thread[token_lane]*LEVEL_W+:LEVEL_W];
+      lane_count = {1'b0, refill_count_next[tk_thread[token_lane]*REFILL_W+:REFILL_W]} + 1'b1;
+      tk_level[token_lane*LEVEL_W+:LEVEL_W] = lane_level;
+      if (tk_commit[token_lane]) begin
+        if (tk_attempt[token_lane] && (lane_level != {LEVEL_W{1'b0}})) begin
+          tk_grant[token_lane] = 1'b1;
+          lane_level           = lane_level - 1'b1;
+        end
+        if (lane_count >= {1'b0, refill_limit}) begin
+          lane_count = {REFILL_W + 1{1'b0}};
+          if (lane_level < depth_t2_reg) begin
+            lane_level = lane_level + 1'b1;
+          end
+        end
+        level_next[tk_thread[token_lane]*LEVEL_W+:LEVEL_W]          = lane_level;
+        refill_count_next[tk_thread[token_lane]*REFILL_W+:REFILL_W] = lane_count[REFILL_W-1:0];
+      end
+    end
+  end
+
+  // A TOKEN write lands after the T2 of the commits accepted with it. The new
+  // depth is the T1 copy, taken one cycle after the write completed.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      level_reg        <= {`KX_THREADS{TOKEN_RESET[3:0]}};
+      refill_count_reg <= {`KX_THREADS * REFILL_W{1'b0}};
+    end else if (fill_t2_reg) begin
+      level_reg        <= {`KX_THREADS{depth_t1_reg}};
+      refill_count_reg <= {`KX_THREADS * REFILL_W{1'b0}};
+    end else begin
+      level_reg        <= level_next;
+      refill_count_reg <= refill_count_next;
+    end
+  end
+
+  assign tokens = level_reg;
+
+  // --------------------------------------------------------------------------
+  // Occupancy
+  // --------------------------------------------------------------------------
+  reg [OCC_W-1:0] occupancy_reg[0:`KX_THREADS-1];
+  reg [OCC_W-1:0] count_thread0;
+  reg [OCC_W-1:0] count_thread1;
+  integer entry;
+
+  always @* begin
+    count_thread0 = {OCC_W{1'b0}};
+    count_thread1 = {OCC_W{1'b0}};
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      count_thread0 = count_thread0 + {{OCC_W - 1{1'b0}}, ent_valid[entry] & ~ent_thread[entry]};
+      count_thread1 = count_thread1 + {{OCC_W - 1{1'b0}}, ent_valid[entry] & ent_thread[entry]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      occupancy_reg[0] <= {OCC_W{1'b0}};
+      occupancy_reg[1] <= {OCC_W{1'b0}};
+    end else begin
+      occupancy_reg[0] <= count_thread0;
+      occupancy_reg[1] <= count_thread1;
+    end
+  end
+
+  assign occupancy = {occupancy_reg[1], occupancy_reg[0]};
+
+endmodule

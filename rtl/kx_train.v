@@ -1,0 +1,631 @@
+// ============================================================================
+// kx_train.v : Commit training pipeline
+// ============================================================================
+
+`include "kx_params.vh"
+
+module kx_train #(
+    parameter SETS      = `KX_SETS,
+    parameter FTQ_DEPTH = `KX_FTQ_DEPTH,
+    parameter LOG_DEPTH = `KX_LOG_DEPTH
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Commit ports (C)
+    input wire [                      `KX_LANES-1:0] s_cmt_valid,
+    input wire [                      `KX_LANES-1:0] s_cmt_thread,
+    input wire [`KX_LANES*($clog2(FTQ_DEPTH)+1)-1:0] s_cmt_ftq,
+    input wire [                      `KX_LANES-1:0] s_cmt_slot,
+    input wire [             `KX_LANES*`KX_PC_W-1:0] s_cmt_pc,
+    input wire [                      `KX_LANES-1:0] s_cmt_taken,
+    input wire [                      `KX_LANES-1:0] s_cmt_backward,
+    input wire [                      `KX_LANES-1:0] s_cmt_main_dir,
+    input wire                                       ctrl_train_en,
+
+    // Block domain and retired record (T1)
+    input wire [       `KX_LANES*`KX_DOM_W-1:0] t1_domain,
+    input wire [                 `KX_LANES-1:0] t1_retire,
+    input wire [                 `KX_LANES-1:0] t1_orphan,
+    input wire [`KX_LANES*($clog2(SETS)+2)-1:0] t1_rec_entry,
+    input wire [                 `KX_LANES-1:0] t1_rec_gen,
+    input wire [       `KX_LANES*`KX_CNT_W-1:0] t1_rec_old,
+    input wire [                 `KX_LANES-1:0] t1_rec_loop_dir,
+    input wire [                 `KX_LANES-1:0] t1_rec_main_dir,
+    input wire [                 `KX_LANES-1:0] t1_rec_override,
+    input wire [                 `KX_LANES-1:0] t1_rec_confident,
+    input wire [                 `KX_LANES-1:0] t1_rec_dead,
+    input wire [       `KX_LANES*`KX_CNT_W-1:0] t1_commit_count,
+
+    // Training read (T1)
+    output wire [       `KX_LANES*$clog2(SETS)-1:0] tr_set,
+    input  wire [           `KX_LANES*`KX_WAYS-1:0] tr_valid,
+    input  wire [           `KX_LANES*`KX_WAYS-1:0] tr_thread,
+    input  wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] tr_domain,
+    input  wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] tr_tag,
+    input  wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] tr_trip,
+    input  wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] tr_conf,
+    input  wire [           `KX_LANES*`KX_WAYS-1:0] tr_gen,
+    input  wire [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] tr_age,
+
+    // Training row write (T2)
+    output wire [                    `KX_LANES-1:0] tw_valid,
+    output wire [       `KX_LANES*$clog2(SETS)-1:0] tw_set,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_valid,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_thread,
+    output wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] tw_row_domain,
+    output wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] tw_row_tag,
+    output wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] tw_row_trip,
+    output wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] tw_row_conf,
+    output wire [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] tw_row_age,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_gen,
+
+    // Count writes and kills (T2)
+    output wire [                 `KX_LANES-1:0] t2_ccnt_we,
+    output wire [`KX_LANES*($clog2(SETS)+2)-1:0] t2_ccnt_entry,
+    output wire [       `KX_LANES*`KX_CNT_W-1:0] t2_ccnt_value,
+    output wire [                 `KX_LANES-1:0] t2_kill_valid,
+    output wire [`KX_LANES*($clog2(SETS)+2)-1:0] t2_kill_entry,
+    output wire [                 `KX_LANES-1:0] t2_alloc_valid,
+
+    // Flush of the T1 cycle
+    input wire                 fl_valid,
+    input wire [          1:0] fl_kind,
+    input wire                 fl_thread,
+    input wire [`KX_DOM_W-1:0] fl_domain,
+
+    // Sharing (T2)
+    output wire [         `KX_LANES-1:0] cd_thread,
+    output wire [`KX_LANES*`KX_WAYS-1:0] cd_valid,
+    output wire [`KX_LANES*`KX_WAYS-1:0] cd_owner,
+    input  wire [`KX_LANES*`KX_WAYS-1:0] cd_mask,
+    input  wire [     `KX_THREADS*3-1:0] cd_quota,
+    output wire [         `KX_LANES-1:0] tk_commit,
+    output wire [         `KX_LANES-1:0] tk_thread,
+    output wire [         `KX_LANES-1:0] tk_attempt,
+    input  wire [         `KX_LANES-1:0] tk_grant,
+    input  wire [       `KX_LANES*4-1:0] tk_level,
+
+    // Usefulness and override counts
+    output wire [`KX_THREADS*`KX_USE_W-1:0] useful_next,
+    output wire [`KX_THREADS*`KX_USE_W-1:0] useful,
+    output wire [        `KX_THREADS*2-1:0] ovr_inc,
+    output wire [        `KX_THREADS*2-1:0] ovr_ok_inc,
+
+    // Observation
+    output wire [                 `KX_LANES-1:0] obs_cmt_valid,
+    output wire [                 `KX_LANES-1:0] obs_cmt_retire,
+    output wire [                 `KX_LANES-1:0] obs_cmt_orphan,
+    output wire [                 `KX_LANES-1:0] obs_cmt_live,
+    output wire [`KX_LANES*($clog2(SETS)+2)-1:0] obs_cmt_entry,
+    output wire [       `KX_LANES*`KX_CNT_W-1:0] obs_cmt_count,
+    output wire [                 `KX_LANES-1:0] obs_cmt_inval,
+    output wire [                 `KX_LANES-1:0] obs_cmt_attempt,
+    output wire [                 `KX_LANES-1:0] obs_cmt_alloc,
+    output wire [`KX_LANES*($clog2(SETS)+2)-1:0] obs_cmt_alloc_entry
+);
+
+  localparam SET_W = $clog2(SETS);
+  localparam ENTRY_W = SET_W + 2;
+  localparam FTQ_PTR_W = $clog2(FTQ_DEPTH) + 1;
+  localparam LANES = `KX_LANES;
+  localparam WAYS = `KX_WAYS;
+  localparam WAY_W = `KX_WAY_W;
+  localparam DOM_W = `KX_DOM_W;
+  localparam TAG_W = `KX_TAG_W;
+  localparam CNT_W = `KX_CNT_W;
+  localparam CONF_W = `KX_CONF_W;
+  localparam AGE_W = `KX_AGE_W;
+  localparam USE_W = `KX_USE_W;
+  localparam PC_W = `KX_PC_W;
+  localparam THREADS_USE_W = `KX_THREADS * USE_W;
+  localparam [USE_W-1:0] USE_MAX = {1'b0, {USE_W - 1{1'b1}}};
+  localparam [USE_W-1:0] USE_MIN = {1'b1, {USE_W - 1{1'b0}}};
+
+  `include "kx_func.vh"
+
+  // --------------------------------------------------------------------------
+  // Unused inputs
+  // --------------------------------------------------------------------------
+  // Pointer, slot and old count are consumed by kx_spec, the quota and level
+  // copies only by the bound checker, and LOG_DEPTH is kept for a uniform
+  // parameter list.
+  wire unused_inputs = ^{s_cmt_ftq, s_cmt_slot, t1_rec_old, cd_quota, tk_level, LOG_DEPTH[0]};
+
+  // --------------------------------------------------------------------------
+  // C stage
+  // --------------------------------------------------------------------------
+  // Inputs are ignored in the first cycle after reset.
+  reg run_reg;
+  reg [LANES-1:0] c_valid_reg;
+  reg [LANES-1:0] c_thread_reg;
+  reg [LANES-1:0] c_taken_reg;
+  reg [LANES-1:0] c_backward_reg;
+  reg [LANES-1:0] c_main_dir_reg;
+  reg [LANES*SET_W-1:0] c_set_reg;
+  reg [LANES*TAG_W-1:0] c_tag_reg;
+  reg c_train_en_reg;
+
+  wire [LANES-1:0] cmt_accept = run_reg ? s_cmt_valid : {LANES{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg        <= 1'b0;
+      c_valid_reg    <= {LANES{1'b0}};
+      c_train_en_reg <= 1'b0;
+    end else begin
+      run_reg        <= 1'b1;
+      c_valid_reg    <= cmt_accept;
+      c_train_en_reg <= ctrl_train_en;
+    end
+  end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_c
+      always @(posedge clk) begin
+        c_thread_reg[lane]           <= s_cmt_thread[lane];
+        c_taken_reg[lane]            <= s_cmt_taken[lane];
+        c_backward_reg[lane]         <= s_cmt_backward[lane];
+        c_main_dir_reg[lane]         <= s_cmt_main_dir[lane];
+        c_set_reg[lane*SET_W+:SET_W] <= kx_fold_set(s_cmt_pc[lane*PC_W+:PC_W]);
+        c_tag_reg[lane*TAG_W+:TAG_W] <= kx_fold_tag(s_cmt_pc[lane*PC_W+:PC_W]);
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // T1 stage
+  // --------------------------------------------------------------------------
+  assign tr_set = c_set_reg;
+
+  wire [     LANES-1:0] t1_live;
+  wire [     LANES-1:0] t1_useful_up;
+  wire [     LANES-1:0] t1_useful_down;
+  wire [     LANES-1:0] t1_ovr;
+  wire [     LANES-1:0] t1_ovr_ok;
+  wire [     LANES-1:0] t1_age_rise;
+  wire [     LANES-1:0] t1_attempt_enable;
+  wire [LANES*WAYS-1:0] t1_way_match;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_t1
+      wire [ENTRY_W-1:0] rec_entry = t1_rec_entry[lane*ENTRY_W+:ENTRY_W];
+      wire [  SET_W-1:0] rec_set = rec_entry[ENTRY_W-1:WAY_W];
+      wire [  WAY_W-1:0] rec_way = rec_entry[WAY_W-1:0];
+      wire [   WAYS-1:0] row_gen = tr_gen[lane*WAYS+:WAYS];
+      wire               retire = c_valid_reg[lane] && t1_retire[lane];
+      wire               loop_right = (t1_rec_loop_dir[lane] == c_taken_reg[lane]);
+      wire               main_right = (t1_rec_main_dir[lane] == c_taken_reg[lane]);
+      wire               disagree = (t1_rec_loop_dir[lane] != t1_rec_main_dir[lane]);
+
+      // Record entry outside the commit's set is treated as dead
+      assign t1_live[lane] = retire && !t1_rec_dead[lane] &&
+                             (rec_set == c_set_reg[lane*SET_W+:SET_W]) &&
+                             (row_gen[rec_way] == t1_rec_gen[lane]);
+
+      assign t1_useful_up[lane] = retire && t1_rec_confident[lane] && disagree && loop_right;
+      assign t1_useful_down[lane] = retire && t1_rec_confident[lane] && disagree && !loop_right;
+      assign t1_ovr[lane] = retire && t1_rec_override[lane];
+      assign t1_ovr_ok[lane] = retire && t1_rec_override[lane] && loop_right;
+      assign t1_age_rise[lane] = t1_rec_override[lane] && loop_right && !main_right;
+
+      assign t1_attempt_enable[lane] = c_backward_reg[lane] &&
+                                       (c_main_dir_reg[lane] != c_taken_reg[lane]) &&
+                                       c_train_en_reg;
+
+      genvar way;
+      for (way = 0; way < WAYS; way = way + 1) begin : g_match
+        assign t1_way_match[lane*WAYS+way] =
+            (tr_thread[lane*WAYS+way] == c_thread_reg[lane]) &&
+            (tr_domain[(lane*WAYS+way)*DOM_W+:DOM_W] == t1_domain[lane*DOM_W+:DOM_W]) &&
+            (tr_tag[(lane*WAYS+way)*TAG_W+:TAG_W] == c_tag_reg[lane*TAG_W+:TAG_W]);
+      end
+    end
+  endgenerate
+
+  // Count compares ahead of T2, so the overflow test does not start the T2 chain
+  wire [LANES-1:0] t1_count_full;
+  wire             t1_count_almost = (t1_commit_count[0+:CNT_W] == `KX_CNT_MAX - 1'b1);
+
+  assign t1_count_full[0] = (t1_commit_count[0+:CNT_W] == `KX_CNT_MAX);
+  assign t1_count_full[1] = (t1_commit_count[CNT_W+:CNT_W] == `KX_CNT_MAX);
+
+  // Lane pair relations
+  wire t1_same_set = (c_set_reg[0+:SET_W] == c_set_reg[SET_W+:SET_W]);
+  wire t1_same_entry = (t1_rec_entry[0+:ENTRY_W] == t1_rec_entry[ENTRY_W+:ENTRY_W]);
+  wire t1_same_triple = (c_thread_reg[0] == c_thread_reg[1]) &&
+                        (t1_domain[0+:DOM_W] == t1_domain[DOM_W+:DOM_W]) &&
+                        (c_tag_reg[0+:TAG_W] == c_tag_reg[TAG_W+:TAG_W]);
+
+  // --------------------------------------------------------------------------
+  // T1 to T2 registers
+  // --------------------------------------------------------------------------
+  reg [LANES-1:0] t2_valid_reg;
+  reg [LANES-1:0] t2_retire_reg;
+  reg [LANES-1:0] t2_orphan_reg;
+  reg [LANES-1:0] t2_live_reg;
+  reg [LANES-1:0] t2_useful_up_reg;
+  reg [LANES-1:0] t2_useful_down_reg;
+  reg [LANES-1:0] t2_ovr_reg;
+  reg [LANES-1:0] t2_ovr_ok_reg;
+  reg [LANES-1:0] t2_thread_reg;
+  reg [LANES-1:0] t2_taken_reg;
+  reg [LANES-1:0] t2_age_rise_reg;
+  reg [LANES-1:0] t2_attempt_enable_reg;
+  reg [LANES*SET_W-1:0] t2_set_reg;
+  reg [LANES*TAG_W-1:0] t2_tag_reg;
+  reg [LANES*DOM_W-1:0] t2_domain_reg;
+  reg [LANES*ENTRY_W-1:0] t2_rec_entry_reg;
+  reg [LANES*CNT_W-1:0] t2_count_reg;
+  reg [LANES-1:0] t2_count_full_reg;
+  reg t2_count_almost_reg;
+  reg [LANES*WAYS-1:0] t2_way_match_reg;
+  reg t2_same_set_reg;
+  reg t2_same_entry_reg;
+  reg t2_same_triple_reg;
+
+  reg [LANES*WAYS-1:0] t2_row_valid_reg;
+  reg [LANES*WAYS-1:0] t2_row_thread_reg;
+  reg [LANES*WAYS*DOM_W-1:0] t2_row_domain_reg;
+  reg [LANES*WAYS*TAG_W-1:0] t2_row_tag_reg;
+  reg [LANES*WAYS*CNT_W-1:0] t2_row_trip_reg;
+  reg [LANES*WAYS*CONF_W-1:0] t2_row_conf_reg;
+  reg [LANES*WAYS*AGE_W-1:0] t2_row_age_reg;
+  reg [LANES*WAYS-1:0] t2_row_gen_reg;
+
+  reg t2_fl_valid_reg;
+  reg [1:0] t2_fl_kind_reg;
+  reg t2_fl_thread_reg;
+  reg [DOM_W-1:0] t2_fl_domain_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t2_valid_reg    <= {LANES{1'b0}};
+      t2_retire_reg   <= {LANES{1'b0}};
+      t2_orphan_reg   <= {LANES{1'b0}};
+      t2_live_reg     <= {LANES{1'b0}};
+      t2_ovr_reg      <= {LANES{1'b0}};
+      t2_ovr_ok_reg   <= {LANES{1'b0}};
+      t2_fl_valid_reg <= 1'b0;
+    end else begin
+      t2_valid_reg    <= c_valid_reg;
+      t2_retire_reg   <= c_valid_reg & t1_retire;
+      t2_orphan_reg   <= c_valid_reg & t1_orphan;
+      t2_live_reg     <= t1_live;
+      t2_ovr_reg      <= t1_ovr;
+      t2_ovr_ok_reg   <= t1_ovr_ok;
+      t2_fl_valid_reg <= fl_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    t2_useful_up_reg      <= t1_useful_up;
+    t2_useful_down_reg    <= t1_useful_down;
+    t2_thread_reg         <= c_thread_reg;
+    t2_taken_reg          <= c_taken_reg;
+    t2_age_rise_reg       <= t1_age_rise;
+    t2_attempt_enable_reg <= t1_attempt_enable;
+    t2_set_reg            <= c_set_reg;
+    t2_tag_reg            <= c_tag_reg;
+    t2_domain_reg         <= t1_domain;
+    t2_rec_entry_reg      <= t1_rec_entry;
+    t2_count_reg          <= t1_commit_count;
+    t2_count_full_reg     <= t1_count_full;
+    t2_count_almost_reg   <= t1_count_almost;
+    t2_way_match_reg      <= t1_way_match;
+    t2_same_set_reg       <= t1_same_set;
+    t2_same_entry_reg     <= t1_same_entry;
+    t2_same_triple_reg    <= t1_same_triple;
+    t2_row_valid_reg      <= tr_valid;
+    t2_row_thread_reg     <= tr_thread;
+    t2_row_domain_reg     <= tr_domain;
+    t2_row_tag_reg        <= tr_tag;
+    t2_row_trip_reg       <= tr_trip;
+    t2_row_conf_reg       <= tr_conf;
+    t2_row_age_reg        <= tr_age;
+    t2_row_gen_reg        <= tr_gen;
+    t2_fl_kind_reg        <= fl_kind;
+    t2_fl_thread_reg      <= fl_thread;
+    t2_fl_domain_reg      <= fl_domain;
+  end
+
+  // --------------------------------------------------------------------------
+  // T2 lane 0
+  // --------------------------------------------------------------------------
+  wire [       WAYS-1:0] lane0_valid;
+  wire [       WAYS-1:0] lane0_thread;
+  wire [ WAYS*DOM_W-1:0] lane0_domain;
+  wire [ WAYS*TAG_W-1:0] lane0_tag;
+  wire [ WAYS*CNT_W-1:0] lane0_trip;
+  wire [WAYS*CONF_W-1:0] lane0_conf;
+  wire [ WAYS*AGE_W-1:0] lane0_age;
+  wire [       WAYS-1:0] lane0_gen;
+
+  wire [      LANES-1:0] lane_learn_we;
+  wire [LANES*CNT_W-1:0] lane_learn_count;
+  wire [      LANES-1:0] lane_inval;
+  wire [      LANES-1:0] lane_alloc;
+  wire [LANES*WAY_W-1:0] lane_alloc_way;
+  wire [      LANES-1:0] lane_kill_valid;
+  wire [LANES*WAY_W-1:0] lane_kill_way;
+
+  kx_train_lane u_lane0 (
+      .row_valid_in  (t2_row_valid_reg[0+:WAYS]),
+      .row_thread_in (t2_row_thread_reg[0+:WAYS]),
+      .row_domain_in (t2_row_domain_reg[0+:WAYS*DOM_W]),
+      .row_tag_in    (t2_row_tag_reg[0+:WAYS*TAG_W]),
+      .row_trip_in   (t2_row_trip_reg[0+:WAYS*CNT_W]),
+      .row_conf_in   (t2_row_conf_reg[0+:WAYS*CONF_W]),
+      .row_age_in    (t2_row_age_reg[0+:WAYS*AGE_W]),
+      .row_gen_in    (t2_row_gen_reg[0+:WAYS]),
+      .way_match     (t2_way_match_reg[0+:WAYS]),
+      .cmt_valid     (t2_valid_reg[0]),
+      .cmt_thread    (t2_thread_reg[0]),
+      .cmt_domain    (t2_domain_reg[0+:DOM_W]),
+      .cmt_tag       (t2_tag_reg[0+:TAG_W]),
+      .cmt_taken     (t2_taken_reg[0]),
+      .attempt_enable(t2_attempt_enable_reg[0]),
+      .rec_live      (t2_live_reg[0]),
+      .rec_way       (t2_rec_entry_reg[0+:WAY_W]),
+      .rec_count     (t2_count_reg[0+:CNT_W]),
+      .rec_count_full(t2_count_full_reg[0]),
+      .rec_age_rise  (t2_age_rise_reg[0]),
+      .share_valid   (cd_valid[0+:WAYS]),
+      .share_owner   (cd_owner[0+:WAYS]),
+      .share_attempt (tk_attempt[0]),
+      .share_grant   (tk_grant[0]),
+      .share_mask    (cd_mask[0+:WAYS]),
+      .row_valid_out (lane0_valid),
+      .row_thread_out(lane0_thread),
+      .row_domain_out(lane0_domain),
+      .row_tag_out   (lane0_tag),
+      .row_trip_out  (lane0_trip),
+      .row_conf_out  (lane0_conf),
+      .row_age_out   (lane0_age),
+      .row_gen_out   (lane0_gen),
+      .learn_we      (lane_learn_we[0]),
+      .learn_count   (lane_learn_count[0+:CNT_W]),
+      .inval         (lane_inval[0]),
+      .alloc         (lane_alloc[0]),
+      .alloc_way     (lane_alloc_way[0+:WAY_W]),
+      .kill_valid    (lane_kill_valid[0]),
+      .kill_way      (lane_kill_way[0+:WAY_W])
+  );
+
+  // --------------------------------------------------------------------------
+  // Lane 1 on the state that lane 0 leaves
+  // --------------------------------------------------------------------------
+  wire [WAY_W-1:0] rec1_way = t2_rec_entry_reg[ENTRY_W+:WAY_W];
+  wire [SET_W-1:0] rec1_set = t2_rec_entry_reg[ENTRY_W+WAY_W+:SET_W];
+  wire rec1_in_set0 = (rec1_set == t2_set_reg[0+:SET_W]);
+
+  // Lane 0 kills lane 1's record by invalidating or allocating its entry
+  wire lane1_killed = (lane_inval[0] && t2_same_entry_reg) ||
+                      (lane_alloc[0] && rec1_in_set0 && (lane_alloc_way[0+:WAY_W] == rec1_way));
+  wire lane1_live = t2_live_reg[1] && !lane1_killed;
+
+  wire lane1_chained = lane_learn_we[0] && t2_same_entry_reg;
+  wire [CNT_W-1:0] lane1_count = lane1_chained ? lane_learn_count[0+:CNT_W] : t2_count_reg[CNT_W+:CNT_W];
+
+  // Lane 0 leaves the count full only by a taken step from one below
+  wire             lane1_count_full = lane1_chained ? (t2_taken_reg[0] && t2_count_almost_reg)
+                                                    : t2_count_full_reg[1];
+
+  // Way taken by lane 0 holds lane 0's triple
+  reg [WAYS-1:0] lane1_match_after;
+  integer way_index;
+
+  always @* begin
+    lane1_match_after = t2_way_match_reg[WAYS+:WAYS];
+    for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
+      if (lane_alloc[0] && (lane_alloc_way[0+:WAY_W] == way_index[WAY_W-1:0])) begin
+        lane1_match_after[way_index] = t2_same_triple_reg;
+      end
+    end
+  end
+
+  wire share_row = t2_same_set_reg && t2_valid_reg[0];
+
+  wire [WAYS-1:0] lane1_in_valid = share_row ? lane0_valid : t2_row_valid_reg[WAYS+:WAYS];
+  wire [WAYS-1:0] lane1_in_thread = share_row ? lane0_thread : t2_row_thread_reg[WAYS+:WAYS];
+  wire [WAYS*DOM_W-1:0] lane1_in_domain = share_row ? lane0_domain
+                                                    : t2_row_domain_reg[WAYS*DOM_W+:WAYS*DOM_W];
+  wire [WAYS*TAG_W-1:0] lane1_in_tag = share_row ? lane0_tag : t2_row_tag_reg[WAYS*TAG_W+:WAYS*TAG_W];
+  wire [WAYS*CNT_W-1:0] lane1_in_trip = share_row ? lane0_trip
+                                                  : t2_row_trip_reg[WAYS*CNT_W+:WAYS*CNT_W];
+  wire [WAYS*CONF_W-1:0] lane1_in_conf = share_row ? lane0_conf
+                                                   : t2_row_conf_reg[WAYS*CONF_W+:WAYS*CONF_W];
+  wire [WAYS*AGE_W-1:0] lane1_in_age = share_row ? lane0_age : t2_row_age_reg[WAYS*AGE_W+:WAYS*AGE_W];
+  wire [WAYS-1:0] lane1_in_gen = share_row ? lane0_gen : t2_row_gen_reg[WAYS+:WAYS];
+  wire [WAYS-1:0] lane1_in_match = share_row ? lane1_match_after : t2_way_match_reg[WAYS+:WAYS];
+
+  wire [WAYS-1:0] lane1_valid;
+  wire [WAYS-1:0] lane1_thread;
+  wire [WAYS*DOM_W-1:0] lane1_domain;
+  wire [WAYS*TAG_W-1:0] lane1_tag;
+  wire [WAYS*CNT_W-1:0] lane1_trip;
+  wire [WAYS*CONF_W-1:0] lane1_conf;
+  wire [WAYS*AGE_W-1:0] lane1_age;
+  wire [WAYS-1:0] lane1_gen;
+
+  kx_train_lane u_lane1 (
+      .row_valid_in  (lane1_in_valid),
+      .row_thread_in (lane1_in_thread),
+      .row_domain_in (lane1_in_domain),
+      .row_tag_in    (lane1_in_tag),
+      .row_trip_in   (lane1_in_trip),
+      .row_conf_in   (lane1_in_conf),
+      .row_age_in    (lane1_in_age),
+      .row_gen_in    (lane1_in_gen),
+      .way_match     (lane1_in_match),
+      .cmt_valid     (t2_valid_reg[1]),
+      .cmt_thread    (t2_thread_reg[1]),
+      .cmt_domain    (t2_domain_reg[DOM_W+:DOM_W]),
+      .cmt_tag       (t2_tag_reg[TAG_W+:TAG_W]),
+      .cmt_taken     (t2_taken_reg[1]),
+      .attempt_enable(t2_attempt_enable_reg[1]),
+      .rec_live      (lane1_live),
+      .rec_way       (rec1_way),
+      .rec_count     (lane1_count),
+      .rec_count_full(lane1_count_full),
+      .rec_age_rise  (t2_age_rise_reg[1]),
+      .share_valid   (cd_valid[WAYS+:WAYS]),
+      .share_owner   (cd_owner[WAYS+:WAYS]),
+      .share_attempt (tk_attempt[1]),
+      .share_grant   (tk_grant[1]),
+      .share_mask    (cd_mask[WAYS+:WAYS]),
+      .row_valid_out (lane1_valid),
+      .row_thread_out(lane1_thread),
+      .row_domain_out(lane1_domain),
+      .row_tag_out   (lane1_tag),
+      .row_trip_out  (lane1_trip),
+      .row_conf_out  (lane1_conf),
+      .row_age_out   (lane1_age),
+      .row_gen_out   (lane1_gen),
+      .learn_we      (lane_learn_we[1]),
+      .learn_count   (lane_learn_count[CNT_W+:CNT_W]),
+      .inval         (lane_inval[1]),
+      .alloc         (lane_alloc[1]),
+      .alloc_way     (lane_alloc_way[WAY_W+:WAY_W]),
+      .kill_valid    (lane_kill_valid[1]),
+      .kill_way      (lane_kill_way[WAY_W+:WAY_W])
+  );
+
+  assign cd_thread = t2_thread_reg;
+  assign tk_commit = t2_valid_reg;
+  assign tk_thread = t2_thread_reg;
+
+  // --------------------------------------------------------------------------
+  // Row writes with the T1 flush
+  // --------------------------------------------------------------------------
+  // The T1 snapshot predates the flush of the T1 cycle, which is younger than
+  // these commits, so the flush is applied again to every way written here.
+  wire [LANES*WAYS-1:0] lane_row_valid = {lane1_valid, lane0_valid};
+  wire [LANES*WAYS-1:0] lane_row_thread = {lane1_thread, lane0_thread};
+  wire [LANES*WAYS*DOM_W-1:0] lane_row_domain = {lane1_domain, lane0_domain};
+  wire [LANES*WAYS-1:0] lane_row_gen = {lane1_gen, lane0_gen};
+  reg [LANES*WAYS-1:0] flushed_valid;
+  reg [LANES*WAYS-1:0] flushed_gen;
+  integer row_way;
+
+  always @* begin
+    flushed_valid = lane_row_valid;
+    flushed_gen   = lane_row_gen;
+    for (row_way = 0; row_way < LANES * WAYS; row_way = row_way + 1) begin
+      if (lane_row_valid[row_way] && kx_flush_match(
+              t2_fl_valid_reg,
+              t2_fl_kind_reg,
+              t2_fl_thread_reg,
+              t2_fl_domain_reg,
+              lane_row_thread[row_way],
+              lane_row_domain[row_way*DOM_W+:DOM_W]
+          )) begin
+        flushed_valid[row_way] = 1'b0;
+        flushed_gen[row_way]   = ~lane_row_gen[row_way];
+      end
+    end
+  end
+
+  assign tw_valid      = t2_valid_reg;
+  assign tw_set        = t2_set_reg;
+  assign tw_row_valid  = flushed_valid;
+  assign tw_row_thread = lane_row_thread;
+  assign tw_row_domain = lane_row_domain;
+  assign tw_row_tag    = {lane1_tag, lane0_tag};
+  assign tw_row_trip   = {lane1_trip, lane0_trip};
+  assign tw_row_conf   = {lane1_conf, lane0_conf};
+  assign tw_row_age    = {lane1_age, lane0_age};
+  assign tw_row_gen    = flushed_gen;
+
+  // --------------------------------------------------------------------------
+  // Count writes and kills
+  // --------------------------------------------------------------------------
+  wire [LANES-1:0] lane_live = {lane1_live, t2_live_reg[0]};
+
+  assign t2_ccnt_we = lane_learn_we;
+  assign t2_ccnt_entry = t2_rec_entry_reg;
+  assign t2_ccnt_value = lane_learn_count;
+  assign t2_kill_valid = lane_kill_valid;
+  assign t2_kill_entry = {
+    t2_set_reg[SET_W+:SET_W],
+    lane_kill_way[WAY_W+:WAY_W],
+    t2_set_reg[0+:SET_W],
+    lane_kill_way[0+:WAY_W]
+  };
+  assign t2_alloc_valid = lane_alloc;
+
+  // --------------------------------------------------------------------------
+  // Usefulness
+  // --------------------------------------------------------------------------
+  reg     [THREADS_USE_W-1:0] useful_reg;
+  reg     [THREADS_USE_W-1:0] useful_after;
+  reg     [        USE_W-1:0] useful_value;
+  integer                     thread_index;
+  integer                     lane_index;
+
+  // Lane 0 then lane 1, each saturating on its own
+  always @* begin
+    useful_after = useful_reg;
+    for (thread_index = 0; thread_index < `KX_THREADS; thread_index = thread_index + 1) begin
+      useful_value = useful_reg[thread_index*USE_W+:USE_W];
+      for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
+        if (t2_valid_reg[lane_index] && (t2_thread_reg[lane_index] == thread_index[0])) begin
+          if (t2_useful_up_reg[lane_index] && (useful_value != USE_MAX)) begin
+            useful_value = useful_value + 1'b1;
+          end
+          if (t2_useful_down_reg[lane_index] && (useful_value != USE_MIN)) begin
+            useful_value = useful_value - 1'b1;
+          end
+        end
+      end
+      useful_after[thread_index*USE_W+:USE_W] = useful_value;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      useful_reg <= {THREADS_USE_W{1'b0}};
+    end else begin
+      useful_reg <= useful_after;
+    end
+  end
+
+  assign useful_next = useful_after;
+  assign useful      = useful_reg;
+
+  // --------------------------------------------------------------------------
+  // Override counts
+  // --------------------------------------------------------------------------
+  wire [1:0] ovr_lane0_t0 = {1'b0, t2_ovr_reg[0] && !t2_thread_reg[0]};
+  wire [1:0] ovr_lane1_t0 = {1'b0, t2_ovr_reg[1] && !t2_thread_reg[1]};
+  wire [1:0] ovr_lane0_t1 = {1'b0, t2_ovr_reg[0] && t2_thread_reg[0]};
+  wire [1:0] ovr_lane1_t1 = {1'b0, t2_ovr_reg[1] && t2_thread_reg[1]};
+  wire [1:0] ok_lane0_t0 = {1'b0, t2_ovr_ok_reg[0] && !t2_thread_reg[0]};
+  wire [1:0] ok_lane1_t0 = {1'b0, t2_ovr_ok_reg[1] && !t2_thread_reg[1]};
+  wire [1:0] ok_lane0_t1 = {1'b0, t2_ovr_ok_reg[0] && t2_thread_reg[0]};
+  wire [1:0] ok_lane1_t1 = {1'b0, t2_ovr_ok_reg[1] && t2_thread_reg[1]};
+
+  assign ovr_inc = {ovr_lane0_t1 + ovr_lane1_t1, ovr_lane0_t0 + ovr_lane1_t0};
+  assign ovr_ok_inc = {ok_lane0_t1 + ok_lane1_t1, ok_lane0_t0 + ok_lane1_t0};
+
+  // --------------------------------------------------------------------------
+  // Observation
+  // --------------------------------------------------------------------------
+  assign obs_cmt_valid = t2_valid_reg;
+  assign obs_cmt_retire = t2_retire_reg;
+  assign obs_cmt_orphan = t2_orphan_reg;
+  assign obs_cmt_live = lane_live;
+  assign obs_cmt_entry = t2_rec_entry_reg;
+  assign obs_cmt_count = lane_learn_count;
+  assign obs_cmt_inval = lane_inval;
+  assign obs_cmt_attempt = tk_attempt & tk_grant;
+  assign obs_cmt_alloc = lane_alloc;
+  assign obs_cmt_alloc_entry = {
+    t2_set_reg[SET_W+:SET_W],
+    lane_alloc_way[WAY_W+:WAY_W],
+    t2_set_reg[0+:SET_W],
+    lane_alloc_way[0+:WAY_W]
+  };
+
+endmodule

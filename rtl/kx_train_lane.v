@@ -1,0 +1,225 @@
+// ============================================================================
+// kx_train_lane.v : T2 learning and allocation of one lane
+// ============================================================================
+
+`include "kx_params.vh"
+
+module kx_train_lane (
+    // Row entering this lane
+    input wire [           `KX_WAYS-1:0] row_valid_in,
+    input wire [           `KX_WAYS-1:0] row_thread_in,
+    input wire [ `KX_WAYS*`KX_DOM_W-1:0] row_domain_in,
+    input wire [ `KX_WAYS*`KX_TAG_W-1:0] row_tag_in,
+    input wire [ `KX_WAYS*`KX_CNT_W-1:0] row_trip_in,
+    input wire [`KX_WAYS*`KX_CONF_W-1:0] row_conf_in,
+    input wire [ `KX_WAYS*`KX_AGE_W-1:0] row_age_in,
+    input wire [           `KX_WAYS-1:0] row_gen_in,
+    input wire [           `KX_WAYS-1:0] way_match,
+
+    // Commit
+    input wire                 cmt_valid,
+    input wire                 cmt_thread,
+    input wire [`KX_DOM_W-1:0] cmt_domain,
+    input wire [`KX_TAG_W-1:0] cmt_tag,
+    input wire                 cmt_taken,
+    input wire                 attempt_enable,
+
+    // Retired record
+    input wire                 rec_live,
+    input wire [`KX_WAY_W-1:0] rec_way,
+    input wire [`KX_CNT_W-1:0] rec_count,
+    input wire                 rec_count_full,
+    input wire                 rec_age_rise,
+
+    // Sharing
+    output wire [`KX_WAYS-1:0] share_valid,
+    output wire [`KX_WAYS-1:0] share_owner,
+    output wire                share_attempt,
+    input  wire                share_grant,
+    input  wire [`KX_WAYS-1:0] share_mask,
+
+    // Row leaving this lane
+    output reg [           `KX_WAYS-1:0] row_valid_out,
+    output reg [           `KX_WAYS-1:0] row_thread_out,
+    output reg [ `KX_WAYS*`KX_DOM_W-1:0] row_domain_out,
+    output reg [ `KX_WAYS*`KX_TAG_W-1:0] row_tag_out,
+    output reg [ `KX_WAYS*`KX_CNT_W-1:0] row_trip_out,
+    output reg [`KX_WAYS*`KX_CONF_W-1:0] row_conf_out,
+    output reg [ `KX_WAYS*`KX_AGE_W-1:0] row_age_out,
+    output reg [           `KX_WAYS-1:0] row_gen_out,
+
+    // Results
+    output wire                 learn_we,
+    output wire [`KX_CNT_W-1:0] learn_count,
+    output wire                 inval,
+    // Lane 1 queries kx_share with the row that lane 0 leaves, and the query
+    // and grant ports are packed per lane, so Verilator sees a loop at vector
+    // granularity. No bit depends on itself.
+    /* verilator lint_off UNOPTFLAT */
+    output wire                 alloc,
+    /* verilator lint_on UNOPTFLAT */
+    output wire [`KX_WAY_W-1:0] alloc_way,
+    output wire                 kill_valid,
+    output wire [`KX_WAY_W-1:0] kill_way
+);
+
+  localparam WAYS = `KX_WAYS;
+  localparam CNT_W = `KX_CNT_W;
+  localparam CONF_W = `KX_CONF_W;
+  localparam AGE_W = `KX_AGE_W;
+
+  // --------------------------------------------------------------------------
+  // Learning
+  // --------------------------------------------------------------------------
+  wire [ CNT_W-1:0] rec_trip = row_trip_in[rec_way*CNT_W+:CNT_W];
+  wire [CONF_W-1:0] rec_conf = row_conf_in[rec_way*CONF_W+:CONF_W];
+  wire [ AGE_W-1:0] rec_age = row_age_in[rec_way*AGE_W+:AGE_W];
+
+  wire              trip_equal = (rec_count == rec_trip);
+  wire              conf_full = (rec_conf == `KX_CONF_MAX);
+  wire              age_full = (rec_age == `KX_AGE_MAX);
+
+  wire              overflow = rec_live && cmt_taken && rec_count_full;
+
+  reg  [ CNT_W-1:0] new_trip;
+  reg  [CONF_W-1:0] new_conf;
+  reg  [ CNT_W-1:0] new_count;
+
+  always @* begin
+    new_trip  = rec_trip;
+    new_conf  = rec_conf;
+    new_count = {CNT_W{1'b0}};
+    if (cmt_taken) begin
+      new_count = rec_count + 1'b1;
+      // count + 1 exceeds the trip exactly when count >= trip
+      if (rec_count >= rec_trip) begin
+        new_conf = {CONF_W{1'b0}};
+      end
+    end else if (trip_equal) begin
+      new_conf = conf_full ? rec_conf : rec_conf + 1'b1;
+    end else begin
+      new_trip = rec_count;
+      new_conf = {CONF_W{1'b0}};
+    end
+  end
+
+  wire [      AGE_W-1:0] new_age = (rec_age_rise && !age_full) ? rec_age + 1'b1 : rec_age;
+
+  // --------------------------------------------------------------------------
+  // Row after learning
+  // --------------------------------------------------------------------------
+  reg  [       WAYS-1:0] learned_valid;
+  reg  [       WAYS-1:0] learned_gen;
+  reg  [ WAYS*CNT_W-1:0] learned_trip;
+  reg  [WAYS*CONF_W-1:0] learned_conf;
+  reg  [ WAYS*AGE_W-1:0] learned_age;
+
+  always @* begin
+    learned_valid = row_valid_in;
+    learned_gen   = row_gen_in;
+    learned_trip  = row_trip_in;
+    learned_conf  = row_conf_in;
+    learned_age   = row_age_in;
+    if (rec_live) begin
+      learned_age[rec_way*AGE_W+:AGE_W] = new_age;
+      if (overflow) begin
+        learned_valid[rec_way] = 1'b0;
+        learned_gen[rec_way]   = ~row_gen_in[rec_way];
+      end else begin
+        learned_trip[rec_way*CNT_W+:CNT_W]   = new_trip;
+        learned_conf[rec_way*CONF_W+:CONF_W] = new_conf;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Allocation attempt
+  // --------------------------------------------------------------------------
+  wire triple_present = |(learned_valid & way_match);
+
+  assign share_valid   = learned_valid;
+  assign share_owner   = row_thread_in;
+  assign share_attempt = cmt_valid && attempt_enable && !triple_present;
+
+  // --------------------------------------------------------------------------
+  // Victim pick
+  // --------------------------------------------------------------------------
+  reg [WAYS-1:0] age_zero;
+  integer zero_way;
+
+  always @* begin
+    for (zero_way = 0; zero_way < WAYS; zero_way = zero_way + 1) begin
+      age_zero[zero_way] = (learned_age[zero_way*AGE_W+:AGE_W] == {AGE_W{1'b0}});
+    end
+  end
+
+  wire [WAYS-1:0] invalid_pick = share_mask & ~learned_valid;
+  wire [WAYS-1:0] zero_pick = share_mask & learned_valid & age_zero;
+  wire [WAYS-1:0] pick_vector = (|invalid_pick) ? invalid_pick : zero_pick;
+
+  reg [`KX_WAY_W-1:0] pick_way;
+  integer pick_index;
+
+  // Lowest-numbered way wins
+  always @* begin
+    pick_way = {`KX_WAY_W{1'b0}};
+    for (pick_index = WAYS - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+      if (pick_vector[pick_index]) begin
+        pick_way = pick_index[`KX_WAY_W-1:0];
+      end
+    end
+  end
+
+  wire token_used = share_attempt && share_grant;
+
+  assign alloc     = token_used && (|pick_vector);
+  assign alloc_way = pick_way;
+
+  wire age_down = token_used && !(|pick_vector);
+
+  // --------------------------------------------------------------------------
+  // Row after allocation or ageing
+  // --------------------------------------------------------------------------
+  integer write_way;
+
+  always @* begin
+    row_valid_out  = learned_valid;
+    row_thread_out = row_thread_in;
+    row_domain_out = row_domain_in;
+    row_tag_out    = row_tag_in;
+    row_trip_out   = learned_trip;
+    row_conf_out   = learned_conf;
+    row_age_out    = learned_age;
+    row_gen_out    = learned_gen;
+    for (write_way = 0; write_way < WAYS; write_way = write_way + 1) begin
+      if (age_down && share_mask[write_way] && !age_zero[write_way]) begin
+        row_age_out[write_way*AGE_W+:AGE_W] = learned_age[write_way*AGE_W+:AGE_W] - 1'b1;
+      end
+    end
+    if (alloc) begin
+      row_valid_out[alloc_way]                       = 1'b1;
+      row_thread_out[alloc_way]                      = cmt_thread;
+      row_domain_out[alloc_way*`KX_DOM_W+:`KX_DOM_W] = cmt_domain;
+      row_tag_out[alloc_way*`KX_TAG_W+:`KX_TAG_W]    = cmt_tag;
+      row_trip_out[alloc_way*CNT_W+:CNT_W]           = {CNT_W{1'b0}};
+      row_conf_out[alloc_way*CONF_W+:CONF_W]         = {CONF_W{1'b0}};
+      row_age_out[alloc_way*AGE_W+:AGE_W]            = `KX_AGE_INIT;
+      row_gen_out[alloc_way]                         = ~learned_gen[alloc_way];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Results
+  // --------------------------------------------------------------------------
+  assign learn_we    = rec_live && !overflow;
+  assign learn_count = overflow ? rec_count : new_count;
+  assign inval       = overflow;
+
+  // One kill per lane. When an overflow and an allocation of another way meet,
+  // the allocation takes the kill, and the inverted generation of the
+  // invalidated way keeps its records from writing until a later allocation
+  // of that way kills them.
+  assign kill_valid  = alloc || overflow;
+  assign kill_way    = alloc ? alloc_way : rec_way;
+
+endmodule
