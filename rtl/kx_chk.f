@@ -5,4 +5,3 @@ rtl/chk/kx_pred_chk.sv
 rtl/chk/kx_train_chk.sv
 rtl/chk/kx_regs_chk.sv
 rtl/chk/kx_top_chk.sv
-rtl/chk/kx_bind.sv

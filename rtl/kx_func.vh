@@ -8,7 +8,7 @@
 // ----------------------------------------------------------------------------
 // Set index fold of branch PC bits 38:2 (pc argument holds bits 38:1)
 // ----------------------------------------------------------------------------
-function [SET_W-1:0] kx_fold_set;
+function automatic [SET_W-1:0] kx_fold_set;
   input [`KX_PC_W-1:0] pc;
   integer bit_index;
   begin
@@ -23,7 +23,7 @@ endfunction
 // ----------------------------------------------------------------------------
 // Tag fold of branch PC bits 38:8
 // ----------------------------------------------------------------------------
-function [`KX_TAG_W-1:0] kx_fold_tag;
+function automatic [`KX_TAG_W-1:0] kx_fold_tag;
   input [`KX_PC_W-1:0] pc;
   integer bit_index;
   begin
@@ -38,7 +38,7 @@ endfunction
 // ----------------------------------------------------------------------------
 // Count advance
 // ----------------------------------------------------------------------------
-function [`KX_CNT_W-1:0] kx_adv;
+function automatic [`KX_CNT_W-1:0] kx_adv;
   input [`KX_CNT_W-1:0] count;
   input                 taken;
   begin
@@ -57,7 +57,7 @@ endfunction
 // ----------------------------------------------------------------------------
 // A pointer is a wrap bit above an index below FTQ_DEPTH. Its linear
 // position is index + FTQ_DEPTH * wrap, taken modulo 2 * FTQ_DEPTH.
-function [FTQ_PTR_W-1:0] kx_ptr_lin;
+function automatic [FTQ_PTR_W-1:0] kx_ptr_lin;
   input [FTQ_PTR_W-1:0] ptr;
   begin
     kx_ptr_lin = ptr[FTQ_PTR_W-1] ? ({1'b0, ptr[FTQ_PTR_W-2:0]} + FTQ_DEPTH)
@@ -66,7 +66,7 @@ function [FTQ_PTR_W-1:0] kx_ptr_lin;
 endfunction
 
 // True when pointer a lies 1 to FTQ_DEPTH positions after pointer b.
-function kx_ptr_younger;
+function automatic kx_ptr_younger;
   input [FTQ_PTR_W-1:0] ptr_a;
   input [FTQ_PTR_W-1:0] ptr_b;
   reg   [FTQ_PTR_W:0]   distance;
@@ -80,7 +80,7 @@ function kx_ptr_younger;
 endfunction
 
 // True when (ptr_a, slot_a) is younger than (ptr_b, slot_b).
-function kx_point_younger;
+function automatic kx_point_younger;
   input [FTQ_PTR_W-1:0] ptr_a;
   input                 slot_a;
   input [FTQ_PTR_W-1:0] ptr_b;
@@ -94,7 +94,7 @@ endfunction
 // ----------------------------------------------------------------------------
 // Flush match on an owner (thread, domain)
 // ----------------------------------------------------------------------------
-function kx_flush_match;
+function automatic kx_flush_match;
   input                 flush_valid;
   input [1:0]           flush_kind;
   input                 flush_thread;

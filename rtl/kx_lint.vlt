@@ -1,0 +1,29 @@
+// ============================================================================
+// kx_lint.vlt : Verilator lint waivers
+// ============================================================================
+
+`verilator_config
+
+// ----------------------------------------------------------------------------
+// kx_iso
+// ----------------------------------------------------------------------------
+// Block domains are indexed by FTQ index alone, so the wrap bit is not read.
+lint_off -rule UNUSEDSIGNAL -file "*/kx_iso.v" -match "*'p0_ftq'*"
+lint_off -rule UNUSEDSIGNAL -file "*/kx_iso.v" -match "*'cmt_ftq'*"
+
+// ----------------------------------------------------------------------------
+// kx_regs
+// ----------------------------------------------------------------------------
+// Word-aligned decode, no register field above bit 15 is writable, and PPROT
+// is ignored by the specification.
+lint_off -rule UNUSEDSIGNAL -file "*/kx_regs.v" -match "*'s_apb_paddr'*"
+lint_off -rule UNUSEDSIGNAL -file "*/kx_regs.v" -match "*'s_apb_pwdata'*"
+lint_off -rule UNUSEDSIGNAL -file "*/kx_regs.v" -match "*'s_apb_pprot'*"
+
+// ----------------------------------------------------------------------------
+// kx_top
+// ----------------------------------------------------------------------------
+// The observation nets and the bucket levels are read only by bound checkers
+// and testbench monitors.
+lint_off -rule UNUSEDSIGNAL -file "*/kx_top.v" -match "*'obs_*"
+lint_off -rule UNUSEDSIGNAL -file "*/kx_top.v" -match "*'tokens'*"
