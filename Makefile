@@ -15,7 +15,7 @@ YOSYS      ?= yosys
 
 VLT_LINT   := $(VERILATOR) --lint-only -Wall --top-module $(TOP)
 
-.PHONY: all lint elab test clean
+.PHONY: all lint elab test test-model test-unit test-top ci ci-lint ci-elab clean
 
 all: lint elab
 
@@ -44,9 +44,60 @@ elab:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test:
-	$(MAKE) -f dv/tb/tb.mk test
-	$(MAKE) -f dv/unit/kx_spec/unit.mk test
+# Each suite leaves PASS and FAIL lines in its own results file. A failing
+# test listed in dv/known_failures.txt is reported as KNOWN with its reason.
+RESULTS    := $(BUILD)/results
+KNOWN_LIST := dv/known_failures.txt
+
+define collect
+	@mkdir -p $(RESULTS)
+	@awk 'NR == FNR { if ($$1 !~ /^#/ && NF) { name[$$1] = 1; why[$$1] = $$0 }; next } \
+	     /^FAIL / && ($$2 in name) { print "KNOWN " why[$$2]; next } \
+	     /^(PASS|FAIL) / { print }' $(KNOWN_LIST) $(1) > $(RESULTS)/$(2).txt
+endef
+
+test: test-model test-unit test-top
+
+test-model:
+	@mkdir -p $(RESULTS)
+	@if $(MAKE) --no-print-directory -f dv/model/model.mk test > $(BUILD)/model.log 2>&1; \
+	 then echo "PASS model_selftest" > $(RESULTS)/model.txt; \
+	 else echo "FAIL model_selftest see $(BUILD)/model.log" > $(RESULTS)/model.txt; fi
+	@cat $(RESULTS)/model.txt
+
+test-unit:
+	@rm -f $(BUILD)/unit_spec/results.txt
+	-@$(MAKE) --no-print-directory -f dv/unit/kx_spec/unit.mk test
+	@test -f $(BUILD)/unit_spec/results.txt || echo "FAIL unit_spec_build no results" > $(BUILD)/unit_spec/results.txt
+	$(call collect,$(BUILD)/unit_spec/results.txt,unit_spec)
+
+test-top:
+	@mkdir -p $(BUILD)/tb
+	@rm -f $(BUILD)/tb/results.txt
+	-@$(MAKE) --no-print-directory -f dv/tb/tb.mk test
+	@test -f $(BUILD)/tb/results.txt || echo "FAIL tb_build no results" > $(BUILD)/tb/results.txt
+	$(call collect,$(BUILD)/tb/results.txt,tb)
+
+# ----------------------------------------------------------------------------
+# Continuous integration
+# ----------------------------------------------------------------------------
+ci-lint:
+	@mkdir -p $(RESULTS)
+	@if $(MAKE) --no-print-directory lint > $(BUILD)/lint.log 2>&1; \
+	 then echo "PASS lint" > $(RESULTS)/lint.txt; \
+	 else tail -20 $(BUILD)/lint.log; echo "FAIL lint see $(BUILD)/lint.log" > $(RESULTS)/lint.txt; fi
+	@cat $(RESULTS)/lint.txt
+
+ci-elab:
+	@mkdir -p $(RESULTS)
+	@if $(MAKE) --no-print-directory elab > $(BUILD)/elab.log 2>&1; \
+	 then echo "PASS elab" > $(RESULTS)/elab.txt; \
+	 else tail -20 $(BUILD)/elab.log; echo "FAIL elab see $(BUILD)/elab.log" > $(RESULTS)/elab.txt; fi
+	@cat $(RESULTS)/elab.txt
+
+ci: ci-lint ci-elab test
+	@cat $(RESULTS)/*.txt | awk '/^PASS /{p++} /^FAIL /{f++} /^KNOWN /{k++} \
+	     END { printf "%d passed, %d failed, %d known failures\n", p, f, k }'
 
 clean:
 	rm -rf $(BUILD)

@@ -125,34 +125,38 @@ module kx_top_chk #(
   // --------------------------------------------------------------------------
   // Redirect target
   // --------------------------------------------------------------------------
-  // A block is marked delivered by its response and cleared when its index is
-  // reused by a new acceptance or when a redirect squashes it.
-  logic [FTQ_DEPTH-1:0] delivered_q[`KX_THREADS];
-  logic [FTQ_DEPTH-1:0] wrap_q[`KX_THREADS];
+  // A block is marked delivered by its response, keyed by its linear pointer
+  // position, and cleared when that pointer is accepted again or a redirect
+  // squashes it. A fully committed block stays marked, because a redirect may
+  // name the block just older than the oldest block in flight.
+  localparam POSITIONS = 2 * FTQ_DEPTH;
+  logic [POSITIONS-1:0] delivered_q[`KX_THREADS];
 
-  wire [FTQ_IDX_W-1:0] rdr_index = s_rdr_ftq[FTQ_IDX_W-1:0];
-  wire rdr_known = ({1'b0, rdr_index} < FTQ_LIMIT) &&
-                   delivered_q[s_rdr_thread][rdr_index] &&
-                   (wrap_q[s_rdr_thread][rdr_index] == s_rdr_ftq[FTQ_IDX_W]);
+  wire [FTQ_PTR_W-1:0] rdr_pos = kx_ptr_lin(s_rdr_ftq);
+  wire [FTQ_PTR_W-1:0] req_pos = kx_ptr_lin(s_req_ftq);
+  wire [FTQ_PTR_W-1:0] rsp_pos = kx_ptr_lin(m_rsp_ftq);
+  wire rdr_known = ({1'b0, s_rdr_ftq[FTQ_IDX_W-1:0]} < FTQ_LIMIT) &&
+                   delivered_q[s_rdr_thread][rdr_pos];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int thread = 0; thread < `KX_THREADS; thread++) begin
         delivered_q[thread] <= '0;
-        wrap_q[thread]      <= '0;
       end
     end else begin
       if (accept && ({1'b0, s_req_ftq[FTQ_IDX_W-1:0]} < FTQ_LIMIT)) begin
-        delivered_q[s_req_thread][s_req_ftq[FTQ_IDX_W-1:0]] <= 1'b0;
+        delivered_q[s_req_thread][req_pos] <= 1'b0;
       end
       if (m_rsp_valid && ({1'b0, m_rsp_ftq[FTQ_IDX_W-1:0]} < FTQ_LIMIT)) begin
-        delivered_q[m_rsp_thread][m_rsp_ftq[FTQ_IDX_W-1:0]] <= 1'b1;
-        wrap_q[m_rsp_thread][m_rsp_ftq[FTQ_IDX_W-1:0]]      <= m_rsp_ftq[FTQ_IDX_W];
+        delivered_q[m_rsp_thread][rsp_pos] <= 1'b1;
       end
       if (s_rdr_valid && live_q) begin
-        for (int index = 0; index < FTQ_DEPTH; index++) begin
-          if (kx_ptr_younger({wrap_q[s_rdr_thread][index], index[FTQ_IDX_W-1:0]}, s_rdr_ftq)) begin
-            delivered_q[s_rdr_thread][index] <= 1'b0;
+        for (int position = 0; position < POSITIONS; position++) begin
+          logic [FTQ_PTR_W-1:0] pointer;
+          pointer = (position >= FTQ_DEPTH) ?
+              {1'b1, FTQ_IDX_W'(position - FTQ_DEPTH)} : {1'b0, FTQ_IDX_W'(position)};
+          if (kx_ptr_younger(pointer, s_rdr_ftq)) begin
+            delivered_q[s_rdr_thread][position] <= 1'b0;
           end
         end
       end

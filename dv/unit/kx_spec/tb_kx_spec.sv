@@ -967,6 +967,7 @@ module tb_kx_spec;
     for (int s = 0; s < 2; s++) begin
       spec_record record;
       bit live;
+      bit forward;
       if (!st_pq_valid[s]) begin
         if (pq_landed[s] !== 1'b0) fail($sformatf("pq_landed[%0d] with no request", s));
         continue;
@@ -974,15 +975,21 @@ module tb_kx_spec;
       live = !st_pq_dead[s] && (st_pq_gen[s] == model.gen[st_pq_entry[s]]) &&
              !(st_fl_valid && model.flush_match(st_fl_kind, st_fl_thread, st_fl_domain,
                                                 st_pq_thread, st_pq_domain));
+      // The forwarding flag also covers a bump stopped only by a flush of this
+      // cycle (microarchitecture, rewind and visibility rules).
+      forward = !st_pq_dead[s] && (st_pq_gen[s] == model.gen[st_pq_entry[s]]);
       for (int lane = 0; lane < 2; lane++) begin
-        if (t2_kill[lane] && (t2_kentry[lane] == st_pq_entry[s])) live = 0;
+        if (t2_kill[lane] && (t2_kentry[lane] == st_pq_entry[s])) begin
+          live = 0;
+          forward = 0;
+        end
       end
       // Slot 0 on the entry that slot 1 also writes may report either value,
       // because its bump is overwritten in the same cycle.
-      if ((s == 0) && live && st_pq_valid[1] && (st_pq_entry[1] == st_pq_entry[0])) begin
+      if ((s == 0) && forward && st_pq_valid[1] && (st_pq_entry[1] == st_pq_entry[0])) begin
         if (pq_landed[0] === 1'bx) fail("pq_landed[0] unknown");
-      end else if (pq_landed[s] !== live) begin
-        fail($sformatf("pq_landed[%0d]=%b, model %b (entry %0d)", s, pq_landed[s], live,
+      end else if (pq_landed[s] !== forward) begin
+        fail($sformatf("pq_landed[%0d]=%b, model %b (entry %0d)", s, pq_landed[s], forward,
                        st_pq_entry[s]));
       end
       record           = new();

@@ -1,0 +1,102 @@
+# ==========================================================================
+# tb.mk : top-level testbench build and regression
+# ==========================================================================
+
+TB_ROOT    := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+TB_MK      := $(abspath $(lastword $(MAKEFILE_LIST)))
+TB_BUILD   := $(TB_ROOT)/build/tb
+TB_OBJ     := $(TB_BUILD)/obj
+TB_BIN     := $(TB_OBJ)/kx_tb
+TB_RUN     := $(TB_BUILD)/run
+TB_JOBS    ?= 8
+TB_TIMEOUT ?= 900
+
+VERILATOR  ?= verilator
+TB_CC      ?= gcc
+
+KX_MODEL_SRCS ?= $(TB_ROOT)/dv/model/kx_model.c \
+                 $(TB_ROOT)/dv/model/kx_gshare.c
+
+# --------------------------------------------------------------------------
+# Test list, as name__seed
+# --------------------------------------------------------------------------
+
+TB_TESTS := random__1 random__2 random__3 random__4 random__5 \
+            reset_mid__1 reset_mid__2 \
+            rand_init__1 rand_init__2 rand_init__3 \
+            rdr_cmt_same_entry__1 both_slots_one_entry__1 same_set_alloc__1 \
+            trip_overflow__1 rewind_full__1 equal_point__1 corr_retire__1 \
+            gen_collision__1 window_squash__1 late_main__1 log_room__1 \
+            slot1_fwd__1 spacing__1
+
+TB_RESULTS := $(addprefix $(TB_RUN)/,$(addsuffix .result,$(TB_TESTS)))
+
+# --------------------------------------------------------------------------
+# Build
+# --------------------------------------------------------------------------
+
+# -Wno-fatal keeps width and style warnings of RTL under development from
+# stopping the simulation build, because those are enforced by the lint target.
+TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) -Wno-fatal \
+             --x-initial unique --x-assign unique \
+             -Irtl -Idv/tb --top-module tb_top
+
+TB_SRCS := $(TB_ROOT)/dv/tb/kx_tb_pkg.sv $(TB_ROOT)/dv/tb/kx_bench.svh \
+           $(TB_ROOT)/dv/tb/kx_tests.svh $(TB_ROOT)/dv/tb/tb_top.sv
+TB_RTL  := $(wildcard $(TB_ROOT)/rtl/*.v $(TB_ROOT)/rtl/*.vh $(TB_ROOT)/rtl/chk/*.sv) \
+           $(TB_ROOT)/rtl/kx.f $(TB_ROOT)/rtl/kx_chk.f
+
+TB_MODEL_OBJS := $(patsubst %.c,$(TB_BUILD)/model/%.o,$(notdir $(KX_MODEL_SRCS)))
+TB_MODEL_LIB  := $(TB_BUILD)/model/libkxmodel.a
+
+.PHONY: test tb-build tb-results
+
+test:
+	@rm -rf $(TB_RUN)
+	@$(MAKE) --no-print-directory -f $(TB_MK) tb-build
+	@$(MAKE) --no-print-directory -f $(TB_MK) -j$(TB_JOBS) tb-results
+	@cat $(TB_RESULTS) > $(TB_BUILD)/results.txt
+	@cat $(TB_RUN)/*.log | grep '^FIGURE ' > $(TB_BUILD)/figures.txt || true
+	@cat $(TB_BUILD)/figures.txt $(TB_BUILD)/results.txt
+	@pass=$$(grep -c '^PASS ' $(TB_BUILD)/results.txt); \
+	 fail=$$(grep -c '^FAIL ' $(TB_BUILD)/results.txt); \
+	 echo "$$pass passed, $$fail failed"; \
+	 test $$fail -eq 0
+
+tb-build: $(TB_BIN)
+
+tb-results: $(TB_RESULTS)
+
+$(TB_BUILD)/model/%.o: $(TB_ROOT)/dv/model/%.c $(wildcard $(TB_ROOT)/dv/model/*.h)
+	@mkdir -p $(dir $@)
+	$(TB_CC) -std=c99 -O2 -Wall -I$(TB_ROOT)/dv/model -c $< -o $@
+
+$(TB_MODEL_LIB): $(TB_MODEL_OBJS)
+	rm -f $@
+	ar rcs $@ $^
+
+$(TB_BIN): $(TB_SRCS) $(TB_RTL) $(TB_MODEL_LIB)
+	@mkdir -p $(TB_BUILD)
+	cd $(TB_ROOT) && $(VERILATOR) $(TB_VFLAGS) -f rtl/kx.f -f rtl/kx_chk.f \
+	    dv/tb/kx_tb_pkg.sv dv/tb/tb_top.sv -LDFLAGS $(TB_MODEL_LIB) \
+	    --Mdir $(TB_OBJ) -o kx_tb > $(TB_BUILD)/build.log 2>&1 || \
+	    { grep -m 20 '%Error' $(TB_BUILD)/build.log; echo "testbench build failed, see $(TB_BUILD)/build.log"; exit 1; }
+
+# --------------------------------------------------------------------------
+# Runs
+# --------------------------------------------------------------------------
+
+# A run counts as passed only with its own PASS line, a zero exit code and no
+# simulator error, so a crash, an assertion stop or a time-out is a failure.
+$(TB_RUN)/%.result: $(TB_BIN)
+	@mkdir -p $(TB_RUN)
+	@name=$(word 1,$(subst __, ,$*)); seed=$(word 2,$(subst __, ,$*)); \
+	 log=$(TB_RUN)/$*.log; \
+	 timeout $(TB_TIMEOUT) $(TB_BIN) +test=$$name +seed=$$seed +verilator+seed+$$seed \
+	     +verilator+rand+reset+2 +verilator+error+limit+100 > $$log 2>&1; rc=$$?; \
+	 line=$$(grep -E '^(PASS|FAIL) ' $$log | head -1); \
+	 simerr=$$(grep -m 1 -E '^(\[[0-9]+\] )?%Error' $$log); \
+	 if [ $$rc -eq 124 ]; then line="FAIL $${name}_s$${seed} time-out after $(TB_TIMEOUT) s"; \
+	 elif [ -n "$$simerr" ]; then line="FAIL $${name}_s$${seed} simulator error: $$simerr"; \
+	 elif [ $$rc -ne 0 ] || [ -z "$$line" ]; then line="FAIL $${name}_s$${seed} exit code $$rc without a verdict"; fi; \
+	 echo "$$line" > $@
