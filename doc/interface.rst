@@ -546,7 +546,9 @@ Prediction and commit, one entry    The prediction reads the state before the co
                                     kills the prediction's record, and the response
                                     stands
 Redirect and commit, one thread     The commit retires a record that the redirect
-                                    cannot remove, and the correction stands
+                                    cannot remove, and the correction stands; a
+                                    commit whose record the redirect removes finds
+                                    no record
 Commit lane 0 and lane 1            Lane 1 sees lane 0's effect on entries, counts,
                                     set, bucket and usefulness counter
 Both lanes allocate into one set    Lane 0 first; lane 1 sees the way that lane 0

@@ -234,7 +234,10 @@ Port                     Width               Dir  Meaning
 ``ent_commit``           ENTRIES*CNT_W       out  Observation
 =======================  ==================  ===  ======================================
 
-The T1 outputs describe the commit accepted in the previous cycle. Lane 1
+A head record younger than a redirect point of its thread, of the same
+cycle or held by a running or waiting rewind, is not retired, because the
+redirect is ordered before the commit and removes it. The T1 outputs
+describe the commit accepted in the previous cycle. Lane 1
 retires the head record when lane 0 is of the other thread or retired
 nothing, and the record after the head when lane 0 of the same thread
 retired or removed one. kx_train orders lane 1 after lane 0 for the same

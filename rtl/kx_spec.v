@@ -212,6 +212,25 @@ module kx_spec #(
   // --------------------------------------------------------------------------
   // Retire, cycle C
   // --------------------------------------------------------------------------
+  wire [`KX_THREADS-1:0] hold_valid;
+  wire [`KX_THREADS*FTQ_PTR_W-1:0] hold_ftq;
+  wire [`KX_THREADS-1:0] hold_slot;
+
+  // Hide a head record younger than this cycle's redirect or a held point
+  // from the commit, because in transaction order that redirect has already
+  // removed it. The walk pops it and writes its undo.
+  function automatic rec_removed;
+    input thread;
+    input [FTQ_PTR_W-1:0] ftq;
+    input slot;
+    begin
+      rec_removed = (rdr_valid && (rdr_thread == thread) &&
+                     kx_point_younger(ftq, slot, rdr_ftq, rdr_slot)) ||
+          (hold_valid[thread] &&
+           kx_point_younger(ftq, slot, hold_ftq[thread*FTQ_PTR_W+:FTQ_PTR_W], hold_slot[thread]));
+    end
+  endfunction
+
   // Lane 1 looks one record further when lane 0 took the head of its thread.
   wire lane0_thread = cmt_thread[0];
   wire lane1_thread = cmt_thread[1];
@@ -223,7 +242,9 @@ module kx_spec #(
   wire [REC_W-1:0] lane0_rec = hd_rec[lane0_thread*2*REC_W+:REC_W];
   wire lane0_dead = hd_dead[lane0_thread*2];
 
-  wire lane0_avail = cmt_valid[0] && (lane0_occ != {LOG_CNT_W{1'b0}});
+  wire lane0_avail = cmt_valid[0] && (lane0_occ != {LOG_CNT_W{1'b0}}) && !rec_removed(
+      lane0_thread, lane0_rec[R_FTQ+:FTQ_PTR_W], lane0_rec[R_SLOT]
+  );
   wire lane0_match = lane0_avail && (lane0_rec[R_FTQ+:FTQ_PTR_W] == lane0_ftq) &&
                      (lane0_rec[R_SLOT] == cmt_slot[0]);
   wire lane0_orphan = lane0_avail && !lane0_match && kx_point_younger(
@@ -234,7 +255,10 @@ module kx_spec #(
   wire lane1_after = lane0_take && (lane1_thread == lane0_thread);
   wire [REC_W-1:0] lane1_rec = hd_rec[(lane1_thread*2+lane1_after)*REC_W+:REC_W];
   wire lane1_dead = hd_dead[lane1_thread*2+lane1_after];
-  wire lane1_avail = cmt_valid[1] && (lane1_occ > {{(LOG_CNT_W - 1) {1'b0}}, lane1_after});
+  wire lane1_avail = cmt_valid[1] && (lane1_occ > {{(LOG_CNT_W - 1) {1'b0}}, lane1_after}) &&
+                     !rec_removed(
+      lane1_thread, lane1_rec[R_FTQ+:FTQ_PTR_W], lane1_rec[R_SLOT]
+  );
   wire lane1_match = lane1_avail && (lane1_rec[R_FTQ+:FTQ_PTR_W] == lane1_ftq) &&
                      (lane1_rec[R_SLOT] == cmt_slot[1]);
   wire lane1_orphan = lane1_avail && !lane1_match && kx_point_younger(
@@ -354,6 +378,9 @@ module kx_spec #(
       .fl_thread     (fl_thread),
       .fl_domain     (fl_domain),
       .ent_gen       (ent_gen),
+      .hold_valid    (hold_valid),
+      .hold_ftq      (hold_ftq),
+      .hold_slot     (hold_slot),
       .pop_num       (pop_num),
       .fdir_we       (fdir_we),
       .fdir_pos      (fdir_pos),

@@ -63,6 +63,11 @@ module kx_spec_rewind #(
     output wire [          ($clog2(SETS)+2)-1:0] corr_entry,
     output wire [                 `KX_CNT_W-1:0] corr_value,
 
+    // Held redirect points
+    output wire [                      `KX_THREADS-1:0] hold_valid,
+    output wire [`KX_THREADS*($clog2(FTQ_DEPTH)+1)-1:0] hold_ftq,
+    output wire [                      `KX_THREADS-1:0] hold_slot,
+
     // Status
     output wire                   rewind_busy,
     output wire [`KX_THREADS-1:0] pending
@@ -259,11 +264,15 @@ module kx_spec_rewind #(
   ) && (point_gen_reg[run_thread] == ent_gen[fin_entry]);
   wire fin_correct = finish_now && rdr_misp_reg[run_thread];
 
+  // Gate the direction write with the has bit, because the in-log flag and
+  // position are kept from an earlier point.
+  wire fin_inlog = point_has_reg[run_thread] && point_inlog_reg[run_thread];
+
   assign corr_we = fin_correct && fin_live;
   assign corr_entry = fin_entry;
   assign corr_value = kx_adv(fin_old, rdr_taken_reg[run_thread]);
-  assign fdir_we[0] = fin_correct && point_inlog_reg[run_thread] && !run_thread;
-  assign fdir_we[1] = fin_correct && point_inlog_reg[run_thread] && run_thread;
+  assign fdir_we[0] = fin_correct && fin_inlog && !run_thread;
+  assign fdir_we[1] = fin_correct && fin_inlog && run_thread;
   assign fdir_pos = point_pos_reg[run_thread*POS_W+:POS_W];
   assign fdir_value = rdr_taken_reg[run_thread];
 
@@ -436,6 +445,10 @@ module kx_spec_rewind #(
   // --------------------------------------------------------------------------
   // Status
   // --------------------------------------------------------------------------
+  assign hold_valid = rdr_valid_reg;
+  assign hold_ftq = rdr_ftq_reg;
+  assign hold_slot = rdr_slot_reg;
+
   assign rewind_busy = busy_reg;
   assign pending[0] = rdr_valid_reg[0] && !(run_reg && !run_thread);
   assign pending[1] = rdr_valid_reg[1] && !(run_reg && run_thread);

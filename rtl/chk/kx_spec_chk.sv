@@ -44,6 +44,10 @@ module kx_spec_chk #(
     input logic run,
     input logic run_thread,
     input logic finish,
+    input logic [`KX_THREADS-1:0] fdir_we,
+    input logic [$clog2(LOG_DEPTH)-1:0] fdir_pos,
+    input logic [`KX_THREADS*($clog2(FTQ_DEPTH)+1)-1:0] point_ftq,
+    input logic [`KX_THREADS-1:0] point_slot,
 
     // Commit pipeline and kills
     input logic [`KX_LANES-1:0] t1_retire,
@@ -165,6 +169,47 @@ module kx_spec_chk #(
       (rewind_busy && alone && !rdr_valid) |-> (busy_cycles < budget));
 
   // --------------------------------------------------------------------------
+  // Corrected direction
+  // --------------------------------------------------------------------------
+  // A correction must land on the log record that carries the redirect point,
+  // because the count invariant reads its final direction.
+  logic fdir_ok;
+
+  always_comb begin
+    logic [    REC_W-1:0] rec;
+    logic [    POS_W-1:0] head;
+    logic [LOG_CNT_W-1:0] occ;
+    int                   offset;
+
+    rec = '0;
+    head = '0;
+    occ = '0;
+    offset = 0;
+    fdir_ok = 1'b1;
+    for (int thread = 0; thread < `KX_THREADS; thread++) begin
+      if (fdir_we[thread]) begin
+        rec = (thread == 0) ? rec0[fdir_pos*REC_W+:REC_W] : rec1[fdir_pos*REC_W+:REC_W];
+        head = (thread == 0) ? head0 : head1;
+        occ = (thread == 0) ? occ0 : occ1;
+        offset = int'(fdir_pos) - int'(head);
+        if (offset < 0) offset = offset + LOG_DEPTH;
+        if ((offset >= int'(occ)) ||
+            (rec[R_FTQ+:FTQ_PTR_W] != point_ftq[thread*FTQ_PTR_W+:FTQ_PTR_W]) ||
+            (rec[R_SLOT] != point_slot[thread])) begin
+          fdir_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  assert_fdir_point :
+  assert property (@(posedge clk) disable iff (!rst_n) fdir_ok)
+  else
+    $error(
+        "corrected direction written at position %0d, which holds no record of the point", fdir_pos
+    );
+
+  // --------------------------------------------------------------------------
   // Count invariant after a rewind
   // --------------------------------------------------------------------------
   // Checked in the cycle after the finish, on register state, when no other
@@ -283,6 +328,10 @@ bind kx_top kx_spec_chk #(
     .run           (u_spec.u_rewind.run_reg),
     .run_thread    (u_spec.u_rewind.run_thread_reg),
     .finish        (u_spec.u_rewind.finish_now),
+    .fdir_we       (u_spec.u_rewind.fdir_we),
+    .fdir_pos      (u_spec.u_rewind.fdir_pos),
+    .point_ftq     (u_spec.u_rewind.rdr_ftq_reg),
+    .point_slot    (u_spec.u_rewind.rdr_slot_reg),
     .t1_retire     (u_spec.t1_retire),
     .t2_ccnt_we    (u_spec.t2_ccnt_we),
     .t2_ccnt_entry (u_spec.t2_ccnt_entry),
