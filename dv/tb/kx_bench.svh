@@ -70,6 +70,20 @@ class kx_bench;
   int            cnt_squashed;
   int            cnt_ready_stall [2];
 
+  // Flush and register write meetings
+  int            cnt_flush_kind [4];
+  int            cnt_flush_with_req;
+  int            cnt_flush_with_cmt;
+  int            cnt_flush_with_rdr;
+  int            cnt_flush_in_rewind;
+  int            cnt_ctrl_with_req;
+  int            cnt_ctrl_with_cmt;
+  int            cnt_clear_with_cmt;
+  int            cnt_clear_after_ovr;
+  longint        last_ovr_commit [2];
+  int            flush_rdr_permille;
+  int            seen_attempt [2];
+
   function new(virtual kx_bus b, string t, int unsigned s);
     bus       = b;
     selftest  = $test$plusargs("tb_selftest");
@@ -88,6 +102,9 @@ class kx_bench;
     write_permille = 0;
     read_permille  = 0;
     domain_writes  = 1'b0;
+    flush_rdr_permille = 0;
+    last_ovr_commit[0] = -100;
+    last_ovr_commit[1] = -100;
     apb_phase      = 0;
     errors         = 0;
     first_error    = "";
@@ -306,6 +323,12 @@ class kx_bench;
         cy.flush_thread = 1'(rnd(2));
         cy.flush_domain = rnd(4);
       end
+      if (!cy.flush_valid && cy.rdr_valid && chance(flush_rdr_permille)) begin
+        cy.flush_valid  = 1'b1;
+        cy.flush_kind   = rnd(3);
+        cy.flush_thread = rnd(3) == 0 ? ~cy.rdr_thread : cy.rdr_thread;
+        cy.flush_domain = rnd(4);
+      end
       if (apb_phase == 0 && apb_q.size() == 0) begin
         if (chance(write_permille)) apb_q.push_back(random_write());
         else if (chance(read_permille)) apb_q.push_back('{write: 1'b0, addr: 4 * rnd(16), data: 0, strb: 0, quiet: 1'b0, prot: 0});
@@ -451,6 +474,7 @@ class kx_bench;
         continue;
       end
       if (!o.valid) continue;
+      if (bus.obs_cmt_attempt[l] === 1'b1) seen_attempt[o.thread]++;
       if (bus.obs_cmt_retire[l] !== 1'(o.retire) || bus.obs_cmt_orphan[l] !== 1'(o.orphan) ||
           bus.obs_cmt_attempt[l] !== 1'(o.attempt))
         err($sformatf("%s: expected retire %0d orphan %0d attempt %0d, seen %b %b %b", tx, o.retire, o.orphan,
@@ -547,6 +571,7 @@ class kx_bench;
 
   function void accept(input kx_cycle_t c);
     bit req_ok;
+    bit in_rewind;
     int hit;
     int ovr;
     int ldir;
@@ -563,6 +588,8 @@ class kx_bench;
       else if (apb_phase == 1) apb_phase = 0;
       return;
     end
+
+    in_rewind = now <= rewind_end;
 
     // Flush
     if (c.flush_valid) begin
@@ -646,6 +673,7 @@ class kx_bench;
                                         c.cmt_taken[l], c.cmt_backward[l], c.cmt_main_dir[l], o.retire, o.orphan, o.live,
                                         o.entry, o.count, o.inval, o.attempt, o.alloc, o.alloc_entry));
       acc_obs[l] = o;
+      if (o.retire != 0 && last_rsp[o.thread][pos_of_ftq(o.ftq)].override_[o.slot]) last_ovr_commit[o.thread] = now;
       if (o.live != 0 && o.inval != 0) cnt_inval++;
       last_activity = now;
       if (cmt_owner[l] >= 0) fe[cmt_owner[l]].on_commit(cmt_block[l], cmt_slot_index[l], now);
@@ -653,8 +681,25 @@ class kx_bench;
     if (acc_obs[0].alloc != 0 && acc_obs[1].alloc != 0 && acc_obs[0].thread != acc_obs[1].thread &&
         acc_obs[0].alloc_entry / 4 == acc_obs[1].alloc_entry / 4) cnt_same_set_alloc++;
 
+    if (c.flush_valid) begin
+      cnt_flush_kind[c.flush_kind & 3]++;
+      if (req_ok) cnt_flush_with_req++;
+      if (c.cmt_valid != 0) cnt_flush_with_cmt++;
+      if (c.rdr_valid) cnt_flush_with_rdr++;
+      if (in_rewind) cnt_flush_in_rewind++;
+    end
+
     // Register write completing in this cycle
     if (apb_phase == 2 && apb_done) begin
+      if (apb_op.write && !apb_op_unmapped() && (apb_op.addr & 'hFFC) == REG_CTRL) begin
+        if (req_ok) cnt_ctrl_with_req++;
+        if (c.cmt_valid != 0) cnt_ctrl_with_cmt++;
+      end
+      if (apb_op.write && apb_op.strb != 0 && (apb_op.addr & 'hFFC) >= REG_OVR_CNT0 && (apb_op.addr & 'hFFC) <= REG_OVR_OK1) begin
+        bit t = 1'((apb_op.addr >> 2) & 1);
+        if (c.cmt_valid != 0) cnt_clear_with_cmt++;
+        if (now - last_ovr_commit[t] <= 2) cnt_clear_after_ovr++;
+      end
       if (apb_op.write) begin
         kx_model_reg_write(apb_op.addr, apb_op.data, apb_op.strb);
         if (trace) $display("TRACE %0d write 0x%03x data 0x%08x strb %h", now, apb_op.addr, apb_op.data, apb_op.strb);
@@ -666,6 +711,10 @@ class kx_bench;
     end
 
     for (int t = 0; t < 2; t++) if (fe_on[t]) fe[t].retire(now);
+  endfunction
+
+  function bit apb_op_unmapped();
+    return (apb_op.addr >> 2) > (REG_LAST >> 2);
   endfunction
 
   function longint unsigned rdr_point_pc(input kx_cycle_t c);
@@ -835,6 +884,7 @@ class kx_bench;
   endfunction
 
   `include "kx_tests.svh"
+  `include "kx_tests_iso.svh"
 
   // ------------------------------------------------------------------------
   // Entry

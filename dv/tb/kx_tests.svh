@@ -625,10 +625,12 @@ endtask
 
 task dispatch();
   case (test_name)
-    "random", "late_main":     cycle_limit = 120000;
-    "reset_mid", "rand_init":  cycle_limit = 80000;
-    "trip_overflow":           cycle_limit = 150000;
-    default:                   cycle_limit = 40000;
+    "random", "late_main":      cycle_limit = 120000;
+    "reset_mid", "rand_init":   cycle_limit = 80000;
+    "trip_overflow":            cycle_limit = 150000;
+    "flush_random", "fairness": cycle_limit = 120000;
+    "regs", "domain_write":     cycle_limit = 80000;
+    default:                    cycle_limit = 40000;
   endcase
   case (test_name)
     "random":               test_random(24000, 1'b0);
@@ -647,6 +649,15 @@ task dispatch();
     "log_room":             test_log_room();
     "slot1_fwd":            test_slot1_fwd();
     "spacing":              test_spacing();
+    "flush_rewind":         test_flush_rewind();
+    "flush_random":         test_flush_random();
+    "flush_alloc":          test_flush_alloc();
+    "flush_realloc":        test_flush_realloc();
+    "domain_write":         test_domain_write();
+    "tokens":               test_tokens();
+    "regs":                 test_regs();
+    "fairness":             test_fairness();
+    "quota_drop":           test_quota_drop();
     default:                err($sformatf("unknown test %s", test_name));
   endcase
 endtask

@@ -27,7 +27,10 @@ TB_TESTS := random__1 random__2 random__3 random__4 random__5 \
             rdr_cmt_same_entry__1 both_slots_one_entry__1 same_set_alloc__1 \
             trip_overflow__1 rewind_full__1 equal_point__1 corr_retire__1 \
             gen_collision__1 window_squash__1 late_main__1 log_room__1 \
-            slot1_fwd__1 spacing__1
+            slot1_fwd__1 spacing__1 \
+            flush_rewind__1 flush_random__1 flush_random__2 flush_random__3 \
+            flush_random__4 flush_alloc__1 flush_realloc__1 domain_write__1 \
+            tokens__1 regs__1 fairness__1 fairness__2 quota_drop__1
 
 TB_RESULTS := $(addprefix $(TB_RUN)/,$(addsuffix .result,$(TB_TESTS)))
 
@@ -42,7 +45,8 @@ TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) -Wno-fatal \
              -Irtl -Idv/tb --top-module tb_top
 
 TB_SRCS := $(TB_ROOT)/dv/tb/kx_tb_pkg.sv $(TB_ROOT)/dv/tb/kx_bench.svh \
-           $(TB_ROOT)/dv/tb/kx_tests.svh $(TB_ROOT)/dv/tb/tb_top.sv
+           $(TB_ROOT)/dv/tb/kx_tests.svh $(TB_ROOT)/dv/tb/kx_tests_iso.svh \
+           $(TB_ROOT)/dv/tb/tb_top.sv
 TB_RTL  := $(wildcard $(TB_ROOT)/rtl/*.v $(TB_ROOT)/rtl/*.vh $(TB_ROOT)/rtl/chk/*.sv) \
            $(TB_ROOT)/rtl/kx.f $(TB_ROOT)/rtl/kx_chk.f
 

@@ -1,0 +1,850 @@
+// ==========================================================================
+// kx_tests_iso.svh : flush, domain, token, register and sharing tests
+// ==========================================================================
+
+// --------------------------------------------------------------------------
+// Scripted helpers
+// --------------------------------------------------------------------------
+
+function void s_flush(int kind, int t, int d);
+  cy.flush_valid  = 1'b1;
+  cy.flush_kind   = kind;
+  cy.flush_thread = 1'(t);
+  cy.flush_domain = d;
+endfunction
+
+function string kind_name(int kind, int t, int d);
+  case (kind)
+    0:       return $sformatf("thread%0d", t);
+    1:       return $sformatf("domain%0d", d);
+    2:       return "all";
+    default: return "ignored";
+  endcase
+endfunction
+
+task set_domains(int d0, int d1);
+  apb_write(REG_DOMAIN, {24'd0, 4'(d1), 4'(d0)});
+endtask
+
+// Setup phase of a write, so that the write completes in the next step
+task s_write_next(int addr, int unsigned data, int strb = 'hF);
+  apb_q.push_back('{write: 1'b1, addr: addr, data: data, strb: strb, quiet: 1'b0, prot: 0});
+  step();
+endtask
+
+task wait_ready(int limit = 500);
+  int guard = 0;
+  do begin
+    step();
+    guard++;
+  end while (!sampled_ready && guard < limit);
+  if (!sampled_ready) err($sformatf("s_req_ready still low %0d cycles after the rewind started", limit));
+endtask
+
+function longint unsigned fresh_blk();
+  return 64'({2'(rnd(4)), 32'(rnd32())});
+endfunction
+
+function longint unsigned blk_off_set(int set);
+  longint unsigned blk = fresh_blk();
+  while (set_of(make_pc(blk, 4)) == set) blk = fresh_blk();
+  return blk;
+endfunction
+
+// Commit blocks made by s_fill in order, both slots not taken
+task s_drain_fill(int t, longint unsigned blk, int first, int blocks);
+  for (int i = 0; i < blocks; i++) begin
+    s_lane(0, t, ftq_of_pos(first + i), 1'b0, make_pc(blk, 4), 1'b0, 1'b1, 1'b0);
+    s_lane(1, t, ftq_of_pos(first + i), 1'b1, make_pc(blk, 5), 1'b0, 1'b1, 1'b0);
+    step();
+  end
+endtask
+
+// One-slot blocks, committed not taken as predicted by a not-taken main
+task s_touch(int t, longint unsigned blk, int blocks);
+  int ftq [$];
+  for (int i = 0; i < blocks; i++) begin
+    int f;
+    s_fetch(t, blk, 2'b01, 8'h04, 2'b00, f);
+    ftq.push_back(f);
+  end
+  idle(3);
+  foreach (ftq[i]) begin
+    s_lane(0, t, ftq[i], 1'b0, make_pc(blk, 4), 1'b0, 1'b1, 1'b0);
+    step();
+  end
+endtask
+
+// Way blocks of one set with distinct tags
+function void distinct_ways(int set, int ways, output longint unsigned way_blk [4]);
+  for (int w = 0; w < ways; w++) begin
+    way_blk[w] = blk_in_set(set);
+    for (int v = 0; v < w; v++) if (tag_of(make_pc(way_blk[w], 4)) == tag_of(make_pc(way_blk[v], 4))) begin
+      way_blk[w] = blk_in_set(set);
+      v = -1;
+    end
+  end
+endfunction
+
+// --------------------------------------------------------------------------
+// Flush during a rewind
+// --------------------------------------------------------------------------
+
+// Thread 0 holds X (domain 2) and Y (domain 3) with 94 records, X oldest.
+// Thread 1 holds W (domain 2) with 6 records that the rewind leaves alone.
+task rewind_setup(longint unsigned blk [3], output int first0, output int first1);
+  kx_obs_t o;
+  int      unused;
+  fresh_start();
+  set_domains(2, 5);
+  s_alloc(0, make_pc(blk[0], 4), o);
+  expect_alloc(o, "flush_rewind entry X");
+  set_domains(3, 2);
+  s_alloc(0, make_pc(blk[1], 4), o);
+  expect_alloc(o, "flush_rewind entry Y");
+  s_alloc(1, make_pc(blk[2], 4), o);
+  expect_alloc(o, "flush_rewind entry W");
+  idle(2);
+  s_fill(1, blk[2], 3, first1);
+  set_domains(2, 2);
+  s_fill(0, blk[0], 24, first0);
+  set_domains(3, 2);
+  s_fill(0, blk[1], 23, unused);
+  idle(3);
+  if (kx_model_log_occupancy(0) != 94)
+    err($sformatf("flush_rewind setup: model log of thread 0 holds %0d records, not 94", kx_model_log_occupancy(0)));
+endtask
+
+task test_flush_rewind();
+  longint unsigned blk [3];
+  int kinds   [5] = '{0, 0, 1, 1, 2};
+  int threads [5] = '{0, 1, 0, 0, 0};
+  int domains [5] = '{0, 0, 2, 3, 0};
+  int offsets [4];
+  string where [4] = '{"redirect", "start", "middle", "end"};
+  int first0;
+  int first1;
+  int walk;
+  int reached = 0;
+
+  blk[0] = fresh_blk();
+  blk[1] = blk_off_set(set_of(make_pc(blk[0], 4)));
+  blk[2] = fresh_blk();
+
+  // Walk length without a flush
+  rewind_setup(blk, first0, first1);
+  s_redirect(0, ftq_of_pos(first0 - 1), 1'b1, 1'b0, 1'b0);
+  measure_low_ready(walk);
+  figure($sformatf("flush_rewind walk records=94 low_ready_cycles=%0d", walk));
+  quiet_check();
+  if (walk < 3) err($sformatf("flush_rewind: walk of 94 records held ready low for only %0d cycles", walk));
+
+  offsets[0] = -1;
+  offsets[1] = 0;
+  offsets[2] = walk / 2;
+  offsets[3] = walk - 1;
+
+  foreach (kinds[k]) begin
+    foreach (offsets[i]) begin
+      bit low_at_flush;
+      rewind_setup(blk, first0, first1);
+      s_redirect(0, ftq_of_pos(first0 - 1), 1'b1, 1'b0, 1'b0);
+      if (offsets[i] < 0) s_flush(kinds[k], threads[k], domains[k]);
+      step();
+      if (offsets[i] >= 0) begin
+        idle(offsets[i]);
+        s_flush(kinds[k], threads[k], domains[k]);
+        step();
+      end
+      low_at_flush = !sampled_ready;
+      if (offsets[i] >= 0 && low_at_flush) reached++;
+      if (offsets[i] >= 0 && !low_at_flush)
+        err($sformatf("flush_rewind %s at %s: ready was high in the flush cycle, so the walk had ended",
+                      kind_name(kinds[k], threads[k], domains[k]), where[i]));
+      wait_ready();
+      quiet_check();
+
+      // Survivors keep working
+      s_drain_fill(1, blk[2], first1, 3);
+      s_pos[0] = first0;
+      set_domains(2, 2);
+      s_touch(0, blk[0], 2);
+      set_domains(3, 2);
+      s_touch(0, blk[1], 2);
+      s_touch(1, blk[2], 1);
+      quiet_check();
+      figure($sformatf("flush_rewind kind=%s at=%s offset=%0d ready_low_at_flush=%b",
+                       kind_name(kinds[k], threads[k], domains[k]), where[i], offsets[i], low_at_flush));
+    end
+  end
+  figure($sformatf("flush_rewind flushes_inside_walk=%0d of 15", reached));
+endtask
+
+// --------------------------------------------------------------------------
+// Flushes against random traffic
+// --------------------------------------------------------------------------
+
+task test_flush_random();
+  for (int t = 0; t < 2; t++) begin
+    make_front_end(t, random_program(rnd_range(3, 8), 3, 40, 0, 0));
+    random_knobs(t);
+  end
+  ctl_random         = 1'b1;
+  flush_permille     = 6;
+  flush_rdr_permille = 150;
+  write_permille     = 3;
+  read_permille      = 4;
+  domain_writes      = 1'b1;
+  fresh_start();
+  traffic(20000, 2500);
+  finish_test();
+  figure($sformatf("flush_random flushes thread=%0d domain=%0d all=%0d ignored=%0d", cnt_flush_kind[0],
+                   cnt_flush_kind[1], cnt_flush_kind[2], cnt_flush_kind[3]));
+  figure($sformatf("flush_random meetings with_request=%0d with_commit=%0d with_redirect=%0d in_rewind=%0d",
+                   cnt_flush_with_req, cnt_flush_with_cmt, cnt_flush_with_rdr, cnt_flush_in_rewind));
+  for (int k = 0; k < 3; k++) if (cnt_flush_kind[k] == 0) err($sformatf("corner not reached: no flush of kind %0d", k));
+  if (cnt_flush_with_req == 0 || cnt_flush_with_cmt == 0 || cnt_flush_with_rdr == 0 || cnt_flush_in_rewind == 0)
+    err("corner not reached: a flush never met a request, a commit, a redirect or a rewind");
+endtask
+
+// --------------------------------------------------------------------------
+// Flush right after an allocating commit
+// --------------------------------------------------------------------------
+
+// Scenario 0 allocates an invalid way. Scenario 1 replaces an aged way of
+// thread 0 that still has records in flight, with the newcomer block in
+// domain 9 while the set lives in domain 3.
+task flush_alloc_case(int scenario, int kind, int t, int d, int lag);
+  kx_obs_t         o;
+  longint unsigned way_blk [4];
+  longint unsigned blk;
+  longint unsigned pc;
+  int              newcomer_ftq [4];
+  int              first = 0;
+  int              set = rnd(SETS);
+
+  fresh_start();
+  if (scenario == 0) begin
+    set_domains(3, 7);
+    s_alloc(1, make_pc(fresh_blk(), 4), o);
+    blk = fresh_blk();
+    pc  = make_pc(blk, 4);
+    s_fetch(0, blk, 2'b01, 8'h04, 2'b00, newcomer_ftq[3]);
+    idle(3);
+  end else begin
+    apb_write(REG_CTRL, 32'h0000_001F);
+    apb_write(REG_TOKEN, 32'h0000_010F);
+    set_domains(3, 7);
+    distinct_ways(set, 4, way_blk);
+    for (int w = 0; w < 4; w++) begin
+      s_alloc(0, make_pc(way_blk[w], 4), o);
+      expect_alloc(o, $sformatf("flush_alloc way %0d", w));
+    end
+    blk = blk_in_set(set);
+    pc  = make_pc(blk, 4);
+    set_domains(9, 7);
+    for (int n = 0; n < 4; n++) s_fetch(0, blk, 2'b01, 8'h04, 2'b00, newcomer_ftq[n]);
+    set_domains(3, 7);
+    s_fill(0, way_blk[0], 10, first);
+    idle(3);
+    for (int n = 0; n < 3; n++) begin
+      s_lane(0, 0, newcomer_ftq[n], 1'b0, pc, 1'b1, 1'b1, 1'b0);
+      step();
+    end
+  end
+
+  s_lane(0, 0, newcomer_ftq[3], 1'b0, pc, 1'b1, 1'b1, 1'b0);
+  if (lag == 0) s_flush(kind, t, d);
+  step();
+  if (acc_obs[0].alloc == 0) err($sformatf("flush_alloc scenario %0d: model did not allocate", scenario));
+  if (lag > 0) begin
+    idle(lag - 1);
+    s_flush(kind, t, d);
+    step();
+  end
+  quiet_check();
+
+  if (scenario == 1) s_drain_fill(0, way_blk[0], first, 10);
+  s_touch(0, blk, 1);
+  quiet_check();
+  figure($sformatf("flush_alloc scenario=%s kind=%s lag=%0d done", scenario == 0 ? "invalid_way" : "aged_victim",
+                   kind_name(kind, t, d), lag));
+endtask
+
+task test_flush_alloc();
+  for (int scenario = 0; scenario < 2; scenario++) begin
+    for (int lag = 0; lag <= 3; lag++) begin
+      flush_alloc_case(scenario, 0, 0, 0, lag);
+      flush_alloc_case(scenario, 1, 0, scenario == 0 ? 3 : 9, lag);
+    end
+    flush_alloc_case(scenario, 0, 1, 0, 1);
+    flush_alloc_case(scenario, 1, 0, 7, 1);
+  end
+endtask
+
+// --------------------------------------------------------------------------
+// Flush in a rewind, then the other thread takes the way
+// --------------------------------------------------------------------------
+
+task test_flush_realloc();
+  int kinds [2] = '{0, 1};
+  int lags  [3] = '{0, 1, 3};
+  int reached = 0;
+  foreach (kinds[k]) begin
+    foreach (lags[i]) begin
+      kx_obs_t         o;
+      int              set = rnd(SETS);
+      longint unsigned blk_e = blk_in_set(set);
+      longint unsigned blk_f = blk_off_set(set);
+      longint unsigned blk_p = blk_in_set(set, 64'(tag_of(make_pc(blk_e, 4))));
+      int              entry_e;
+      int              first;
+      int              unused;
+      int              p_ftq;
+      bit              low;
+      bit              took;
+
+      fresh_start();
+      set_domains(1, 4);
+      s_alloc(0, make_pc(blk_e, 4), o);
+      expect_alloc(o, "flush_realloc entry E");
+      entry_e = o.alloc_entry;
+      set_domains(6, 4);
+      s_alloc(0, make_pc(blk_f, 4), o);
+      expect_alloc(o, "flush_realloc entry F");
+      idle(2);
+      set_domains(1, 4);
+      s_fill(0, blk_e, 8, first);
+      set_domains(6, 4);
+      s_fill(0, blk_f, 38, unused);
+      s_fetch(1, blk_p, 2'b01, 8'h04, 2'b00, p_ftq);
+      idle(3);
+
+      // E's records are the oldest, so the walk reaches them last
+      s_redirect(0, ftq_of_pos(first - 1), 1'b1, 1'b0, 1'b0);
+      step();
+      s_flush(kinds[k], 0, 1);
+      if (lags[i] == 0) s_lane(0, 1, p_ftq, 1'b0, make_pc(blk_p, 4), 1'b1, 1'b1, 1'b0);
+      step();
+      if (lags[i] > 0) begin
+        idle(lags[i] - 1);
+        s_lane(0, 1, p_ftq, 1'b0, make_pc(blk_p, 4), 1'b1, 1'b1, 1'b0);
+        step();
+      end
+      low  = !sampled_ready;
+      took = acc_obs[0].alloc != 0 && acc_obs[0].alloc_entry == entry_e;
+      if (!took) err($sformatf("flush_realloc: model did not give thread 1 the flushed entry %0d (alloc %0d entry %0d)",
+                               entry_e, acc_obs[0].alloc, acc_obs[0].alloc_entry));
+      if (!low) err("flush_realloc: the walk ended before thread 1 allocated");
+      if (took && low) reached++;
+      wait_ready();
+      quiet_check();
+
+      // New owner in use, old owner misses
+      s_touch(1, blk_p, 2);
+      set_domains(1, 4);
+      s_pos[0] = first;
+      s_touch(0, blk_e, 1);
+      quiet_check();
+      figure($sformatf("flush_realloc kind=%s alloc_lag=%0d entry=%0d ready_low_at_alloc=%b",
+                       kind_name(kinds[k], 0, 1), lags[i], entry_e, low));
+    end
+  end
+  figure($sformatf("flush_realloc reallocations_inside_walk=%0d of 6", reached));
+endtask
+
+// --------------------------------------------------------------------------
+// DOMAIN writes with old-domain blocks in flight
+// --------------------------------------------------------------------------
+
+task test_domain_write();
+  kx_obs_t         o;
+  longint unsigned blk_e = fresh_blk();
+  longint unsigned blk_n = fresh_blk();
+  longint unsigned pc_e = make_pc(blk_e, 4);
+  longint unsigned pc_n = make_pc(blk_n, 4);
+  int              ftq [$];
+  int              f;
+  int              allocs = 0;
+
+  fresh_start();
+  set_domains(2, 1);
+  s_alloc(0, pc_e, o);
+  expect_alloc(o, "domain_write entry E");
+  idle(2);
+
+  // Domain 2 blocks, then a write that completes with a prediction
+  for (int i = 0; i < 3; i++) begin
+    s_fetch(0, blk_e, 2'b01, 8'h04, 2'b00, f);
+    ftq.push_back(f);
+  end
+  s_fetch(0, blk_n, 2'b01, 8'h04, 2'b00, f);
+  ftq.push_back(f);
+  s_write_next(REG_DOMAIN, 32'h0000_0015);
+  s_fetch(0, blk_e, 2'b01, 8'h04, 2'b00, f);
+  ftq.push_back(f);
+  s_fetch(0, blk_e, 2'b01, 8'h04, 2'b00, f);
+  ftq.push_back(f);
+  s_fetch(0, blk_n, 2'b01, 8'h04, 2'b00, f);
+  ftq.push_back(f);
+  idle(3);
+
+  // Commits in order, one of them in the cycle of the next write
+  for (int i = 0; i < 3; i++) begin
+    s_lane(0, 0, ftq[i], 1'b0, pc_e, 1'b0, 1'b1, 1'b0);
+    step();
+  end
+  s_lane(0, 0, ftq[3], 1'b0, pc_n, 1'b1, 1'b1, 1'b0);
+  step();
+  allocs += acc_obs[0].alloc;
+  s_lane(0, 0, ftq[4], 1'b0, pc_e, 1'b0, 1'b1, 1'b0);
+  step();
+  s_write_next(REG_DOMAIN, 32'h0000_0018);
+  s_lane(0, 0, ftq[5], 1'b0, pc_e, 1'b1, 1'b1, 1'b0);
+  step();
+  allocs += acc_obs[0].alloc;
+  s_lane(0, 0, ftq[6], 1'b0, pc_n, 1'b1, 1'b1, 1'b0);
+  step();
+  allocs += acc_obs[0].alloc;
+  quiet_check();
+  figure($sformatf("domain_write old-domain allocations=%0d of 3", allocs));
+  if (allocs != 3) err($sformatf("domain_write: model made %0d of the 3 expected allocations", allocs));
+
+  // Each domain sees its own entry, the sibling sees none
+  set_domains(5, 2);
+  s_touch(1, blk_e, 1);
+  s_touch(0, blk_e, 2);
+  set_domains(2, 2);
+  s_touch(0, blk_e, 2);
+  s_touch(0, blk_n, 1);
+  quiet_check();
+
+  // Domain flush of the old domain with its blocks in flight
+  ftq.delete();
+  for (int i = 0; i < 2; i++) begin
+    s_fetch(0, blk_e, 2'b01, 8'h04, 2'b00, f);
+    ftq.push_back(f);
+  end
+  s_write_next(REG_DOMAIN, 32'h0000_0025);
+  s_flush(1, 0, 2);
+  for (int i = 0; i < 2; i++) begin
+    s_fetch(0, blk_e, 2'b01, 8'h04, 2'b00, f);
+    ftq.push_back(f);
+  end
+  idle(3);
+  foreach (ftq[i]) begin
+    s_lane(0, 0, ftq[i], 1'b0, pc_e, 1'b0, 1'b1, 1'b0);
+    step();
+  end
+  quiet_check();
+
+  // Random traffic with DOMAIN writes while blocks are in flight
+  for (int t = 0; t < 2; t++) begin
+    make_front_end(t, random_program(rnd_range(3, 6), 3, 30, 0, 0));
+    random_knobs(t);
+  end
+  fresh_start();
+  for (int i = 0; i < 16; i++) begin
+    traffic(rnd_range(300, 900), 0);
+    apb_q.push_back('{write: 1'b1, addr: REG_DOMAIN, data: {24'd0, 4'(rnd(4)), 4'(rnd(4))}, strb: 'hF, quiet: 1'b0,
+                      prot: 0});
+    if (i % 4 == 3) quiet_check();
+  end
+  finish_test();
+endtask
+
+// --------------------------------------------------------------------------
+// Token buckets
+// --------------------------------------------------------------------------
+
+// Fresh blocks committed as main mispredicts of backward branches, or as
+// forward branches that only refill. Returns the model's and the design's
+// count of attempts that found a token.
+task attempt_batch(int t, int blocks, bit backward, bit two_lanes, output int expected, output int granted);
+  longint unsigned blk [$];
+  int              ftq [$];
+  int              attempts_before = seen_attempt[t];
+  int              i = 0;
+  expected = 0;
+  for (int n = 0; n < blocks; n++) begin
+    int f;
+    blk.push_back(fresh_blk());
+    s_fetch(t, blk[n], 2'b01, 8'h04, 2'b00, f);
+    ftq.push_back(f);
+  end
+  idle(3);
+  while (i < blocks) begin
+    s_lane(0, t, ftq[i], 1'b0, make_pc(blk[i], 4), 1'b1, backward, 1'b0);
+    i++;
+    if (two_lanes && i < blocks) begin
+      s_lane(1, t, ftq[i], 1'b0, make_pc(blk[i], 4), 1'b1, backward, 1'b0);
+      i++;
+    end
+    step();
+    expected += acc_obs[0].attempt + acc_obs[1].attempt;
+  end
+  idle(3);
+  granted = seen_attempt[t] - attempts_before;
+endtask
+
+task token_phase(string what, int t, int blocks, bit backward, bit two_lanes);
+  int expected;
+  int granted;
+  int tokens_before = kx_model_tokens(t);
+  attempt_batch(t, blocks, backward, two_lanes, expected, granted);
+  figure($sformatf("tokens %s thread=%0d commits=%0d tokens_before=%0d granted_model=%0d granted_design=%0d tokens_after=%0d",
+                   what, t, blocks, tokens_before, expected, granted, kx_model_tokens(t)));
+  if (granted != expected)
+    err($sformatf("tokens %s thread %0d: model granted %0d attempts, design %0d", what, t, expected, granted));
+endtask
+
+task test_tokens();
+  longint unsigned blk [4];
+  int              ftq [4];
+  int              attempts_before;
+
+  fresh_start();
+
+  // Exhaustion and refill at the reset depth 4 and refill 8
+  token_phase("exhaust", 0, 12, 1'b1, 1'b0);
+  token_phase("sibling", 1, 4, 1'b1, 1'b1);
+  token_phase("refill_forward", 0, 16, 1'b0, 1'b0);
+  token_phase("after_refill", 0, 6, 1'b1, 1'b1);
+  quiet_check();
+
+  // New depth and refill
+  apb_write(REG_TOKEN, 32'h0000_0302);
+  token_phase("depth2_refill3", 0, 10, 1'b1, 1'b1);
+  token_phase("depth2_refill3", 1, 10, 1'b1, 1'b0);
+
+  // Write in the same cycle as two attempts of one thread
+  attempts_before = seen_attempt[0];
+  for (int n = 0; n < 4; n++) begin
+    blk[n] = fresh_blk();
+    s_fetch(0, blk[n], 2'b01, 8'h04, 2'b00, ftq[n]);
+  end
+  idle(3);
+  s_write_next(REG_TOKEN, 32'h0000_0103);
+  s_lane(0, 0, ftq[0], 1'b0, make_pc(blk[0], 4), 1'b1, 1'b1, 1'b0);
+  s_lane(1, 0, ftq[1], 1'b0, make_pc(blk[1], 4), 1'b1, 1'b1, 1'b0);
+  step();
+  s_lane(0, 0, ftq[2], 1'b0, make_pc(blk[2], 4), 1'b1, 1'b1, 1'b0);
+  s_lane(1, 0, ftq[3], 1'b0, make_pc(blk[3], 4), 1'b1, 1'b1, 1'b0);
+  step();
+  idle(3);
+  figure($sformatf("tokens write_with_commits granted_design=%0d tokens_after=%0d", seen_attempt[0] - attempts_before,
+                   kx_model_tokens(0)));
+  token_phase("depth3_refill1", 0, 8, 1'b1, 1'b1);
+
+  // Refill 0 acts as 1, depth 0 grants nothing
+  apb_write(REG_TOKEN, 32'h0000_0001);
+  token_phase("depth1_refill0", 0, 8, 1'b1, 1'b1);
+  apb_write(REG_TOKEN, 32'h0000_0A00);
+  token_phase("depth0", 0, 6, 1'b1, 1'b1);
+  token_phase("depth0", 1, 6, 1'b1, 1'b0);
+
+  // Strobes: none changes nothing, any one refills both buckets
+  apb_write(REG_TOKEN, 32'h0000_0105, 'h0);
+  token_phase("strobe_none", 0, 4, 1'b1, 1'b0);
+  apb_write(REG_TOKEN, 32'h0000_FF03, 'h1);
+  token_phase("strobe_byte0", 0, 6, 1'b1, 1'b1);
+  apb_write(REG_TOKEN, 32'h0000_0400, 'h2);
+  token_phase("strobe_byte1", 1, 6, 1'b1, 1'b1);
+  quiet_check();
+
+  // Deepest bucket, slowest refill
+  apb_write(REG_TOKEN, 32'h0000_FF0F);
+  token_phase("depth15_refill255", 0, 20, 1'b1, 1'b1);
+  token_phase("depth15_refill255", 1, 18, 1'b1, 1'b0);
+  quiet_check();
+endtask
+
+// --------------------------------------------------------------------------
+// Registers
+// --------------------------------------------------------------------------
+
+// Thread 0 runs one short loop at full rate, so that nearly every write
+// completes in a cycle with a prediction and a commit, most of them overriding
+task regs_meetings();
+  kx_program   p = new(fresh_blk());
+  int          l = p.add_loop(rnd_range(3, 7));
+  int          k = p.add_block();
+  int unsigned ctrl;
+  p.add_branch(k, rnd(16), BR_LOOP, k, l, 0);
+  make_front_end(0, p);
+  fe_on[1] = 1'b0;
+  fe[0].fetch_permille     = 1000;
+  fe[0].commit_permille    = 1000;
+  fe[0].commit_delay_min   = 1;
+  fe[0].commit_delay_max   = 3;
+  fe[0].plain_rdr_permille = 0;
+  fresh_start();
+  traffic(1500, 0);
+  for (int i = 0; i < 48; i++) begin
+    traffic(rnd_range(10, 40), 0);
+    case (i % 4)
+      0: ctrl = 32'h3F & ~(32'h1 << (1 + rnd(2)));
+      1: ctrl = 32'h3F & ~(rnd(2) ? 32'h8 : 32'h1);
+      default: ctrl = 32'h3F;
+    endcase
+    if (i % 2 == 0) s_write_next(REG_CTRL, ctrl, 'h1);
+    else s_write_next(REG_OVR_CNT0 + 8 * rnd(2), rnd32(), 1 + rnd(15));
+    step();
+    if (i % 8 == 7) quiet_check();
+  end
+  apb_write(REG_CTRL, 32'h3F);
+  quiet_check();
+endtask
+
+task test_regs();
+  int unsigned data;
+  int          rw_regs [4] = '{REG_CTRL, REG_QUOTA, REG_TOKEN, REG_DOMAIN};
+  int          ro_regs [4] = '{REG_ID, REG_STATUS, REG_USEFUL, REG_OCCUPANCY};
+  int          unmapped [6] = '{'h030, 'h034, 'h0FC, 'h400, 'h7FC, 'hFFC};
+  int unsigned reset_values [12];
+
+  fresh_start();
+
+  // Reset values and ID
+  for (int a = 0; a <= REG_LAST; a += 4) begin
+    apb_read(a, 1'b1, data);
+    reset_values[a / 4] = data;
+  end
+  if (reset_values[0] !== ID_VALUE) err($sformatf("ID: expected 0x%08x, seen 0x%08x", ID_VALUE, reset_values[0]));
+  figure($sformatf("regs reset ID=0x%08x CTRL=0x%08x QUOTA=0x%08x TOKEN=0x%08x DOMAIN=0x%08x", reset_values[0],
+                   reset_values[1], reset_values[2], reset_values[3], reset_values[4]));
+
+  // RO registers ignore writes without error
+  foreach (ro_regs[i]) begin
+    apb_write(ro_regs[i], rnd32(), 'hF);
+    apb_write(ro_regs[i] | 2, rnd32(), rnd(16));
+  end
+  quiet_check();
+
+  // RW registers with every strobe pattern
+  foreach (rw_regs[i]) begin
+    for (int strb = 0; strb < 16; strb++) begin
+      apb_write(rw_regs[i], rnd32(), strb);
+      apb_read(rw_regs[i], 1'b0, data);
+      apb_read(rw_regs[i] | 1, 1'b0, data);
+    end
+    apb_write(rw_regs[i], reset_values[rw_regs[i] / 4], 'hF);
+  end
+
+  // Unmapped addresses
+  foreach (unmapped[i]) begin
+    apb_write(unmapped[i], rnd32(), 'hF);
+    apb_read(unmapped[i], 1'b0, data);
+    apb_read(unmapped[i] | 3, 1'b0, data);
+  end
+  quiet_check();
+
+  // Counters against the model under traffic, with CTRL writes and clears
+  for (int t = 0; t < 2; t++) begin
+    make_front_end(t, random_program(rnd_range(3, 6), 3, 24, 0, 0));
+    random_knobs(t);
+    fe[t].fetch_permille     = 900;
+    fe[t].plain_rdr_permille = 0;
+  end
+  fresh_start();
+  traffic(4000, 0);
+  paused = 1'b1;
+  quiet_check();
+  for (int a = REG_OVR_CNT0; a <= REG_OVR_OK1; a += 4) begin
+    apb_read(a, 1'b1, data);
+    figure($sformatf("regs counter 0x%03x model=%0d design=%0d after warm-up", a, kx_model_reg_read(a), data));
+  end
+  if (kx_model_reg_read(REG_OVR_CNT0) == 0 && kx_model_reg_read(REG_OVR_CNT1) == 0)
+    err("regs: no override counted in warm-up, so the counter clears are not exercised");
+  paused = 1'b0;
+
+  // Writes without a strobe leave the counters, one strobe clears them
+  for (int a = REG_OVR_CNT0; a <= REG_OVR_OK1; a += 4) apb_write(a, rnd32(), 'h0);
+  quiet_check();
+  for (int strb = 1; strb < 16; strb++) begin
+    traffic(250, 0);
+    apb_write(REG_OVR_CNT0 + 4 * (strb % 4), rnd32(), strb);
+    quiet_check();
+  end
+
+  ctl_random     = 1'b1;
+  write_permille = 25;
+  read_permille  = 25;
+  domain_writes  = 1'b1;
+  traffic(12000, 2000);
+  finish_test();
+
+  // Writes completing with predictions and commits of an overriding loop
+  ctl_random = 1'b0;
+  regs_meetings();
+  check_no_orphans();
+  figure($sformatf("regs meetings ctrl_with_request=%0d ctrl_with_commit=%0d clear_with_commit=%0d clear_after_override=%0d",
+                   cnt_ctrl_with_req, cnt_ctrl_with_cmt, cnt_clear_with_cmt, cnt_clear_after_ovr));
+  if (cnt_ctrl_with_req == 0 || cnt_ctrl_with_cmt == 0 || cnt_clear_with_cmt == 0 || cnt_clear_after_ovr == 0)
+    err("corner not reached: a CTRL write or a counter clear never met a prediction, a commit or an override");
+endtask
+
+// --------------------------------------------------------------------------
+// Fair sharing
+// --------------------------------------------------------------------------
+
+int sib_loop;
+int sib_visit;
+int sib_loops;
+int sib_allocs;
+
+task fair_step(bit sibling);
+  if (sibling && fe[1].state.visit[sib_loop] > sib_visit) begin
+    sib_visit = fe[1].state.visit[sib_loop];
+    prog[1].base = fresh_blk();
+    sib_loops++;
+  end
+  step();
+  for (int l = 0; l < 2; l++) if (acc_obs[l].valid && acc_obs[l].thread == 1'b1 && acc_obs[l].alloc != 0) sib_allocs++;
+endtask
+
+// Victim on thread 0 alone (quota 4), or with a sibling on thread 1 that
+// moves its loop to a fresh address on every visit of 20 branches. A visit
+// repeated after a redirect keeps its address, so that each new loop is
+// counted once.
+task fair_run(kx_program victim, bit sibling, int warm, int window, output real coverage, output int commits,
+              output int overrides, output int sibling_commits);
+  longint      start;
+  int unsigned data;
+  int          victim_before;
+  int          sibling_before;
+
+  make_front_end(0, victim);
+  fe[0].fetch_permille  = 800;
+  fe[0].commit_permille = 700;
+  if (sibling) begin
+    kx_program p = new(fresh_blk());
+    int k;
+    sib_loop = p.add_loop(19);
+    k = p.add_block();
+    p.add_branch(k, rnd(16), BR_LOOP, k, sib_loop, 0);
+    make_front_end(1, p);
+    fe[1].fetch_permille  = 800;
+    fe[1].commit_permille = 700;
+    sib_visit = 0;
+  end else begin
+    fe_on[1] = 1'b0;
+  end
+  fresh_start();
+  apb_write(REG_CTRL, sibling ? 32'h0000_003F : 32'h0000_001F);
+
+  start = now;
+  while (now - start < longint'(warm)) fair_step(sibling);
+  quiet_check();
+  apb_write(REG_OVR_CNT0, 0);
+  victim_before  = fe[0].commits_done;
+  sibling_before = sibling ? fe[1].commits_done : 0;
+  sib_loops  = 0;
+  sib_allocs = 0;
+
+  start = now;
+  while (now - start < longint'(window)) fair_step(sibling);
+  paused = 1'b1;
+  quiet_check();
+  apb_read(REG_OVR_CNT0, 1'b1, data);
+  paused = 1'b0;
+  commits         = fe[0].commits_done - victim_before;
+  sibling_commits = sibling ? fe[1].commits_done - sibling_before : 0;
+  overrides       = int'(data);
+  coverage        = commits > 0 ? real'(overrides) / real'(commits) : 0.0;
+endtask
+
+task test_fairness();
+  kx_program victim = random_program(rnd_range(4, 6), 3, 30, 0, 0);
+  real       solo;
+  real       shared;
+  real       ratio;
+  int        commits;
+  int        overrides;
+  int        sibling_commits;
+
+  fair_run(victim, 1'b0, 8000, 20000, solo, commits, overrides, sibling_commits);
+  figure($sformatf("fairness solo victim_commits=%0d victim_overrides=%0d coverage=%.4f", commits, overrides, solo));
+  fair_run(victim, 1'b1, 8000, 20000, shared, commits, overrides, sibling_commits);
+  figure($sformatf("fairness shared victim_commits=%0d victim_overrides=%0d coverage=%.4f", commits, overrides, shared));
+  figure($sformatf("fairness sibling commits=%0d new_loops=%0d allocations=%0d branches_per_new_loop=%.1f branches_per_allocation=%.1f",
+                   sibling_commits, sib_loops, sib_allocs,
+                   sib_loops > 0 ? real'(sibling_commits) / real'(sib_loops) : 0.0,
+                   sib_allocs > 0 ? real'(sibling_commits) / real'(sib_allocs) : 0.0));
+  ratio = solo > 0.0 ? shared / solo : 0.0;
+  figure($sformatf("fairness coverage_ratio=%.4f target=0.90..1.10", ratio));
+  if (solo == 0.0) err("fairness: the victim made no override alone, so the ratio means nothing");
+  else if (ratio < 0.90 || ratio > 1.10)
+    err($sformatf("fairness: victim coverage %.4f with the sibling is not within 10%% of %.4f alone (ratio %.4f)",
+                  shared, solo, ratio));
+  if (sib_loops == 0) err("fairness: the sibling never moved to a new loop");
+endtask
+
+// --------------------------------------------------------------------------
+// Quota lowered below a holding
+// --------------------------------------------------------------------------
+
+// Sets in which a thread holds more valid ways than its effective quota
+function int quota_violations(string when);
+  int unsigned ctrl  = kx_model_reg_read(REG_CTRL);
+  int unsigned quota = kx_model_reg_read(REG_QUOTA);
+  int          q [2];
+  int          over = 0;
+  for (int t = 0; t < 2; t++) begin
+    q[t] = ctrl[5 - t] ? ((quota >> (4 * t)) & 7) : 4;
+    if (q[t] > 4) q[t] = 4;
+  end
+  for (int set = 0; set < SETS; set++) begin
+    int n [2] = '{0, 0};
+    for (int w = 0; w < 4; w++) if (bus.obs_valid[4 * set + w] === 1'b1) n[bus.obs_thread[4 * set + w]]++;
+    for (int t = 0; t < 2; t++) if (n[t] > q[t]) begin
+      over++;
+      if (over <= 2) err($sformatf("quota %s: set %0d holds %0d ways of thread %0d, effective quota %0d", when, set,
+                                   n[t], t, q[t]));
+    end
+  end
+  figure($sformatf("quota_drop %s sets_over_quota=%0d quota0=%0d quota1=%0d", when, over, q[0], q[1]));
+  return over;
+endfunction
+
+task test_quota_drop();
+  kx_obs_t         o;
+  longint unsigned way_blk [4];
+  int              sets [8];
+  fresh_start();
+  apb_write(REG_CTRL, 32'h0000_001F);
+  apb_write(REG_TOKEN, 32'h0000_010F);
+  for (int i = 0; i < 8; i++) begin
+    sets[i] = rnd(SETS);
+    for (int j = 0; j < i; j++) if (sets[j] == sets[i]) begin
+      sets[i] = rnd(SETS);
+      j = -1;
+    end
+    distinct_ways(sets[i], 4, way_blk);
+    for (int w = 0; w < 4; w++) begin
+      s_alloc(0, make_pc(way_blk[w], 4), o);
+      expect_alloc(o, $sformatf("quota_drop set %0d way %0d", sets[i], w));
+    end
+  end
+  quiet_check();
+  void'(quota_violations("thread1_idle"));
+
+  // Thread 1 set active, so the quota of thread 0 drops to 2
+  apb_write(REG_CTRL, 32'h0000_003F);
+  idle(8);
+  quiet_check();
+  void'(quota_violations("thread1_active"));
+
+  // Thread 1 allocates into every one of those sets, twice
+  for (int round = 0; round < 2; round++) begin
+    foreach (sets[i]) begin
+      longint unsigned blk = blk_in_set(sets[i]);
+      for (int n = 0; n < 4; n++) begin
+        s_alloc(1, make_pc(blk, 4), o);
+        if (o.alloc != 0) break;
+      end
+    end
+    quiet_check();
+    void'(quota_violations($sformatf("thread1_allocations_round%0d", round)));
+  end
+endtask
