@@ -99,5 +99,10 @@ ci: ci-lint ci-elab test
 	@cat $(RESULTS)/*.txt | awk '/^PASS /{p++} /^FAIL /{f++} /^KNOWN /{k++} \
 	     END { printf "%d passed, %d failed, %d known failures\n", p, f, k }'
 
+# ----------------------------------------------------------------------------
+# Synthesis and timing (outside continuous integration)
+# ----------------------------------------------------------------------------
+include syn/synth.mk
+
 clean:
 	rm -rf $(BUILD)
