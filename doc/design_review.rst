@@ -32,7 +32,7 @@ test or run that covers it. A test name refers to ``make test``, and
      - Redirects are applied in order, each complete at acceptance. An equal
        point applies its own correction (interface section 6.3), also while
        pending.
-     - TBD
+     - ``equal_point`` (top level, four cases during a walk and while pending), ``equal_point`` (kx_spec unit)
    * - 2
      - The mispredicted branch commits while its own rewind still walks
        younger records, so the walk never finds its record and the
@@ -41,7 +41,7 @@ test or run that covers it. A test name refers to ``make test``, and
      - The correction belongs to the redirect. The walk or the retiring lane
        hands the record over, and the redirect is ordered before the commits
        of its cycle (sections 6.4 and 10).
-     - TBD
+     - ``corr_retire`` (top level), ``correction`` (kx_spec unit: commit in the redirect cycle, 1 and 12 cycles later, while pending)
    * - 3
      - A walk write and an allocation of one way land on one edge, or a
        flush invalidates an entry during a rewind and the other thread
@@ -51,36 +51,36 @@ test or run that covers it. A test name refers to ``make test``, and
        correction register and the prediction pipeline. Every allocation and
        invalidation inverts the generation, and an allocation's count reset
        wins (sections 4.5, 7.3 and 8).
-     - TBD
+     - ``gen_collision`` and ``flush_realloc`` (top level), ``kill_walk`` (kx_spec unit)
    * - 4
      - Thread 1 is set active while thread 0 holds 4 ways of a set against a
        quota of 2, and a thread set idle keeps its ways.
      - Serious
      - Planned: a thread set idle is flushed, and a quota drop invalidates
-       the excess ways of every set, lowest age first. Not built in this
-       revision (interface section 15).
-     - Not yet covered
+       the excess ways of every set, lowest age first. Not built yet
+       (interface section 15).
+     - ``quota_drop`` (top level), failing and listed as a known issue
    * - 5
      - Thread 0 allocates in cycle c and a thread 0 flush in c + 1 compares
        entries that do not yet hold the new one.
      - Serious
      - A flush is applied after everything accepted before it. An allocation
        in flight that matches is written invalid (section 8).
-     - TBD
+     - ``flush_alloc`` (top level, flush 0 to 3 cycles after the allocating commit)
    * - 6
      - With 48 blocks in flight, a redirect at the block before the oldest
        compared the youngest block as not younger and squashed nothing.
      - Serious
      - A pointer is younger when it lies 1 to 48 positions after the other
        (section 4.2).
-     - TBD
+     - ``window_squash`` (top level)
    * - 7
      - Taking the main direction at acceptance misaligns the override with a
        main predictor whose direction comes from its third stage.
      - Serious
      - The main direction and confidence are sampled in P2, and the bump
        values for both are computed ahead (sections 3.2 and 5.1).
-     - TBD
+     - ``late_main`` (top level); every test drives random main inputs outside P2
    * - 8
      - A redirect of thread 1 one cycle after a full-log redirect of thread 0
        finishes about 27 cycles after it arrived.
@@ -89,47 +89,147 @@ test or run that covers it. A test name refers to ``make test``, and
        second set of eight count write ports would cost about 15,000 cells
        for two nearly simultaneous deep redirects. The back-to-back figure is
        measured and reported.
-     - TBD
+     - ``rewind_full`` (top level and kx_spec unit) reports both figures
    * - 9
      - The P2 count chain and the T2 two-lane chain are one-cycle
        recurrences of about 27 and 28 levels against 21 to 24.
      - Serious
      - Lookahead: the bump values for both main directions and lane 1's
        outcomes are computed ahead, and the late inputs only select.
-     - TBD
+     - ``make synth``: the P2 count chain has +53 ps of slack, the T2 two-lane chain fails by 962 ps (known issue)
    * - 10
      - Retiring in T2 let 47 blocks plus the retire lag exceed 96 records, so
        one thread stalled its sibling.
      - Minor
      - Records retire in the commit's acceptance cycle, and the log-room
        term of ready looks only at the requesting thread (section 5.4).
-     - TBD
+     - ``log_room`` (top level)
    * - 11
      - The squash of the two youngest requests could hit the redirect point.
      - Minor
      - A redirect names only a block whose response was delivered in an
        earlier cycle, checked by an assertion in every run.
-     - TBD
+     - ``a_redirect_names_delivered`` in kx_top_chk, on in every top-level run
    * - 12
      - Control fields read late saw a register write one transaction early.
      - Minor
      - Fields are captured at acceptance, and a counter clear ignores the
        increments of older commits (sections 10 and 11).
-     - TBD
+     - ``regs`` (top level: CTRL writes and counter clears in the cycle of commits and predictions)
    * - 13
      - The model could not tell which squashed predictions respond.
      - Minor
      - Squashed requests get no response (section 5.3), and the scoreboard
        compares every delivered response.
-     - TBD
+     - Every top-level test: the scoreboard compares each delivered response and expects none for squashed requests
    * - 14
      - Forwarding served slot 0 only, so a block with a forward branch in
        slot 0 and the loop branch in slot 1 counted at half rate.
      - Minor
      - Bumps are forwarded from either slot into both by entry.
-     - TBD
+     - ``slot1_fwd`` (top level)
    * - 15
      - The cell estimate omitted the count writes, log reads and debug read.
      - Minor
      - About 150,000 cells, layout at a reduced size.
-     - TBD
+     - ``make synth``: 374,139 cells at full size, above the estimate
+
+2 Review of the unit partition
+==============================
+
+The interface specification and the unit partition were reviewed again, by a
+reviewer who had no part in them, before the units were integrated. The
+findings and their cover are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Cover
+   * - 16
+     - A bump that a flush of its own P2 cycle stops was not forwarded, so
+       the next request, which is ordered before that flush, read a stale
+       count.
+     - Serious
+     - ``pq_landed`` also covers a bump stopped only by a flush of its cycle
+       (microarchitecture section 2.4).
+     - ``flush_random`` (top level), ``random`` (kx_spec unit, which checks
+       ``pq_landed`` every cycle)
+   * - 17
+     - The point record retires before its correction is written, and a
+       flush and a reallocation restore the generation, so a stale
+       correction writes into the new owner.
+     - Serious
+     - A correction register per thread carries a dead bit and takes the
+       kills of a log record (microarchitecture section 2.3).
+     - ``corr_retire`` and ``flush_realloc`` (top level), ``correction``
+       and ``flush_walk`` (kx_spec unit)
+   * - 18
+     - No legal redirect removed every record of a thread, so the full
+       96-record rewind could not be produced.
+     - Serious
+     - A redirect may name a fully committed block, such as the block just
+       older than the oldest in flight (interface section 6.3).
+     - ``window_squash`` and ``rewind_full`` (top level)
+   * - 19
+     - Lane 1's full-row write could erase lane 0's change to another way of
+       the same set.
+     - Serious
+     - Lane 1's row is built on lane 0's row, and every candidate input of
+       lane 1 is taken after lane 0 (microarchitecture section 2.4).
+     - ``same_set_alloc`` (top level)
+   * - 20
+     - The rewind pipeline was not specified, so its budget could not be
+       recomputed.
+     - Minor
+     - Stage table in microarchitecture section 2.3.
+     - ``rewind_n`` and ``rewind_full`` (kx_spec unit) measure the bound for
+       0, 1, 7, 8, 9, 95 and 96 records
+   * - 21
+     - A commit accepted before its block's response finds no record.
+     - Minor
+     - A commit must follow its block's response (interface section 6.2),
+       listed with its effect in section 12.
+     - Not yet covered
+   * - 22
+     - The rewind bound used a literal 8, which fails at the formal size of
+       2 banks.
+     - Minor
+     - The bound is ``ceil(n / LOG_BANKS) + 2`` (interface sections 6.5
+       and 14).
+     - ``rewind_full_small`` and ``rewind_n_small`` (kx_spec unit)
+   * - 23
+     - The TOKEN refill timing was not tied to the commits of the write's
+       cycle.
+     - Minor
+     - The fill is delayed to the T2 of those commits (microarchitecture
+       section 4.5).
+     - ``tokens`` (top level)
+   * - 24
+     - Forwarding priority was open when both slots of the previous block
+       bumped one entry.
+     - Minor
+     - Slot 1's value is forwarded.
+     - ``both_slots_one_entry`` (top level)
+   * - 25
+     - The liveness of a retired record in C, T1 and T2 was open.
+     - Minor
+     - ``t1_rec_dead`` holds the kills of cycle C and the T2 kills of the
+       T1 cycle, never a later flush (microarchitecture section 2.4).
+     - ``flush_random`` and ``flush_alloc`` (top level)
+   * - 26
+     - Lane 1 after an orphan, the counter access type and the ORPHAN timing
+       were ambiguous.
+     - Minor
+     - Interface sections 6.2, 11.2 and 11.3 state them.
+     - ``regs`` (top level); lane 1 after an orphan is not yet covered
+   * - 27
+     - kx_table appeared to have four read ports against two.
+     - Minor
+     - The table has two lookup read ports and three write ports, of which
+       the two training ports read the set they modify.
+     - Not applicable
