@@ -15,7 +15,7 @@ YOSYS      ?= yosys
 
 VLT_LINT   := $(VERILATOR) --lint-only -Wall --top-module $(TOP)
 
-.PHONY: all lint elab test test-model test-unit test-top ci ci-lint ci-elab clean
+.PHONY: all lint elab test test-model test-unit test-top test-workload ci ci-lint ci-elab clean
 
 all: lint elab
 
@@ -56,7 +56,7 @@ define collect
 	     /^(PASS|FAIL) / { print }' $(KNOWN_LIST) $(1) > $(RESULTS)/$(2).txt
 endef
 
-test: test-model test-unit test-top
+test: test-model test-unit test-top test-workload
 
 test-model:
 	@mkdir -p $(RESULTS)
@@ -77,6 +77,13 @@ test-top:
 	-@$(MAKE) --no-print-directory -f dv/tb/tb.mk test
 	@test -f $(BUILD)/tb/results.txt || echo "FAIL tb_build no results" > $(BUILD)/tb/results.txt
 	$(call collect,$(BUILD)/tb/results.txt,tb)
+
+test-workload: test-top
+	@mkdir -p $(BUILD)/workload
+	@rm -f $(BUILD)/workload/results.txt
+	-@$(MAKE) --no-print-directory -f dv/workload/workload.mk test
+	@test -f $(BUILD)/workload/results.txt || echo "FAIL workload_flow no results" > $(BUILD)/workload/results.txt
+	$(call collect,$(BUILD)/workload/results.txt,workload)
 
 # ----------------------------------------------------------------------------
 # Continuous integration

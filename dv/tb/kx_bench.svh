@@ -885,6 +885,7 @@ class kx_bench;
 
   `include "kx_tests.svh"
   `include "kx_tests_iso.svh"
+  `include "kx_tests_work.svh"
 
   // ------------------------------------------------------------------------
   // Entry

@@ -658,6 +658,7 @@ task dispatch();
     "regs":                 test_regs();
     "fairness":             test_fairness();
     "quota_drop":           test_quota_drop();
+    "workload":             test_workload();
     default:                err($sformatf("unknown test %s", test_name));
   endcase
 endtask

@@ -46,6 +46,7 @@ TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) -Wno-fatal \
 
 TB_SRCS := $(TB_ROOT)/dv/tb/kx_tb_pkg.sv $(TB_ROOT)/dv/tb/kx_bench.svh \
            $(TB_ROOT)/dv/tb/kx_tests.svh $(TB_ROOT)/dv/tb/kx_tests_iso.svh \
+           $(TB_ROOT)/dv/tb/kx_tests_work.svh \
            $(TB_ROOT)/dv/tb/tb_top.sv
 TB_RTL  := $(wildcard $(TB_ROOT)/rtl/*.v $(TB_ROOT)/rtl/*.vh $(TB_ROOT)/rtl/chk/*.sv) \
            $(TB_ROOT)/rtl/kx.f $(TB_ROOT)/rtl/kx_chk.f
