@@ -519,17 +519,48 @@ With ``n(x)`` the number of valid ways of the set held by thread ``x`` and
    ``u`` when ``n(u) > q(u)``.
 2. Otherwise: the ways of ``t`` only.
 
-An allocation therefore never raises a thread above its quota, and no thread
-exceeds its quota while the quotas stay constant. A change of ``QUOTA`` or
-``CTRL.ACTIVE`` applies to attempts accepted after it. Ways held above a
-lowered quota stay until they are replaced (section 15).
+An allocation therefore never raises a thread above its quota. A change of
+``QUOTA`` or ``CTRL.ACTIVE`` applies to the attempts accepted after it, and a
+change that lowers a quota evicts at once (section 9.3), so no thread exceeds
+its quota at any transaction boundary.
+
+9.3 Mode changes
+----------------
+
+A write to ``CTRL`` or ``QUOTA`` that completes in cycle ``c`` is applied
+after every transaction accepted up to and including cycle ``c`` and before
+those of cycle ``c + 1``. The effective quotas before and after the write are
+compared, and two steps follow in order on the entries as the transactions of
+cycle ``c`` leave them:
+
+1. Every thread whose ``CTRL.ACTIVE`` bit the write clears is flushed as by a
+   flush of kind thread for that thread (section 8).
+2. Every thread ``t`` whose effective quota the write lowers to ``q`` is
+   brought within it in every set. In a set where ``t`` holds ``n > q``
+   valid ways, the ``n - q`` ways of ``t`` with the lowest age are
+   invalidated, ties going to the lowest way number, and their generations
+   are inverted.
+
+An eviction of step 2 leaves ages, counts and records unchanged. The records
+of an evicted entry are not marked dead, but they are no longer live because
+the generation changed, and the next allocation of the way kills them.
+
+A commit accepted in or before cycle ``c`` attempts its allocation with the
+quotas that it captured at acceptance. When that allocation takes a way above
+the new quota, step 2 counts the new entry like any other and may evict it
+(its age is 3, so ways of lower age go first). A prediction accepted in or
+before cycle ``c`` responds as it would without the write, and its record is
+not live after the eviction. A write that clears no ``ACTIVE`` bit and lowers
+no effective quota evicts nothing, and a raised quota takes effect through
+later allocations only.
 
 10 Transaction order
 ====================
 
 Every transaction takes effect in the order of its acceptance cycle. Within
 one cycle the order is flush, prediction, redirect, commit lane 0, commit
-lane 1, and then a register write that completes in the cycle. Each
+lane 1, and then a register write that completes in the cycle, followed by
+the flush and eviction that the write causes (section 9.3). Each
 transaction sees the complete effect of every earlier one and none of a later
 one. The cases in which two transactions of one cycle meet on one resource
 are listed below.
@@ -555,6 +586,16 @@ Both lanes allocate into one set    Lane 0 first; lane 1 sees the way that lane 
                                     took
 Register write and any transaction  The write applies from the next cycle's
                                     transactions
+Quota drop and commit               A commit accepted in or before the write's
+                                    cycle trains and allocates with its captured
+                                    quotas first, and the eviction then counts
+                                    its allocation
+Quota drop and prediction           A prediction accepted in or before the
+                                    write's cycle sees the ways before the
+                                    eviction, and its record of an evicted entry
+                                    is not live after it
+Quota drop and flush                A flush accepted in the cycle after the write
+                                    is applied after the eviction
 Counter clear and commit            The cleared counter ignores every commit
                                     accepted in or before the write's cycle
 ==================================  ================================================
@@ -608,7 +649,7 @@ Register        Bits     Field         Description
 ``CTRL``        0        EN            Lookups enabled; when 0 every slot misses
 ``CTRL``        2:1      OVR_EN        Override enable per thread
 ``CTRL``        3        TRAIN_EN      Allocation attempts enabled
-``CTRL``        5:4      ACTIVE        Thread-active bits (quota mode)
+``CTRL``        5:4      ACTIVE        Thread-active bits (section 9.3)
 ``QUOTA``       2:0      Q0            Quota of thread 0 in ways
 ``QUOTA``       6:4      Q1            Quota of thread 1 in ways
 ``QUOTA``       10:8     CONF_LIMIT    Override needs main confidence below it
@@ -734,7 +775,5 @@ Parameter       Default  Meaning
 15 Known limits of this revision
 ================================
 
-Lowering a quota, or setting a thread active, does not yet evict the ways
-above the new quota, and a thread set idle is not flushed. Until then the
-quota invariant holds only while ``QUOTA`` and ``CTRL.ACTIVE`` do not lower
-an effective quota below a thread's current holding in some set.
+No limit of the sharing rules is known in this revision. Mode changes keep
+every thread within its quota as section 9.3 states.

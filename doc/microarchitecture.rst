@@ -104,6 +104,35 @@ and the T2 kills of the T1 cycle, but never a flush of the T1 or T2 cycle.
 When both lanes write one set, lane 1's row is built on lane 0's T2 row
 (all four ways), and every ``cd_*`` input of lane 1 is taken after lane 0.
 
+A quota drop (interface section 9.3) follows the same pattern one step
+later, because the register write completes in cycle ``c`` and the new
+fields reach kx_share in ``c + 1``. kx_share compares them with its copies of
+cycle ``c`` and derives a limit per thread: 0 for a thread whose active bit
+fell, the new effective quota for a thread whose quota fell, and 4
+otherwise. In ``c + 1`` it computes an eviction mask over all sets on the
+state that the T2 writes of ``c + 1`` leave (the commits of ``c - 1``), and
+kx_table applies it ahead of the flush of ``c + 1``. The mask leaves out the
+sets that a commit in T1 in ``c + 1`` reads, because that commit of cycle
+``c`` is older than the drop and rewrites the whole row in ``c + 2``. kx_train
+applies the registered limits of ``c + 1`` to its T2 rows in ``c + 2``, after
+learning and allocation and before the flush of its T1 cycle, so an
+allocation made with the old quotas is counted and the set is left within
+the new ones. Until ``c + 2`` the registered state of such a set can still
+hold ways above the new quota, and the read ports never return the mask of
+the same cycle, so a prediction or commit accepted in ``c`` reads the ways
+as they were before the drop.
+
+The eviction and the idle flush kill no record. A prediction in P1 or P2
+over an evicted entry carries the old generation, so its bump does not land,
+and the next allocation of the way kills the records left in the logs. This
+matches the thread flush of the idle thread at the ports, because a record
+of an invalidated entry can become live again only through an allocation of
+its way, which kills it first.
+While a set waits for its T2 row, ``ent_gen`` still shows the generation
+before the drop. A record write that lands in that cycle is either one that
+the transaction order also makes or one into an entry that the row then
+invalidates, whose counts are never observed.
+
 Every write caused by a record applies only when the record is live. A record
 is live in a cycle when it is not dead, is not killed in that cycle (by a T2
 kill of its entry or a flush match), and its generation equals
@@ -135,10 +164,10 @@ below use ``SET_W = $clog2(SETS)``, ``ENTRY_W = SET_W + 2``,
 Entry storage (valid, thread, domain, tag, trip, conf, age, gen). The
 table has two lookup read ports and three write ports. The two training
 write ports are read-modify-write ports that read the set they modify, and
-the third write port is the flush invalidation. Every
+the third write port is the invalidation by eviction mask and flush. Every
 read port is combinational from its set input and returns write-through data
 of the training writes of the same cycle (lane 1 over lane 0 on one set),
-never of the flush.
+never of the eviction or the flush.
 
 =====================  =====================  ===  ==================================
 Port                   Width                  Dir  Meaning
@@ -162,6 +191,10 @@ Port                   Width                  Dir  Meaning
 ``fl_kind``            2                      in
 ``fl_thread``          1                      in
 ``fl_domain``          DOM_W                  in
+``ev_valid``           ENTRIES                out  State after this cycle's training
+``ev_thread``          ENTRIES                out  writes, before the eviction and
+``ev_age``             ENTRIES*AGE_W          out  the flush (to kx_share)
+``ev_mask``            ENTRIES                in   Ways evicted this cycle
 ``ent_valid``          ENTRIES                out  Current valid bits
 ``ent_thread``         ENTRIES                out
 ``ent_gen``            ENTRIES                out
@@ -170,9 +203,9 @@ Port                   Width                  Dir  Meaning
                                                    ``ent_age`` (observation)
 =====================  =====================  ===  ==================================
 
-The next state of an entry is the training write (if any), and then, when
-the written or held value is valid and matches the flush, valid cleared and
-gen inverted.
+The next state of an entry is the training write (if any), then, when its
+``ev_mask`` bit is set, valid cleared and gen inverted, and then, when the
+value left is valid and matches the flush, valid cleared and gen inverted.
 
 4.2 kx_spec
 -----------
@@ -281,6 +314,13 @@ Port                     Width               Dir  Meaning
 ``t1_domain``            2*DOM_W             in   kx_iso block domain in T1
 ``t1_*``                 as 4.2              in   kx_spec retire results
 ``tr_set``, ``tr_*``     as 4.1              -    Training read ports (T1)
+``tr_commit``            2                   out  T1 lane holds a commit, whose row
+                                                  is written in T2
+``er_valid``             2*WAYS              out  T2 rows after learning and
+``er_thread``            2*WAYS              out  allocation, before the T1 flush
+``er_age``               2*WAYS*AGE_W        out
+``er_mask``              2*WAYS              in   Ways evicted by a drop of the
+                                                  T1 cycle
 ``tw_*``                 as 4.1              out  Training row writes (T2)
 ``t2_*``                 as 4.2              out  Count writes and kills (T2)
 ``fl_*``                 as 4.1              in   Flush of the T1 cycle, applied in T2
@@ -305,6 +345,17 @@ Port                     Width               Dir  Meaning
 ``tok_wr``               1                   in   TOKEN written this cycle
 ``ent_valid``            ENTRIES             in   kx_table
 ``ent_thread``           ENTRIES             in
+``ev_valid``             ENTRIES             in   kx_table state after the training
+``ev_thread``            ENTRIES             in   writes
+``ev_age``               ENTRIES*AGE_W       in
+``tr_commit``            2                   in   kx_train T1 lanes, whose sets are
+``tr_set``               2*SET_W             in   left out of ``ev_mask``
+``ev_mask``              ENTRIES             out  Eviction by a drop of this cycle
+``er_valid``             2*WAYS              in   kx_train T2 rows
+``er_thread``            2*WAYS              in
+``er_age``               2*WAYS*AGE_W        in
+``er_mask``              2*WAYS              out  Eviction by a drop of the previous
+                                                  cycle
 ``cd_thread``            2                   in   T2 candidate query per lane
 ``cd_valid``             2*WAYS              in   Row valid bits (lane 1: after lane 0)
 ``cd_owner``             2*WAYS              in   Row thread bits
@@ -323,6 +374,10 @@ commit's acceptance, by delaying its own copies two cycles to T2. A
 ``tok_wr`` of cycle ``c`` is delayed in the same way and applied in
 ``c + 2`` after that cycle's grants and refills. kx_train
 may add a T1 candidate query for its lookahead, reported with its ports.
+
+Both eviction masks use one selection per set. A valid way is evicted when
+fewer ways of its thread rank below it, by age and then by way number, than
+the thread holds above its limit.
 
 4.6 kx_iso
 ----------

@@ -1,5 +1,5 @@
 // ============================================================================
-// kx_share.v : Quotas, candidate ways, token buckets, occupancy
+// kx_share.v : Quotas, evictions, candidate ways, token buckets
 // ============================================================================
 
 `include "kx_params.vh"
@@ -20,6 +20,20 @@ module kx_share #(
     // Entry state
     input wire [SETS*`KX_WAYS-1:0] ent_valid,
     input wire [SETS*`KX_WAYS-1:0] ent_thread,
+
+    // Quota eviction of the table, on the state after this cycle's writes
+    input  wire [          SETS*`KX_WAYS-1:0] ev_valid,
+    input  wire [          SETS*`KX_WAYS-1:0] ev_thread,
+    input  wire [SETS*`KX_WAYS*`KX_AGE_W-1:0] ev_age,
+    input  wire [              `KX_LANES-1:0] tr_commit,
+    input  wire [ `KX_LANES*$clog2(SETS)-1:0] tr_set,
+    output wire [          SETS*`KX_WAYS-1:0] ev_mask,
+
+    // Quota eviction of the T2 rows
+    input  wire [          `KX_LANES*`KX_WAYS-1:0] er_valid,
+    input  wire [          `KX_LANES*`KX_WAYS-1:0] er_thread,
+    input  wire [`KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] er_age,
+    output wire [          `KX_LANES*`KX_WAYS-1:0] er_mask,
 
     // Candidate query (T2)
     input  wire [         `KX_LANES-1:0] cd_thread,
@@ -47,6 +61,11 @@ module kx_share #(
   localparam REFILL_W = 8;
   localparam OCC_W = 9;
   localparam COUNT_W = 3;
+  localparam SET_W = $clog2(SETS);
+  localparam AGE_W = `KX_AGE_W;
+  localparam RANK_W = 4;
+  localparam LIMIT_W = `KX_THREADS * QUOTA_W;
+  localparam [QUOTA_W-1:0] NO_LIMIT = WAYS;
 
   localparam [31:0] CTRL_RESET = `KX_CTRL_RESET;
   localparam [31:0] QUOTA_RESET = `KX_QUOTA_RESET;
@@ -111,6 +130,114 @@ module kx_share #(
   end
 
   assign cd_quota = quota_eff;
+
+  // --------------------------------------------------------------------------
+  // Quota drops
+  // --------------------------------------------------------------------------
+  // The register copies of this cycle hold a write that completed in the last
+  // cycle, and the T1 copies the values before it. A thread set idle is
+  // evicted down to 0 ways, which is its thread flush.
+  reg [LIMIT_W-1:0] limit_now;
+  reg [LIMIT_W-1:0] limit_t1_reg;
+  reg [QUOTA_W-1:0] quota_new;
+  reg [QUOTA_W-1:0] quota_old;
+  integer drop_thread;
+
+  always @* begin
+    for (drop_thread = 0; drop_thread < `KX_THREADS; drop_thread = drop_thread + 1) begin
+      quota_new = quota[drop_thread*QUOTA_W+:QUOTA_W];
+      if (!ctrl_active[1-drop_thread] || (quota_new > NO_LIMIT)) begin
+        quota_new = NO_LIMIT;
+      end
+      quota_old = quota_t1_reg[drop_thread*QUOTA_W+:QUOTA_W];
+      if (!active_t1_reg[1-drop_thread] || (quota_old > NO_LIMIT)) begin
+        quota_old = NO_LIMIT;
+      end
+
+      if (active_t1_reg[drop_thread] && !ctrl_active[drop_thread]) begin
+        limit_now[drop_thread*QUOTA_W+:QUOTA_W] = {QUOTA_W{1'b0}};
+      end else if (quota_new < quota_old) begin
+        limit_now[drop_thread*QUOTA_W+:QUOTA_W] = quota_new;
+      end else begin
+        limit_now[drop_thread*QUOTA_W+:QUOTA_W] = NO_LIMIT;
+      end
+    end
+  end
+
+  // Commits in T1 now are older than the drop and reapply it in T2
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      limit_t1_reg <= {`KX_THREADS{NO_LIMIT}};
+    end else begin
+      limit_t1_reg <= limit_now;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Eviction
+  // --------------------------------------------------------------------------
+  // A way is evicted when fewer than (held - limit) ways of its thread rank
+  // below it, ordered by age and then by way number.
+  function [WAYS-1:0] evict_row;
+    input [WAYS-1:0] row_valid;
+    input [WAYS-1:0] row_thread;
+    input [WAYS*AGE_W-1:0] row_age;
+    input [LIMIT_W-1:0] limit;
+    integer way_a;
+    integer way_b;
+    reg [RANK_W-1:0] held;
+    reg [RANK_W-1:0] rank;
+    reg [AGE_W-1:0] age_a;
+    reg [AGE_W-1:0] age_b;
+    reg [QUOTA_W-1:0] way_limit;
+    begin
+      evict_row = {WAYS{1'b0}};
+      for (way_a = 0; way_a < WAYS; way_a = way_a + 1) begin
+        held  = {RANK_W{1'b0}};
+        rank  = {RANK_W{1'b0}};
+        age_a = row_age[way_a*AGE_W+:AGE_W];
+        for (way_b = 0; way_b < WAYS; way_b = way_b + 1) begin
+          age_b = row_age[way_b*AGE_W+:AGE_W];
+          if (row_valid[way_b] && (row_thread[way_b] == row_thread[way_a])) begin
+            held = held + 1'b1;
+            if ((age_b < age_a) || ((age_b == age_a) && (way_b < way_a))) begin
+              rank = rank + 1'b1;
+            end
+          end
+        end
+        way_limit = limit[row_thread[way_a]*QUOTA_W+:QUOTA_W];
+        evict_row[way_a] = row_valid[way_a] && ((rank + {1'b0, way_limit}) < held);
+      end
+    end
+  endfunction
+
+  // Sets that a commit in T1 will write next cycle are left to its T2 row
+  genvar set_index;
+  generate
+    for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin : g_evict
+      wire held_by_t1 = (tr_commit[0] && (tr_set[0+:SET_W] == set_index)) ||
+                        (tr_commit[1] && (tr_set[SET_W+:SET_W] == set_index));
+
+      assign ev_mask[set_index*WAYS+:WAYS] = held_by_t1 ? {WAYS{1'b0}} : evict_row(
+          ev_valid[set_index*WAYS+:WAYS],
+          ev_thread[set_index*WAYS+:WAYS],
+          ev_age[set_index*WAYS*AGE_W+:WAYS*AGE_W],
+          limit_now
+      );
+    end
+  endgenerate
+
+  genvar row_lane;
+  generate
+    for (row_lane = 0; row_lane < `KX_LANES; row_lane = row_lane + 1) begin : g_evict_row
+      assign er_mask[row_lane*WAYS+:WAYS] = evict_row(
+          er_valid[row_lane*WAYS+:WAYS],
+          er_thread[row_lane*WAYS+:WAYS],
+          er_age[row_lane*WAYS*AGE_W+:WAYS*AGE_W],
+          limit_t1_reg
+      );
+    end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // Candidate ways

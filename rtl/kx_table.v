@@ -49,6 +49,12 @@ module kx_table #(
     input wire                 fl_thread,
     input wire [`KX_DOM_W-1:0] fl_domain,
 
+    // Quota eviction, applied to the written state ahead of the flush
+    output wire [          SETS*`KX_WAYS-1:0] ev_valid,
+    output wire [          SETS*`KX_WAYS-1:0] ev_thread,
+    output wire [SETS*`KX_WAYS*`KX_AGE_W-1:0] ev_age,
+    input  wire [          SETS*`KX_WAYS-1:0] ev_mask,
+
     // Current entry state
     output wire [           SETS*`KX_WAYS-1:0] ent_valid,
     output wire [           SETS*`KX_WAYS-1:0] ent_thread,
@@ -191,11 +197,19 @@ module kx_table #(
                                        write_0 ? write_thread_0 : thread_reg[set_index];
       wire [DOM_ROW_W-1:0] domain_written = write_1 ? write_domain_1 :
                                             write_0 ? write_domain_0 : domain_reg[set_index];
+      wire [AGE_ROW_W-1:0] age_written = write_1 ? write_age_1 :
+                                         write_0 ? write_age_0 : age_reg[set_index];
+      wire [WAYS-1:0] evicted = ev_mask[set_index*WAYS+:WAYS];
+      wire [WAYS-1:0] valid_kept = valid_written & ~evicted;
       wire [WAYS-1:0] flushed;
 
-      // Flush after the write
+      assign ev_valid[set_index*WAYS+:WAYS] = valid_written;
+      assign ev_thread[set_index*WAYS+:WAYS] = thread_written;
+      assign ev_age[set_index*AGE_ROW_W+:AGE_ROW_W] = age_written;
+
+      // Eviction, then flush, after the write
       for (way = 0; way < WAYS; way = way + 1) begin : g_way
-        assign flushed[way] = valid_written[way] && kx_flush_match(
+        assign flushed[way] = valid_kept[way] && kx_flush_match(
             fl_valid,
             fl_kind,
             fl_thread,
@@ -210,8 +224,8 @@ module kx_table #(
           valid_reg[set_index] <= {WAYS{1'b0}};
           gen_reg[set_index]   <= {WAYS{1'b0}};
         end else begin
-          valid_reg[set_index] <= valid_written & ~flushed;
-          gen_reg[set_index]   <= gen_written ^ flushed;
+          valid_reg[set_index] <= valid_kept & ~flushed;
+          gen_reg[set_index]   <= gen_written ^ evicted ^ flushed;
         end
       end
 
@@ -223,7 +237,7 @@ module kx_table #(
           tag_reg[set_index]    <= write_1 ? write_tag_1 : write_tag_0;
           trip_reg[set_index]   <= write_1 ? write_trip_1 : write_trip_0;
           conf_reg[set_index]   <= write_1 ? write_conf_1 : write_conf_0;
-          age_reg[set_index]    <= write_1 ? write_age_1 : write_age_0;
+          age_reg[set_index]    <= age_written;
         end
       end
 

@@ -160,6 +160,7 @@ module kx_top #(
   wire [                `KX_LANES-1:0] t1_rec_dead;
   wire [      `KX_LANES*`KX_CNT_W-1:0] t1_commit_count;
 
+  wire [                `KX_LANES-1:0] tr_commit;
   wire [          `KX_LANES*SET_W-1:0] tr_set;
   wire [           `KX_LANES*WAYS-1:0] tr_valid;
   wire [           `KX_LANES*WAYS-1:0] tr_thread;
@@ -203,6 +204,14 @@ module kx_top #(
   wire [        `KX_LANES*TOKEN_W-1:0] tk_level;
   wire [      `KX_THREADS*TOKEN_W-1:0] tokens;
   wire [        `KX_THREADS*OCC_W-1:0] occupancy;
+  wire [                  ENTRIES-1:0] ev_valid;
+  wire [                  ENTRIES-1:0] ev_thread;
+  wire [        ENTRIES*`KX_AGE_W-1:0] ev_age;
+  wire [                  ENTRIES-1:0] ev_mask;
+  wire [           `KX_LANES*WAYS-1:0] er_valid;
+  wire [           `KX_LANES*WAYS-1:0] er_thread;
+  wire [ `KX_LANES*WAYS*`KX_AGE_W-1:0] er_age;
+  wire [           `KX_LANES*WAYS-1:0] er_mask;
 
   // --------------------------------------------------------------------------
   // Status and usefulness
@@ -308,6 +317,10 @@ module kx_top #(
       .fl_kind      (fl_kind),
       .fl_thread    (fl_thread),
       .fl_domain    (fl_domain),
+      .ev_valid     (ev_valid),
+      .ev_thread    (ev_thread),
+      .ev_age       (ev_age),
+      .ev_mask      (ev_mask),
       .ent_valid    (ent_valid),
       .ent_thread   (ent_thread),
       .ent_gen      (ent_gen),
@@ -483,6 +496,7 @@ module kx_top #(
       .t1_rec_confident   (t1_rec_confident),
       .t1_rec_dead        (t1_rec_dead),
       .t1_commit_count    (t1_commit_count),
+      .tr_commit          (tr_commit),
       .tr_set             (tr_set),
       .tr_valid           (tr_valid),
       .tr_thread          (tr_thread),
@@ -522,6 +536,10 @@ module kx_top #(
       .tk_attempt         (tk_attempt),
       .tk_grant           (tk_grant),
       .tk_level           (tk_level),
+      .er_valid           (er_valid),
+      .er_thread          (er_thread),
+      .er_age             (er_age),
+      .er_mask            (er_mask),
       .useful_next        (useful_next),
       .useful             (useful),
       .ovr_inc            (ovr_inc),
@@ -553,6 +571,16 @@ module kx_top #(
       .tok_wr     (tok_wr),
       .ent_valid  (ent_valid),
       .ent_thread (ent_thread),
+      .ev_valid   (ev_valid),
+      .ev_thread  (ev_thread),
+      .ev_age     (ev_age),
+      .tr_commit  (tr_commit),
+      .tr_set     (tr_set),
+      .ev_mask    (ev_mask),
+      .er_valid   (er_valid),
+      .er_thread  (er_thread),
+      .er_age     (er_age),
+      .er_mask    (er_mask),
       .cd_thread  (cd_thread),
       .cd_valid   (cd_valid),
       .cd_owner   (cd_owner),

@@ -38,6 +38,7 @@ module kx_train #(
     input wire [       `KX_LANES*`KX_CNT_W-1:0] t1_commit_count,
 
     // Training read (T1)
+    output wire [                    `KX_LANES-1:0] tr_commit,
     output wire [       `KX_LANES*$clog2(SETS)-1:0] tr_set,
     input  wire [           `KX_LANES*`KX_WAYS-1:0] tr_valid,
     input  wire [           `KX_LANES*`KX_WAYS-1:0] tr_thread,
@@ -85,6 +86,12 @@ module kx_train #(
     output wire [         `KX_LANES-1:0] tk_attempt,
     input  wire [         `KX_LANES-1:0] tk_grant,
     input  wire [       `KX_LANES*4-1:0] tk_level,
+
+    // Quota eviction of the T2 rows
+    output wire [          `KX_LANES*`KX_WAYS-1:0] er_valid,
+    output wire [          `KX_LANES*`KX_WAYS-1:0] er_thread,
+    output wire [`KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] er_age,
+    input  wire [          `KX_LANES*`KX_WAYS-1:0] er_mask,
 
     // Usefulness and override counts
     output wire [`KX_THREADS*`KX_USE_W-1:0] useful_next,
@@ -177,7 +184,8 @@ module kx_train #(
   // --------------------------------------------------------------------------
   // T1 stage
   // --------------------------------------------------------------------------
-  assign tr_set = c_set_reg;
+  assign tr_commit = c_valid_reg;
+  assign tr_set    = c_set_reg;
 
   wire [     LANES-1:0] t1_live;
   wire [     LANES-1:0] t1_useful_up;
@@ -497,23 +505,32 @@ module kx_train #(
   assign tk_thread = t2_thread_reg;
 
   // --------------------------------------------------------------------------
-  // Row writes with the T1 flush
+  // Row writes with the T1 eviction and flush
   // --------------------------------------------------------------------------
-  // The T1 snapshot predates the flush of the T1 cycle, which is younger than
-  // these commits, so the flush is applied again to every way written here.
+  // The T1 snapshot predates a quota drop and a flush of the T1 cycle, which
+  // are younger than these commits, so both are applied again, in that
+  // order, to every way written here.
   wire [LANES*WAYS-1:0] lane_row_valid = {lane1_valid, lane0_valid};
   wire [LANES*WAYS-1:0] lane_row_thread = {lane1_thread, lane0_thread};
   wire [LANES*WAYS*DOM_W-1:0] lane_row_domain = {lane1_domain, lane0_domain};
+  wire [LANES*WAYS*AGE_W-1:0] lane_row_age = {lane1_age, lane0_age};
   wire [LANES*WAYS-1:0] lane_row_gen = {lane1_gen, lane0_gen};
+
+  assign er_valid  = lane_row_valid;
+  assign er_thread = lane_row_thread;
+  assign er_age    = lane_row_age;
+
+  wire [LANES*WAYS-1:0] kept_valid = lane_row_valid & ~er_mask;
+  wire [LANES*WAYS-1:0] kept_gen = lane_row_gen ^ er_mask;
   reg [LANES*WAYS-1:0] flushed_valid;
   reg [LANES*WAYS-1:0] flushed_gen;
   integer row_way;
 
   always @* begin
-    flushed_valid = lane_row_valid;
-    flushed_gen   = lane_row_gen;
+    flushed_valid = kept_valid;
+    flushed_gen   = kept_gen;
     for (row_way = 0; row_way < LANES * WAYS; row_way = row_way + 1) begin
-      if (lane_row_valid[row_way] && kx_flush_match(
+      if (kept_valid[row_way] && kx_flush_match(
               t2_fl_valid_reg,
               t2_fl_kind_reg,
               t2_fl_thread_reg,
@@ -522,7 +539,7 @@ module kx_train #(
               lane_row_domain[row_way*DOM_W+:DOM_W]
           )) begin
         flushed_valid[row_way] = 1'b0;
-        flushed_gen[row_way]   = ~lane_row_gen[row_way];
+        flushed_gen[row_way]   = ~kept_gen[row_way];
       end
     end
   end
@@ -535,7 +552,7 @@ module kx_train #(
   assign tw_row_tag    = {lane1_tag, lane0_tag};
   assign tw_row_trip   = {lane1_trip, lane0_trip};
   assign tw_row_conf   = {lane1_conf, lane0_conf};
-  assign tw_row_age    = {lane1_age, lane0_age};
+  assign tw_row_age    = lane_row_age;
   assign tw_row_gen    = flushed_gen;
 
   // --------------------------------------------------------------------------

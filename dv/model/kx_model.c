@@ -764,6 +764,58 @@ void kx_model_commit(int thread, int ftq, int slot, uint64_t pc, int taken,
  * Registers
  * -------------------------------------------------------------------------- */
 
+/* Lowest age first, then lowest way. Records of evicted entries are not
+ * marked dead, because the inverted generation already stops them. */
+static void evict_to_quota(int thread, int quota)
+{
+    int set;
+    int way;
+
+    for (set = 0; set < kx.sets; set++) {
+        int held = 0;
+
+        for (way = 0; way < KX_WAYS; way++) {
+            const kx_entry_t *e = &kx.entries[set * KX_WAYS + way];
+
+            if (e->valid && e->thread == thread)
+                held++;
+        }
+        while (held > quota) {
+            int victim = -1;
+
+            for (way = 0; way < KX_WAYS; way++) {
+                const kx_entry_t *e = &kx.entries[set * KX_WAYS + way];
+
+                if (!e->valid || e->thread != thread)
+                    continue;
+                if (victim < 0 ||
+                    e->age < kx.entries[set * KX_WAYS + victim].age)
+                    victim = way;
+            }
+            invalidate(set * KX_WAYS + victim);
+            held--;
+        }
+    }
+}
+
+/* A thread set idle is flushed first, then every lowered quota evicts. */
+static void mode_change(uint32_t old_ctrl, uint32_t old_quota)
+{
+    int t;
+
+    for (t = 0; t < KX_THREADS; t++)
+        if (((old_ctrl >> (4 + t)) & 1u) && !((kx.ctrl >> (4 + t)) & 1u))
+            kx_model_flush(0, t, 0);
+
+    for (t = 0; t < KX_THREADS; t++) {
+        int before = effective_quota(old_ctrl, old_quota, t);
+        int after  = effective_quota(kx.ctrl, kx.quota, t);
+
+        if (after < before)
+            evict_to_quota(t, after);
+    }
+}
+
 static uint32_t merge_bytes(uint32_t old, uint32_t data, int strb,
                             uint32_t mask)
 {
@@ -778,16 +830,22 @@ static uint32_t merge_bytes(uint32_t old, uint32_t data, int strb,
 
 void kx_model_reg_write(int addr, uint32_t data, int strb)
 {
-    int any_strobe = (strb & 0xF) != 0;
-    int t;
+    int      any_strobe = (strb & 0xF) != 0;
+    uint32_t old_ctrl;
+    uint32_t old_quota;
+    int      t;
 
     ensure_ready();
+    old_ctrl  = kx.ctrl;
+    old_quota = kx.quota;
     switch ((addr & 0xFFF) >> 2) {
     case KX_REG_CTRL:
         kx.ctrl = merge_bytes(kx.ctrl, data, strb, KX_CTRL_MASK);
+        mode_change(old_ctrl, old_quota);
         break;
     case KX_REG_QUOTA:
         kx.quota = merge_bytes(kx.quota, data, strb, KX_QUOTA_MASK);
+        mode_change(old_ctrl, old_quota);
         break;
     case KX_REG_TOKEN:
         kx.token = merge_bytes(kx.token, data, strb, KX_TOKEN_MASK);

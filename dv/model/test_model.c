@@ -640,8 +640,13 @@ static void case_quota(void)
     EXPECT(get_entry(42).age, 2);
     EXPECT(get_entry(43).age, 0);
 
-    /* thread 1 idle gives q0 = 4; Q1 = 1 puts thread 1 above its quota */
+    /* thread 1 set idle is flushed, and q0 becomes 4 */
     kx_model_reg_write(REG_CTRL, 0x0000001F, 0xF);
+    EXPECT(get_entry(41).valid, 0);
+    EXPECT(get_entry(41).gen, 0);
+    EXPECT(get_entry(43).valid, 0);
+    EXPECT(get_entry(43).gen, 0);
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00000002);
     kx_model_reg_write(REG_QUOTA, 0x00000412, 0xF);
 
     c = allocate_at(0, PC_C);
@@ -651,18 +656,22 @@ static void case_quota(void)
     EXPECT(e.thread, 0);
     EXPECT(e.tag, 0x082);
     EXPECT(e.age, 3);
-    EXPECT(e.gen, 0);
+    EXPECT(e.gen, 1);
 
-    /* thread 1 at its quota of 1 may only replace its own way */
+    /* thread 1 may still allocate, up to Q1 = 1 */
     c = allocate_at(1, PC_F);
     EXPECT(c.alloc, 1);
     EXPECT(c.alloc_entry, 43);
     e = get_entry(43);
     EXPECT(e.thread, 1);
     EXPECT(e.tag, 0x410);
-    EXPECT(e.gen, 0);
+    EXPECT(e.gen, 1);
+    c = allocate_at(1, PC_E);
+    EXPECT(c.attempt, 1);
+    EXPECT(c.alloc, 0);
     EXPECT(get_entry(40).age, 2);
     EXPECT(get_entry(42).age, 2);
+    EXPECT(get_entry(43).age, 2);
     EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00010003);
 }
 
@@ -1072,21 +1081,23 @@ static void case_quota_edges(void)
     EXPECT(get_entry(41).age, 1);
     EXPECT(get_entry(42).age, 0);
 
-    /* Q1 = 1: now it is */
+    /* Q1 = 1 evicts way 42, the lower of two ways of age 0 */
     kx_model_reg_write(REG_QUOTA, 0x00000413, 0xF);
+    EXPECT(get_entry(42).valid, 0);
+    EXPECT(get_entry(43).valid, 1);
     c = allocate_at(0, PC_C);
     EXPECT(c.alloc, 1);
     EXPECT(c.alloc_entry, 42);
     EXPECT(get_entry(42).thread, 0);
 }
 
-/* An allocation kills the victim's records. Thread 1 holds set 10; thread 0
- * replaces way 40 and is then flushed, which brings the generation back to
- * the one the record of thread 1 carries. */
+/* An allocation kills the records of its way, also when the way was left
+ * invalid by a quota eviction, which kills none. Thread 1 holds set 10 and
+ * loses ways 40 and 41 when thread 0 is set active; thread 0 then allocates
+ * way 40, which brings the generation back to the one of the record. */
 static void case_allocation_kill(void)
 {
     int      record_block;
-    int      i;
     commit_t c;
 
     start(64, 48);
@@ -1100,22 +1111,142 @@ static void case_allocation_kill(void)
     record_block = new_block(1);
     EXPECT(predict_one(1, record_block, PC_A, 1, 0).hit, 1);
 
-    /* thread 0 alone active: q1 = 2, so all four ways are candidates */
-    kx_model_reg_write(REG_CTRL, 0x0000001F, 0xF);
-    for (i = 0; i < 3; i++)
-        EXPECT(allocate_at(0, PC_E).alloc, 0);
+    /* q1 drops to 2 and all four ways have age 3 */
+    kx_model_reg_write(REG_CTRL, 0x0000003F, 0xF);
+    EXPECT(get_entry(40).valid, 0);
+    EXPECT(get_entry(40).gen, 0);
+    EXPECT(get_entry(41).valid, 0);
+    EXPECT(get_entry(42).valid, 1);
+    EXPECT(get_entry(43).valid, 1);
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00020000);
+
     c = allocate_at(0, PC_E);
     EXPECT(c.alloc_entry, 40);
-    EXPECT(get_entry(40).gen, 0);
-
-    kx_model_flush(0, 0, 0);
-    EXPECT(get_entry(40).valid, 0);
     EXPECT(get_entry(40).gen, 1);
 
     /* without the kill this record would be live again */
     c = commit_one(1, record_block, 0, PC_A, 1, 1);
     EXPECT(c.retire, 1);
     EXPECT(c.live, 0);
+}
+
+/* Thread 0 alone holds set 10 with ages 3, 2, 2, 2 after a domain flush
+ * emptied way 40 and a new allocation refilled it. Setting thread 1 active
+ * drops q0 to 2 and evicts the two lowest ages, ties to the lowest way. */
+static void case_quota_drop(void)
+{
+    int      record_block;
+    commit_t c;
+    entry_t  e;
+
+    start(64, 48);
+    kx_model_reg_write(REG_TOKEN, 0x0000010F, 0xF);
+    kx_model_reg_write(REG_CTRL, 0x0000001F, 0xF);
+
+    kx_model_reg_write(REG_DOMAIN, 0x00000005, 0xF);
+    EXPECT(allocate_at(0, PC_A).alloc_entry, 40);
+    kx_model_reg_write(REG_DOMAIN, 0x00000000, 0xF);
+    EXPECT(allocate_at(0, PC_B).alloc_entry, 41);
+    EXPECT(allocate_at(0, PC_C).alloc_entry, 42);
+    EXPECT(allocate_at(0, PC_D).alloc_entry, 43);
+    c = allocate_at(0, PC_E);
+    EXPECT(c.attempt, 1);
+    EXPECT(c.alloc, 0);
+    kx_model_flush(1, 0, 5);
+    EXPECT(get_entry(40).valid, 0);
+    EXPECT(allocate_at(0, PC_F).alloc_entry, 40);
+    EXPECT(get_entry(40).age, 3);
+    EXPECT(get_entry(41).age, 2);
+    EXPECT(get_entry(43).age, 2);
+
+    /* a record of way 41 from before the drop */
+    record_block = new_block(0);
+    EXPECT(predict_one(0, record_block, PC_B, 1, 0).hit, 1);
+
+    kx_model_reg_write(REG_CTRL, 0x0000003F, 0xF);
+    e = get_entry(40);
+    EXPECT(e.valid, 1);
+    EXPECT(e.gen, 1);
+    EXPECT(e.age, 3);
+    e = get_entry(41);
+    EXPECT(e.valid, 0);
+    EXPECT(e.gen, 0);
+    e = get_entry(42);
+    EXPECT(e.valid, 0);
+    EXPECT(e.gen, 0);
+    e = get_entry(43);
+    EXPECT(e.valid, 1);
+    EXPECT(e.gen, 1);
+    EXPECT(e.age, 2);
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00000002);
+
+    /* the record retires but is no longer live */
+    c = commit_one(0, record_block, 0, PC_B, 1, 1);
+    EXPECT(c.retire, 1);
+    EXPECT(c.live, 0);
+
+    /* thread 0 stays at 2, thread 1 takes the freed ways */
+    c = allocate_at(0, PC_B);
+    EXPECT(c.attempt, 1);
+    EXPECT(c.alloc, 0);
+    EXPECT(allocate_at(1, PC_C).alloc_entry, 41);
+    EXPECT(allocate_at(1, PC_D).alloc_entry, 42);
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00020002);
+}
+
+/* Lowering QUOTA evicts only where the effective quota falls, and a thread
+ * set idle is flushed with its records. */
+static void case_quota_write(void)
+{
+    int      record_block;
+    commit_t c;
+
+    start(64, 48);
+    kx_model_reg_write(REG_TOKEN, 0x0000010F, 0xF);
+    kx_model_reg_write(REG_CTRL, 0x0000002F, 0xF);
+    EXPECT(allocate_at(1, PC_A).alloc_entry, 40);
+    EXPECT(allocate_at(1, PC_B).alloc_entry, 41);
+    EXPECT(allocate_at(1, PC_C).alloc_entry, 42);
+
+    /* q1 stays 4 while thread 0 is idle */
+    kx_model_reg_write(REG_QUOTA, 0x00000411, 0xF);
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00030000);
+
+    /* thread 0 active: q1 = 1, and all ages are 3 */
+    kx_model_reg_write(REG_CTRL, 0x0000003F, 0xF);
+    EXPECT(get_entry(40).valid, 0);
+    EXPECT(get_entry(41).valid, 0);
+    EXPECT(get_entry(42).valid, 1);
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00010000);
+
+    /* a raise evicts nothing, and a write of equal quotas neither */
+    kx_model_reg_write(REG_QUOTA, 0x00000422, 0xF);
+    kx_model_reg_write(REG_QUOTA, 0x00000422, 0x1);
+    EXPECT(allocate_at(1, PC_D).alloc_entry, 40);
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00020000);
+
+    /* Q1 = 1 again: ways 40 (age 3) and 42 (age 3), so way 40 goes */
+    kx_model_reg_write(REG_QUOTA, 0x00000412, 0x1);
+    EXPECT(get_entry(40).valid, 0);
+    EXPECT(get_entry(42).valid, 1);
+
+    /* thread 1 set idle: its entries and records go */
+    record_block = new_block(1);
+    EXPECT(predict_one(1, record_block, PC_C, 1, 0).hit, 1);
+    kx_model_reg_write(REG_CTRL, 0x0000001F, 0xF);
+    EXPECT(get_entry(42).valid, 0);
+    EXPECT(get_entry(42).gen, 0);
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00000000);
+    c = commit_one(1, record_block, 0, PC_C, 1, 1);
+    EXPECT(c.retire, 1);
+    EXPECT(c.live, 0);
+
+    /* thread 0 reaches all four ways */
+    EXPECT(allocate_at(0, PC_A).alloc_entry, 40);
+    EXPECT(allocate_at(0, PC_B).alloc_entry, 41);
+    EXPECT(allocate_at(0, PC_E).alloc_entry, 42);
+    EXPECT(allocate_at(0, PC_F).alloc_entry, 43);
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00000004);
 }
 
 /* Y at 0x2000 (set 32, entry 128) learned to conf 7 and overrides disabled.
@@ -1295,6 +1426,8 @@ int main(void)
         { "pointer wrap at formal sizes",          case_small_wrap        },
         { "quota edges",                           case_quota_edges       },
         { "allocation kills victim records",       case_allocation_kill   },
+        { "quota drop eviction order",             case_quota_drop        },
+        { "quota writes and idle flush",           case_quota_write       },
         { "usefulness saturation, record off set", case_useful_saturation },
         { "block domain at request",               case_block_domain      },
         { "slot 1 main confidence",                case_slot1_confidence  },

@@ -20,6 +20,9 @@ module kx_table_chk #(
     input logic                 fl_thread,
     input logic [`KX_DOM_W-1:0] fl_domain,
 
+    // Quota eviction
+    input logic [SETS*`KX_WAYS-1:0] ev_mask,
+
     // Entry state
     input logic [          SETS*`KX_WAYS-1:0] ent_valid,
     input logic [          SETS*`KX_WAYS-1:0] ent_thread,
@@ -85,14 +88,17 @@ module kx_table_chk #(
   logic [          DOM_W-1:0] flush_domain;
   logic [      `KX_LANES-1:0] write_seen;
   logic [`KX_LANES*SET_W-1:0] write_set;
+  logic [  SETS*`KX_WAYS-1:0] evict_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flush_seen <= 1'b0;
       write_seen <= '0;
+      evict_seen <= '0;
     end else begin
       flush_seen <= fl_valid;
       write_seen <= tw_valid;
+      evict_seen <= ev_mask;
     end
   end
 
@@ -127,11 +133,23 @@ module kx_table_chk #(
         assert_flush_clears :
         assert property (@(posedge clk) disable iff (!rst_n) !(ent_valid[ENTRY] && owner_flushed));
 
-        // Without a write or a flush, valid and generation hold
+        // An evicted way is left invalid, and without a write its generation
+        // is inverted
+        assert_evict_clears :
+        assert property (@(posedge clk) disable iff (!rst_n) evict_seen[ENTRY] |-> !ent_valid[ENTRY]);
+
+        assert_evict_generation :
+        assert property (@(posedge clk) disable iff (!rst_n) ($past(
+            rst_n
+        ) && !written && evict_seen[ENTRY]) |-> $changed(
+            ent_gen[ENTRY]
+        ));
+
+        // Without a write, an eviction or a flush, valid and generation hold
         assert_entry_holds :
         assert property (@(posedge clk) disable iff (!rst_n) ($past(
             rst_n
-        ) && !written && !flush_seen) |-> ($stable(
+        ) && !written && !evict_seen[ENTRY] && !flush_seen) |-> ($stable(
             ent_valid[ENTRY]
         ) && $stable(
             ent_gen[ENTRY]
@@ -163,6 +181,7 @@ bind kx_table kx_table_chk #(
     .fl_kind   (fl_kind),
     .fl_thread (fl_thread),
     .fl_domain (fl_domain),
+    .ev_mask   (ev_mask),
     .ent_valid (ent_valid),
     .ent_thread(ent_thread),
     .ent_gen   (ent_gen),

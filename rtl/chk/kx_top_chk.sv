@@ -169,19 +169,12 @@ module kx_top_chk #(
   // --------------------------------------------------------------------------
   // Quota
   // --------------------------------------------------------------------------
-  // Holdings above a lowered quota are legal until replaced, so the strict
-  // bound is suspended from a drop of a thread's effective quota until every
-  // set is back within it. Meanwhile a holding above quota must not grow once
-  // the quota has been stable for the three cycles that a commit takes to
-  // reach the table.
-  logic [QUOTA_W-1:0] eff_quota[`KX_THREADS];
+  // A drop evicts at the end of the cycle after its write, and one cycle
+  // later in the sets that a commit in T1 rewrites, so the entry state is
+  // held to the effective quota of two cycles earlier.
+  logic [QUOTA_W-1:0] eff_quota [`KX_THREADS];
   logic [QUOTA_W-1:0] quota_d1_q[`KX_THREADS];
   logic [QUOTA_W-1:0] quota_d2_q[`KX_THREADS];
-  logic [QUOTA_W-1:0] quota_d3_q[`KX_THREADS];
-  logic [`KX_THREADS-1:0] dropped_q;
-  logic [`KX_THREADS-1:0] dropped;
-  logic [`KX_THREADS-1:0] quota_stable;
-  wire [`KX_THREADS*SETS-1:0] over_quota;
 
   always_comb begin
     for (int thread = 0; thread < `KX_THREADS; thread++) begin
@@ -193,31 +186,16 @@ module kx_top_chk #(
     end
   end
 
-  always_comb begin
-    for (int thread = 0; thread < `KX_THREADS; thread++) begin
-      quota_stable[thread] = (eff_quota[thread] == quota_d1_q[thread]) &&
-                             (eff_quota[thread] == quota_d2_q[thread]) &&
-                             (eff_quota[thread] == quota_d3_q[thread]);
-      dropped[thread] = (dropped_q[thread] &&
-                         !(quota_stable[thread] && (over_quota[thread*SETS+:SETS] == '0))) ||
-                        (eff_quota[thread] < quota_d1_q[thread]);
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dropped_q <= '0;
       for (int thread = 0; thread < `KX_THREADS; thread++) begin
         quota_d1_q[thread] <= '0;
         quota_d2_q[thread] <= '0;
-        quota_d3_q[thread] <= '0;
       end
     end else begin
-      dropped_q <= dropped;
       for (int thread = 0; thread < `KX_THREADS; thread++) begin
         quota_d1_q[thread] <= eff_quota[thread];
         quota_d2_q[thread] <= quota_d1_q[thread];
-        quota_d3_q[thread] <= quota_d2_q[thread];
       end
     end
   end
@@ -257,7 +235,6 @@ module kx_top_chk #(
       // Holding per thread
       for (thread = 0; thread < `KX_THREADS; thread = thread + 1) begin : g_thread
         logic [QUOTA_W-1:0] held;
-        logic [QUOTA_W-1:0] held_q;
 
         always_comb begin
           held = '0;
@@ -266,23 +243,16 @@ module kx_top_chk #(
           end
         end
 
-        assign over_quota[thread*SETS+set] = (held > eff_quota[thread]);
-
-        always_ff @(posedge clk) begin
-          if (!rst_n) begin
-            held_q <= '0;
-          end else begin
-            held_q <= held;
-          end
-        end
-
         a_within_quota :
-        assert property (@(posedge clk) disable iff (!rst_n || !live_q)
-                         !dropped[thread] |-> (held <= eff_quota[thread]));
-
-        a_no_growth_above_quota :
-        assert property (@(posedge clk) disable iff (!rst_n || !live_q)
-                         (quota_stable[thread] && (held > eff_quota[thread])) |-> (held <= held_q));
+        assert property (@(posedge clk) disable iff (!rst_n || !live_q) held <= quota_d2_q[thread])
+        else
+          $error(
+              "kx_top_chk: set %0d holds %0d ways of thread %0d, quota %0d",
+              set,
+              held,
+              thread,
+              quota_d2_q[thread]
+          );
       end
     end
   endgenerate
