@@ -56,10 +56,10 @@ test or run that covers it. A test name refers to ``make test``, and
      - Thread 1 is set active while thread 0 holds 4 ways of a set against a
        quota of 2, and a thread set idle keeps its ways.
      - Serious
-     - Planned: a thread set idle is flushed, and a quota drop invalidates
-       the excess ways of every set, lowest age first. Not built yet
-       (interface section 15).
-     - ``quota_drop`` (top level), failing and listed as a known issue
+     - A thread set idle is flushed, and a quota drop invalidates the
+       excess ways of every set at once, lowest age first, with in-flight
+       rows brought within the same bound (interface section 9.3).
+     - ``quota_drop`` (top level)
    * - 5
      - Thread 0 allocates in cycle c and a thread 0 flush in c + 1 compares
        entries that do not yet hold the new one.

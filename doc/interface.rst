@@ -771,9 +771,3 @@ Parameter       Default  Meaning
 ``LOG_BANKS``   8        Records removed per rewind cycle, a power of two
                          that divides ``LOG_DEPTH``
 ==============  =======  ====================================================
-
-15 Known limits of this revision
-================================
-
-No limit of the sharing rules is known in this revision. Mode changes keep
-every thread within its quota as section 9.3 states.

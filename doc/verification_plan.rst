@@ -144,10 +144,9 @@ The checks below are partial or skipped, each for the stated reason.
   rewind ends, and skipped in cycles with a T1 retire, a kill, a flush or a
   waiting rewind, because the committed count of such an entry is still in
   flight.
-* The quota check of ``kx_top_chk`` suspends its strict bound after an
-  effective quota drops, until every set is back within it, because the
-  eviction of interface section 15 is not built. ``quota_drop`` fails for the
-  same reason and is listed in ``dv/known_failures.txt``.
+* The random tests never lower a quota or clear an ACTIVE bit. Evictions
+  are exercised by ``quota_drop`` only, and a drop while the same set is in
+  T1 has no directed test.
 * The kx_spec unit testbench does not compile ``kx_spec_chk``, which binds
   into kx_top and needs kx_table.
 * The testbench builds keep Verilator warnings non-fatal, because the RTL

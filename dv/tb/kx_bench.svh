@@ -345,8 +345,8 @@ class kx_bench;
     op.prot  = 0;
     case (pick)
       0, 1: begin
-        // ACTIVE and the quotas stay put, because lowering an effective quota
-        // is a known limit of this revision and would break the quota invariant.
+        // ACTIVE and the quotas stay put here, and evictions are left to the
+        // directed quota tests.
         op.addr = REG_CTRL;
         op.data = 32'h3F;
         if (rnd(4) == 0) op.data[1 + rnd(2)] = 1'b0;
