@@ -132,7 +132,7 @@ test or run that covers it. A test name refers to ``make test``, and
      - The cell estimate omitted the count writes, log reads and debug read.
      - Minor
      - About 150,000 cells, layout at a reduced size.
-     - ``make synth``: 374,139 cells at full size, above the estimate
+     - ``make synth``: 374,139 cells at full size, above the estimate; ``make synth-units`` at 2 sets with 16-record logs gives 35,477 cells, the layout size
 
 2 Review of the unit partition
 ==============================
