@@ -39,6 +39,7 @@ class kx_bench;
   kx_obs_t       acc_obs [2];
   bit            sampled_ready;
   bit            sampled_busy;
+  kx_cycle_t     last_cycle;
 
   // Random control traffic (per mille per cycle)
   bit            ctl_random;
@@ -46,6 +47,7 @@ class kx_bench;
   int            write_permille;
   int            read_permille;
   bit            domain_writes;
+  bit            mode_changes;
 
   // APB
   kx_apb_op_t    apb_q [$];
@@ -83,6 +85,7 @@ class kx_bench;
   longint        last_ovr_commit [2];
   int            flush_rdr_permille;
   int            seen_attempt [2];
+  int            cnt_mode_writes;
 
   function new(virtual kx_bus b, string t, int unsigned s);
     bus       = b;
@@ -90,7 +93,8 @@ class kx_bench;
     trace     = $test$plusargs("trace");
     test_name = t;
     seed      = s;
-    name      = $sformatf("%s_s%0d", t, s);
+    mode_changes = $test$plusargs("mode_changes");
+    name      = mode_changes ? $sformatf("%s_mc_s%0d", t, s) : $sformatf("%s_s%0d", t, s);
     run_name  = name;
     rng_seed(s);
     now            = 0;
@@ -343,10 +347,27 @@ class kx_bench;
     op.strb  = rnd(6) == 0 ? rnd(16) : 15;
     op.quiet = 1'b0;
     op.prot  = 0;
+
+    // Quota drops and idle threads, drawn only under +mode_changes so that
+    // the plain random runs keep their streams.
+    if (mode_changes && rnd(10) == 0) begin
+      cnt_mode_writes++;
+      op.strb = 15;
+      if (rnd(2) == 0) begin
+        op.addr = REG_CTRL;
+        op.data = 32'h3F & ~(32'h10 << rnd(2));
+        if (rnd(8) == 0) op.data = 32'h0F;
+      end else begin
+        op.addr = REG_QUOTA;
+        op.data = {21'd0, 3'd4, 1'b0, 3'(rnd(3)), 1'b0, 3'(rnd(3))};
+      end
+      return op;
+    end
+
     case (pick)
       0, 1: begin
-        // ACTIVE and the quotas stay put here, and evictions are left to the
-        // directed quota tests.
+        // Both ACTIVE bits stay set here, so a thread set idle by a mode
+        // change is brought back by the next CTRL write.
         op.addr = REG_CTRL;
         op.data = 32'h3F;
         if (rnd(4) == 0) op.data[1 + rnd(2)] = 1'b0;
@@ -412,6 +433,7 @@ class kx_bench;
     sampled_busy  = bus.obs_busy;
     check_outputs(c);
     accept(c);
+    last_cycle = c;
 
     clear_cycle();
     @(posedge bus.clk);
@@ -874,6 +896,10 @@ class kx_bench;
     figure($sformatf("cycles=%0d overrides=%0d redirects=%0d squashed=%0d quiet_checks=%0d", now, cnt_override,
                      cnt_redirect, cnt_squashed, quiet_checks));
     check_no_orphans();
+    if (mode_changes) begin
+      figure($sformatf("mode_changes written=%0d", cnt_mode_writes));
+      if (cnt_mode_writes == 0) err("corner not reached: +mode_changes given, but no mode change was written");
+    end
   endtask
 
   // The front ends commit in program order, so an orphan in the model means a

@@ -629,6 +629,8 @@ task dispatch();
     "reset_mid", "rand_init":   cycle_limit = 80000;
     "trip_overflow":            cycle_limit = 150000;
     "flush_random", "fairness": cycle_limit = 120000;
+    "quota_lower":              cycle_limit = 120000;
+    "mode_same_cycle":          cycle_limit = 120000;
     "regs", "domain_write":     cycle_limit = 80000;
     default:                    cycle_limit = 40000;
   endcase
@@ -658,6 +660,9 @@ task dispatch();
     "regs":                 test_regs();
     "fairness":             test_fairness();
     "quota_drop":           test_quota_drop();
+    "quota_lower":          test_quota_lower();
+    "idle_reach4":          test_idle_reach4();
+    "mode_same_cycle":      test_mode_same_cycle();
     "workload":             test_workload();
     default:                err($sformatf("unknown test %s", test_name));
   endcase

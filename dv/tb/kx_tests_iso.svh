@@ -803,7 +803,7 @@ function int quota_violations(string when);
                                    n[t], t, q[t]));
     end
   end
-  figure($sformatf("quota_drop %s sets_over_quota=%0d quota0=%0d quota1=%0d", when, over, q[0], q[1]));
+  figure($sformatf("%s %s sets_over_quota=%0d quota0=%0d quota1=%0d", test_name, when, over, q[0], q[1]));
   return over;
 endfunction
 
@@ -847,4 +847,404 @@ task test_quota_drop();
     quiet_check();
     void'(quota_violations($sformatf("thread1_allocations_round%0d", round)));
   end
+endtask
+
+// --------------------------------------------------------------------------
+// Mode changes under traffic
+// --------------------------------------------------------------------------
+
+int mc_writes;
+int mc_evicted;
+int mc_flushed;
+int mc_alloc_meet;
+int mc_hit_meet;
+int mc_cmt_meet;
+
+function bit model_valid(int e, output int t);
+  int v, d, tg, tr, cf, ag, g, sp, cm;
+  kx_model_get_entry(e, v, t, d, tg, tr, cf, ag, g, sp, cm);
+  return v != 0;
+endfunction
+
+function int model_held(int t, int set);
+  int n = 0;
+  for (int w = 0; w < 4; w++) begin
+    int owner;
+    if (model_valid(4 * set + w, owner) && owner == t) n++;
+  end
+  return n;
+endfunction
+
+function int design_held(int t, int set);
+  int n = 0;
+  for (int w = 0; w < 4; w++) if (bus.obs_valid[4 * set + w] === 1'b1 && bus.obs_thread[4 * set + w] === 1'(t)) n++;
+  return n;
+endfunction
+
+// Four sets whose upper index bits differ, so every other block of a program
+// can place a loop branch in one of them through its halfword offset
+function void crowded_pool(output int pool [4]);
+  int low = rnd(2);
+  for (int i = 0; i < 4; i++) pool[i] = ((2 * i + low) << 3) | rnd(8);
+endfunction
+
+function kx_program crowded_program(int pool [4], int loops, int trip_hi);
+  kx_program p = new(fresh_blk());
+  while (p.nloops < loops && p.nblocks < MAX_BLOCKS) begin
+    int k = p.add_block();
+    int first = rnd(16);
+    for (int i = 0; i < 16; i++) begin
+      int off = (first + i) % 16;
+      int set = set_of(make_pc(p.base + longint'(k), off));
+      if (set == pool[0] || set == pool[1] || set == pool[2] || set == pool[3]) begin
+        p.add_branch(k, off, BR_LOOP, k, p.add_loop(rnd_range(3, trip_hi)), 0);
+        break;
+      end
+    end
+  end
+  return p;
+endfunction
+
+// Setup phase of a CTRL or QUOTA write, which completes in the next step
+task mode_write_begin(int addr, int unsigned data);
+  while (apb_phase != 0 || apb_q.size() != 0) step();
+  apb_q.push_back('{write: 1'b1, addr: addr, data: data, strb: 'hF, quiet: 1'b0, prot: 0});
+  step();
+endtask
+
+// Access phase, counting what the model takes away in the write cycle.
+// Flushes and overflows are off in these tests, so a valid entry that turns
+// invalid in that cycle was flushed or evicted by the write.
+task mode_write_end(output int removed);
+  bit          before_valid [ENTRIES];
+  int          before_thread [ENTRIES];
+  int          lost_sets [$];
+  int unsigned old_ctrl = kx_model_reg_read(REG_CTRL);
+
+  for (int e = 0; e < ENTRIES; e++) before_valid[e] = model_valid(e, before_thread[e]);
+  step();
+  if (apb_phase != 0) err("mode write did not complete in its access phase");
+
+  removed = 0;
+  for (int e = 0; e < ENTRIES; e++) begin
+    int t;
+    if (before_valid[e] && !model_valid(e, t)) begin
+      removed++;
+      lost_sets.push_back(e / 4 + SETS * before_thread[e]);
+    end
+  end
+  mc_writes++;
+  if ((old_ctrl & ~kx_model_reg_read(REG_CTRL) & 32'h30) != 0) mc_flushed += removed;
+  else mc_evicted += removed;
+  if (removed == 0) return;
+
+  // Meetings in the write cycle
+  for (int l = 0; l < 2; l++) begin
+    kx_obs_t o = acc_obs[l];
+    if (!o.valid) continue;
+    foreach (lost_sets[i]) begin
+      if (o.alloc != 0 && lost_sets[i] == o.alloc_entry / 4 + SETS * o.thread) mc_alloc_meet++;
+      if (o.retire != 0 && o.live != 0 && lost_sets[i] == o.entry / 4 + SETS * o.thread) mc_cmt_meet++;
+    end
+  end
+  if (acc_req) begin
+    kx_rsp_t r = rsp_pipe[2'(now + 1)];
+    for (int s = 0; s < 2; s++) begin
+      int set;
+      if (!r.hit[s]) continue;
+      set = set_of(make_pc(last_cycle.req_blk, int'(last_cycle.req_slot_off[4*s +: 4])));
+      foreach (lost_sets[i]) if (lost_sets[i] == set + SETS * r.thread) mc_hit_meet++;
+    end
+  end
+endtask
+
+task mode_write(int addr, int unsigned data, output int removed);
+  mode_write_begin(addr, data);
+  mode_write_end(removed);
+endtask
+
+function void mode_figures();
+  figure($sformatf("mode writes=%0d evicted=%0d flushed=%0d write_cycle_allocations_in_evicted_sets=%0d",
+                   mc_writes, mc_evicted, mc_flushed, mc_alloc_meet));
+  figure($sformatf("mode write_cycle_hits_in_evicted_sets=%0d write_cycle_live_commits_in_evicted_sets=%0d",
+                   mc_hit_meet, mc_cmt_meet));
+endfunction
+
+function int unsigned quota_word(int q0, int q1);
+  return {21'd0, 3'd4, 1'b0, 3'(q1), 1'b0, 3'(q0)};
+endfunction
+
+task crowded_traffic(int loops, int trip_hi);
+  int pool [4];
+  crowded_pool(pool);
+  for (int t = 0; t < 2; t++) begin
+    make_front_end(t, crowded_program(pool, loops, trip_hi));
+    random_knobs(t);
+  end
+  figure($sformatf("%s sets %0d %0d %0d %0d loops=%0d/%0d", test_name, pool[0], pool[1], pool[2], pool[3],
+                   prog[0].nloops, prog[1].nloops));
+  ctl_random     = 1'b1;
+  flush_permille = 0;
+  write_permille = 0;
+  read_permille  = 4;
+endtask
+
+// QUOTA lowered and raised again by writes in the middle of traffic
+task test_quota_lower();
+  int q [2] = '{2, 2};
+  int removed;
+  int lowered = 0;
+
+  crowded_traffic(8, 12);
+  fresh_start();
+  apb_write(REG_TOKEN, 32'h0000_020F);
+  traffic(3000, 0);
+  for (int i = 0; i < 12; i++) begin
+    int next [2];
+    bit lower = (i % 2 == 0);
+    for (int t = 0; t < 2; t++) begin
+      next[t] = lower ? rnd_range(0, q[t]) : rnd_range(q[t], 4);
+      if (!lower && next[t] == 4 && rnd(3) == 0) next[t] = rnd_range(5, 7);
+    end
+    if (lower && next[0] == q[0] && next[1] == q[1]) next[rnd(2)] = 0;
+    mode_write(REG_QUOTA, quota_word(next[0], next[1]), removed);
+    figure($sformatf("quota_lower write %0d quota %0d/%0d to %0d/%0d removed=%0d", i, q[0], q[1], next[0], next[1],
+                     removed));
+    if (lower) lowered += removed;
+    for (int t = 0; t < 2; t++) q[t] = next[t] > 4 ? 4 : next[t];
+    traffic(rnd_range(300, 1500), 0);
+    if (i % 3 == 2) begin
+      quiet_check();
+      void'(quota_violations($sformatf("after_write%0d", i)));
+    end
+  end
+  finish_test();
+  void'(quota_violations("end"));
+  mode_figures();
+  if (lowered == 0) err("corner not reached: no QUOTA write evicted a way");
+endtask
+
+// Thread 1 goes idle while it holds ways, and thread 0 then fills the sets
+task test_idle_reach4();
+  kx_obs_t         o;
+  longint unsigned way_blk [4];
+  int              sets [6];
+  int              hit_ftq [$];
+  longint unsigned hit_pc [$];
+  int              removed;
+
+  fresh_start();
+  apb_write(REG_TOKEN, 32'h0000_010F);
+  foreach (sets[i]) begin
+    sets[i] = rnd(SETS);
+    for (int j = 0; j < i; j++) if (sets[j] == sets[i]) begin
+      sets[i] = rnd(SETS);
+      j = -1;
+    end
+  end
+
+  // Two ways of each thread in every set
+  foreach (sets[i]) begin
+    distinct_ways(sets[i], 4, way_blk);
+    for (int w = 0; w < 4; w++) begin
+      s_alloc(w / 2, make_pc(way_blk[w], 4), o);
+      expect_alloc(o, $sformatf("idle_reach4 set %0d way %0d", sets[i], w));
+    end
+    hit_pc.push_back(make_pc(way_blk[2], 4));
+  end
+
+  // Records of thread 1 in flight across the write
+  foreach (hit_pc[i]) begin
+    int f;
+    s_fetch(1, hit_pc[i] >> 4, 2'b01, 8'h04, 2'b00, f);
+    hit_ftq.push_back(f);
+  end
+  quiet_check();
+  foreach (sets[i])
+    if (model_held(0, sets[i]) != 2 || model_held(1, sets[i]) != 2)
+      err($sformatf("idle_reach4 setup: model holds %0d/%0d ways of set %0d, not 2/2", model_held(0, sets[i]),
+                    model_held(1, sets[i]), sets[i]));
+
+  // Thread 1 idle
+  mode_write(REG_CTRL, 32'h0000_001F, removed);
+  figure($sformatf("idle_reach4 thread1_idle removed=%0d", removed));
+  if (removed != 2 * $size(sets)) err($sformatf("idle_reach4: model removed %0d entries on the idle write, not %0d",
+                                                 removed, 2 * $size(sets)));
+  idle(3);
+  foreach (hit_ftq[i]) begin
+    s_lane(0, 1, hit_ftq[i], 1'b0, hit_pc[i], 1'b0, 1'b1, 1'b0);
+    step();
+    if (acc_obs[0].retire == 0 || acc_obs[0].live != 0)
+      err($sformatf("idle_reach4: model retired thread 1 ftq 0x%02x with retire %0d live %0d, not a dead record",
+                    hit_ftq[i], acc_obs[0].retire, acc_obs[0].live));
+  end
+  quiet_check();
+  for (int e = 0; e < ENTRIES; e++) begin
+    int t;
+    if (model_valid(e, t) && t == 1) err($sformatf("idle_reach4: model keeps entry %0d of idle thread 1", e));
+    if (bus.obs_valid[e] === 1'b1 && bus.obs_thread[e] === 1'b1)
+      err($sformatf("idle_reach4: design keeps entry %0d of idle thread 1", e));
+  end
+
+  // Thread 0 allocates until it holds every way
+  foreach (sets[i]) begin
+    for (int n = 0; n < 8 && model_held(0, sets[i]) < 4; n++) begin
+      longint unsigned blk = blk_in_set(sets[i]);
+      s_alloc(0, make_pc(blk, 4), o);
+    end
+  end
+  quiet_check();
+  foreach (sets[i]) begin
+    figure($sformatf("idle_reach4 set %0d thread0 model=%0d design=%0d", sets[i], model_held(0, sets[i]),
+                     design_held(0, sets[i])));
+    if (model_held(0, sets[i]) != 4) err($sformatf("idle_reach4: model holds %0d ways of thread 0 in set %0d, not 4",
+                                                   model_held(0, sets[i]), sets[i]));
+    if (design_held(0, sets[i]) != 4) err($sformatf("idle_reach4: design holds %0d ways of thread 0 in set %0d, expected 4",
+                                                    design_held(0, sets[i]), sets[i]));
+  end
+  void'(quota_violations("thread0_full"));
+
+  // Thread 1 back, so thread 0 drops to 2 ways per set
+  mode_write(REG_CTRL, 32'h0000_003F, removed);
+  figure($sformatf("idle_reach4 thread1_active removed=%0d", removed));
+  if (removed != 2 * $size(sets)) err($sformatf("idle_reach4: model evicted %0d entries on the active write, not %0d",
+                                                 removed, 2 * $size(sets)));
+  quiet_check();
+  void'(quota_violations("thread1_active"));
+endtask
+
+// Directed placements of a write completing with commits and predictions
+// that meet the evicted ways. Scenario 0 lowers thread 0 from 4 to 2 ways by
+// setting thread 1 active, scenario 1 lowers QUOTA.Q1 to 1, scenario 2 sets
+// thread 1 idle and scenario 3 drops QUOTA.Q0 to 0.
+task same_cycle_case(int scenario, int held, int hit_way, int cmt_way);
+  kx_obs_t         o;
+  longint unsigned way_blk [4];
+  longint unsigned new_blk;
+  int              set = rnd(SETS);
+  int              owner [4];
+  int              ftq_hit;
+  int              ftq_new;
+  int              ftq_req;
+  int              removed;
+  int              t_new;
+  int unsigned     addr;
+  int unsigned     data;
+
+  fresh_start();
+  apb_write(REG_TOKEN, 32'h0000_010F);
+  case (scenario)
+    0: begin
+      apb_write(REG_CTRL, 32'h0000_001F);
+      owner = '{0, 0, 0, 0};
+      t_new = 0;
+      addr  = REG_CTRL;
+      data  = 32'h0000_003F;
+    end
+    1: begin
+      owner = '{1, 0, 0, 1};
+      t_new = 1;
+      addr  = REG_QUOTA;
+      data  = quota_word(2, 1);
+    end
+    2: begin
+      owner = '{1, 0, 1, 0};
+      t_new = 1;
+      addr  = REG_CTRL;
+      data  = 32'h0000_001F;
+    end
+    default: begin
+      owner = '{0, 1, 0, 1};
+      t_new = 0;
+      addr  = REG_QUOTA;
+      data  = quota_word(0, 2);
+    end
+  endcase
+
+  // Ways in order, the newcomer with a fifth tag
+  distinct_ways(set, 4, way_blk);
+  new_blk = blk_in_set(set);
+  for (int w = 0; w < 4; w++) if (tag_of(make_pc(new_blk, 4)) == tag_of(make_pc(way_blk[w], 4))) begin
+    new_blk = blk_in_set(set);
+    w = -1;
+  end
+  for (int w = 0; w < held; w++) begin
+    s_alloc(owner[w], make_pc(way_blk[w], 4), o);
+    expect_alloc(o, $sformatf("mode_same_cycle scenario %0d way %0d", scenario, w));
+  end
+
+  // Record on the committed way, and the newcomer's block, both in flight
+  s_fetch(owner[cmt_way], way_blk[cmt_way], 2'b01, 8'h04, 2'b00, ftq_hit);
+  s_fetch(t_new, new_blk, 2'b01, 8'h04, 2'b00, ftq_new);
+  idle(3);
+
+  // Write cycle: prediction on hit_way, commit on cmt_way, newcomer allocation
+  mode_write_begin(addr, data);
+  ftq_req           = ftq_of_pos(s_pos[owner[hit_way]]);
+  cy.req_valid      = 1'b1;
+  cy.req_thread     = 1'(owner[hit_way]);
+  cy.req_ftq        = ftq_req;
+  cy.req_blk        = way_blk[hit_way];
+  cy.req_slot_valid = 2'b01;
+  cy.req_slot_off   = 8'h04;
+  cy.req_main_dir   = 2'b00;
+  cy.req_main_conf  = 4'(rnd(16));
+  s_lane(0, owner[cmt_way], ftq_hit, 1'b0, make_pc(way_blk[cmt_way], 4), 1'b1, 1'b1, 1'b1);
+  s_lane(1, t_new, ftq_new, 1'b0, make_pc(new_blk, 4), 1'b1, 1'b1, 1'b0);
+  mode_write_end(removed);
+  if (!acc_req) err($sformatf("mode_same_cycle scenario %0d: prediction in the write cycle not accepted", scenario));
+  s_pos[owner[hit_way]] = (s_pos[owner[hit_way]] + 1) % LOG_DEPTH;
+  figure($sformatf("mode_same_cycle scenario %0d held=%0d hit_way=%0d cmt_way=%0d: alloc %0d/%0d removed=%0d rsp_hit=%b",
+                   scenario, held, hit_way, cmt_way, acc_obs[1].alloc, acc_obs[1].alloc_entry, removed,
+                   rsp_pipe[2'(now + 1)].hit));
+
+  // The write-cycle prediction commits after the eviction
+  idle(3);
+  s_lane(0, owner[hit_way], ftq_req, 1'b0, make_pc(way_blk[hit_way], 4), 1'b1, 1'b1, 1'b1);
+  step();
+  quiet_check();
+  void'(quota_violations($sformatf("scenario%0d", scenario)));
+endtask
+
+task test_mode_same_cycle();
+  int removed;
+
+  for (int scenario = 0; scenario < 4; scenario++)
+    for (int held = 2; held <= 4; held++) begin
+      same_cycle_case(scenario, held, 0, held - 1);
+      same_cycle_case(scenario, held, held - 1, 0);
+    end
+  figure($sformatf("mode_same_cycle directed %0d writes", mc_writes));
+  if (mc_alloc_meet == 0 || mc_hit_meet == 0 || mc_cmt_meet == 0)
+    err("corner not reached in the directed cases: no write cycle with an allocation, a hit and a live commit in an evicted set");
+
+  // Random phase, each lowering write undone by the next one
+  mc_alloc_meet = 0;
+  mc_hit_meet   = 0;
+  mc_cmt_meet   = 0;
+  crowded_traffic(12, 8);
+  fresh_start();
+  apb_write(REG_TOKEN, 32'h0000_010F);
+  traffic(2000, 0);
+  for (int i = 0; i < 240; i++) begin
+    if (i % 2 == 0) begin
+      case (rnd(3))
+        0:       mode_write(REG_CTRL, 32'h3F & ~(32'h10 << rnd(2)), removed);
+        1:       mode_write(REG_QUOTA, quota_word(rnd(2), rnd_range(1, 2)), removed);
+        default: mode_write(REG_QUOTA, quota_word(rnd_range(1, 2), rnd(2)), removed);
+      endcase
+    end else begin
+      mode_write(REG_CTRL, 32'h3F, removed);
+      mode_write(REG_QUOTA, quota_word(rnd_range(2, 4), rnd_range(2, 4)), removed);
+    end
+    traffic(rnd_range(10, 120), 0);
+    if (i % 40 == 39) begin
+      quiet_check();
+      void'(quota_violations($sformatf("random_write%0d", i)));
+    end
+  end
+  finish_test();
+  mode_figures();
+  if (mc_alloc_meet == 0 || mc_hit_meet == 0)
+    err("corner not reached in the random phase: no write cycle with an allocation or a hit in an evicted set");
 endtask

@@ -18,7 +18,7 @@ KX_MODEL_SRCS ?= $(TB_ROOT)/dv/model/kx_model.c \
                  $(TB_ROOT)/dv/model/kx_gshare.c
 
 # --------------------------------------------------------------------------
-# Test list, as name__seed
+# Test list, as name__seed, or name__seed__mc to run with +mode_changes
 # --------------------------------------------------------------------------
 
 TB_TESTS := random__1 random__2 random__3 random__4 random__5 \
@@ -30,7 +30,9 @@ TB_TESTS := random__1 random__2 random__3 random__4 random__5 \
             slot1_fwd__1 spacing__1 \
             flush_rewind__1 flush_random__1 flush_random__2 flush_random__3 \
             flush_random__4 flush_alloc__1 flush_realloc__1 domain_write__1 \
-            tokens__1 regs__1 fairness__1 fairness__2 quota_drop__1
+            tokens__1 regs__1 fairness__1 fairness__2 quota_drop__1 \
+            quota_lower__1 quota_lower__2 quota_lower__3 idle_reach4__1 \
+            mode_same_cycle__1 random__1__mc random__2__mc random__3__mc
 
 TB_RESULTS := $(addprefix $(TB_RUN)/,$(addsuffix .result,$(TB_TESTS)))
 
@@ -96,12 +98,14 @@ $(TB_BIN): $(TB_SRCS) $(TB_RTL) $(TB_MODEL_LIB)
 $(TB_RUN)/%.result: $(TB_BIN)
 	@mkdir -p $(TB_RUN)
 	@name=$(word 1,$(subst __, ,$*)); seed=$(word 2,$(subst __, ,$*)); \
+	 extra=$(if $(filter mc,$(word 3,$(subst __, ,$*))),+mode_changes); \
+	 label=$$name$(if $(filter mc,$(word 3,$(subst __, ,$*))),_mc); \
 	 log=$(TB_RUN)/$*.log; \
-	 timeout $(TB_TIMEOUT) $(TB_BIN) +test=$$name +seed=$$seed +verilator+seed+$$seed \
+	 timeout $(TB_TIMEOUT) $(TB_BIN) +test=$$name +seed=$$seed $$extra +verilator+seed+$$seed \
 	     +verilator+rand+reset+2 +verilator+error+limit+100 > $$log 2>&1; rc=$$?; \
 	 line=$$(grep -E '^(PASS|FAIL) ' $$log | head -1); \
 	 simerr=$$(grep -m 1 -E '^(\[[0-9]+\] )?%Error' $$log); \
-	 if [ $$rc -eq 124 ]; then line="FAIL $${name}_s$${seed} time-out after $(TB_TIMEOUT) s"; \
-	 elif [ -n "$$simerr" ]; then line="FAIL $${name}_s$${seed} simulator error: $$simerr"; \
-	 elif [ $$rc -ne 0 ] || [ -z "$$line" ]; then line="FAIL $${name}_s$${seed} exit code $$rc without a verdict"; fi; \
+	 if [ $$rc -eq 124 ]; then line="FAIL $${label}_s$${seed} time-out after $(TB_TIMEOUT) s"; \
+	 elif [ -n "$$simerr" ]; then line="FAIL $${label}_s$${seed} simulator error: $$simerr"; \
+	 elif [ $$rc -ne 0 ] || [ -z "$$line" ]; then line="FAIL $${label}_s$${seed} exit code $$rc without a verdict"; fi; \
 	 echo "$$line" > $@
