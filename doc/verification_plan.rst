@@ -86,6 +86,14 @@ Test                      Purpose
 ``fairness``              Victim coverage alone and with a sibling that allocates a
                           new loop every 20 branches
 ``quota_drop``            Thread 1 activated while thread 0 holds 4 ways
+``quota_lower``           QUOTA lowered and raised under traffic of both threads
+``idle_reach4``           Thread 1 set idle, thread 0 then reaching 4 ways
+``mode_same_cycle``       Mode-change writes in the cycle of predictions and
+                          allocating commits on the affected sets
+``random`` (mode)         Random runs with ``+mode_changes``, which also lower
+                          quotas and clear ACTIVE bits
+``workload``              Loop kernels run on Spike, replayed as commits, with
+                          the accuracy figures of the requirements
 ========================  ======================================================
 
 4 Unit tests of kx_spec
@@ -144,9 +152,12 @@ The checks below are partial or skipped, each for the stated reason.
   rewind ends, and skipped in cycles with a T1 retire, a kill, a flush or a
   waiting rewind, because the committed count of such an entry is still in
   flight.
-* The random tests never lower a quota or clear an ACTIVE bit. Evictions
-  are exercised by ``quota_drop`` only, and a drop while the same set is in
-  T1 has no directed test.
+* A quota drop while the same set is in T1 is reached only by the random
+  phase of ``mode_same_cycle`` and the ``+mode_changes`` runs, not by a
+  directed placement.
+* The workload figures are computed from the model's responses. A missed
+  figure is printed as a miss and does not fail the replay, which passes when
+  the design matched the model.
 * The kx_spec unit testbench does not compile ``kx_spec_chk``, which binds
   into kx_top and needs kx_table.
 * The testbench builds keep Verilator warnings non-fatal, because the RTL
