@@ -30,17 +30,26 @@ module kx_share #(
     output wire [          SETS*`KX_WAYS-1:0] ev_mask,
 
     // Quota eviction of the T2 rows
-    input  wire [          `KX_LANES*`KX_WAYS-1:0] er_valid,
-    input  wire [          `KX_LANES*`KX_WAYS-1:0] er_thread,
-    input  wire [`KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] er_age,
-    output wire [          `KX_LANES*`KX_WAYS-1:0] er_mask,
+    input  wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er0_valid,
+    input  wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er0_thread,
+    input  wire [(`KX_WAYS+2)*`KX_WAYS*`KX_AGE_W-1:0] er0_age,
+    output wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er0_mask,
+    input  wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er1_valid,
+    input  wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er1_thread,
+    input  wire [(`KX_WAYS+2)*`KX_WAYS*`KX_AGE_W-1:0] er1_age,
+    output wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er1_mask,
 
     // Candidate query (T2)
     input  wire [         `KX_LANES-1:0] cd_thread,
     input  wire [`KX_LANES*`KX_WAYS-1:0] cd_valid,
     input  wire [`KX_LANES*`KX_WAYS-1:0] cd_owner,
-    output reg  [`KX_LANES*`KX_WAYS-1:0] cd_mask,
+    output wire [`KX_LANES*`KX_WAYS-1:0] cd_mask,
     output wire [     `KX_THREADS*3-1:0] cd_quota,
+
+    // Lane 1 candidate query per lane 0 allocation (T2)
+    input  wire [(`KX_WAYS+1)*`KX_WAYS-1:0] ca_valid,
+    input  wire [(`KX_WAYS+1)*`KX_WAYS-1:0] ca_owner,
+    output wire [(`KX_WAYS+1)*`KX_WAYS-1:0] ca_mask,
 
     // Tokens (T2)
     input  wire [  `KX_LANES-1:0] tk_commit,
@@ -227,13 +236,20 @@ module kx_share #(
     end
   endgenerate
 
-  genvar row_lane;
+  // One row per lane 0 outcome, for lane 0 and for lane 1
+  genvar row_outcome;
   generate
-    for (row_lane = 0; row_lane < `KX_LANES; row_lane = row_lane + 1) begin : g_evict_row
-      assign er_mask[row_lane*WAYS+:WAYS] = evict_row(
-          er_valid[row_lane*WAYS+:WAYS],
-          er_thread[row_lane*WAYS+:WAYS],
-          er_age[row_lane*WAYS*AGE_W+:WAYS*AGE_W],
+    for (row_outcome = 0; row_outcome < WAYS + 2; row_outcome = row_outcome + 1) begin : g_evict_row
+      assign er0_mask[row_outcome*WAYS+:WAYS] = evict_row(
+          er0_valid[row_outcome*WAYS+:WAYS],
+          er0_thread[row_outcome*WAYS+:WAYS],
+          er0_age[row_outcome*WAYS*AGE_W+:WAYS*AGE_W],
+          limit_t1_reg
+      );
+      assign er1_mask[row_outcome*WAYS+:WAYS] = evict_row(
+          er1_valid[row_outcome*WAYS+:WAYS],
+          er1_thread[row_outcome*WAYS+:WAYS],
+          er1_age[row_outcome*WAYS*AGE_W+:WAYS*AGE_W],
           limit_t1_reg
       );
     end
@@ -242,36 +258,61 @@ module kx_share #(
   // --------------------------------------------------------------------------
   // Candidate ways
   // --------------------------------------------------------------------------
-  reg [WAYS-1:0] own_ways;
-  reg [WAYS-1:0] other_ways;
-  reg [COUNT_W-1:0] own_count;
-  reg [COUNT_W-1:0] other_count;
-  reg [QUOTA_W-1:0] own_quota;
-  reg [QUOTA_W-1:0] other_quota;
-  integer query_lane;
-  integer way;
+  localparam CHOICES = WAYS + 1;
 
-  always @* begin
-    cd_mask = {`KX_LANES * WAYS{1'b0}};
-    for (query_lane = 0; query_lane < `KX_LANES; query_lane = query_lane + 1) begin
-      own_ways    = cd_valid[query_lane*WAYS+:WAYS] & ~(cd_owner[query_lane*WAYS+:WAYS] ^ {WAYS{cd_thread[query_lane]}});
-      other_ways  = cd_valid[query_lane*WAYS+:WAYS] & (cd_owner[query_lane*WAYS+:WAYS] ^ {WAYS{cd_thread[query_lane]}});
-      own_count = {COUNT_W{1'b0}};
+  function [WAYS-1:0] candidates;
+    input [WAYS-1:0] row_valid;
+    input [WAYS-1:0] row_owner;
+    input row_query;
+    input [LIMIT_W-1:0] limit;
+    reg [WAYS-1:0] own_ways;
+    reg [WAYS-1:0] other_ways;
+    reg [COUNT_W-1:0] own_count;
+    reg [COUNT_W-1:0] other_count;
+    reg [QUOTA_W-1:0] own_quota;
+    reg [QUOTA_W-1:0] other_quota;
+    integer way;
+    begin
+      own_ways    = row_valid & ~(row_owner ^ {WAYS{row_query}});
+      other_ways  = row_valid & (row_owner ^ {WAYS{row_query}});
+      own_count   = {COUNT_W{1'b0}};
       other_count = {COUNT_W{1'b0}};
       for (way = 0; way < WAYS; way = way + 1) begin
         own_count   = own_count + {{COUNT_W - 1{1'b0}}, own_ways[way]};
         other_count = other_count + {{COUNT_W - 1{1'b0}}, other_ways[way]};
       end
-      own_quota   = cd_thread[query_lane] ? quota_eff[QUOTA_W+:QUOTA_W] : quota_eff[0+:QUOTA_W];
-      other_quota = cd_thread[query_lane] ? quota_eff[0+:QUOTA_W] : quota_eff[QUOTA_W+:QUOTA_W];
+      own_quota   = row_query ? limit[QUOTA_W+:QUOTA_W] : limit[0+:QUOTA_W];
+      other_quota = row_query ? limit[0+:QUOTA_W] : limit[QUOTA_W+:QUOTA_W];
       if (own_count < own_quota) begin
-        cd_mask[query_lane*WAYS+:WAYS] = ~cd_valid[query_lane*WAYS+:WAYS] | own_ways |
-                                   ((other_count > other_quota) ? other_ways : {WAYS{1'b0}});
+        candidates = ~row_valid | own_ways | ((other_count > other_quota) ? other_ways : {WAYS{1'b0}});
       end else begin
-        cd_mask[query_lane*WAYS+:WAYS] = own_ways;
+        candidates = own_ways;
       end
     end
-  end
+  endfunction
+
+  genvar query_lane;
+  generate
+    for (query_lane = 0; query_lane < `KX_LANES; query_lane = query_lane + 1) begin : g_query
+      assign cd_mask[query_lane*WAYS+:WAYS] = candidates(
+          cd_valid[query_lane*WAYS+:WAYS],
+          cd_owner[query_lane*WAYS+:WAYS],
+          cd_thread[query_lane],
+          quota_eff
+      );
+    end
+  endgenerate
+
+  // Lane 1 rows are queried for every lane 0 outcome in parallel, and
+  // kx_train picks one once lane 0 has allocated.
+  genvar choice;
+  generate
+    for (choice = 0; choice < CHOICES; choice = choice + 1) begin : g_choice
+      assign ca_mask[choice*WAYS+:WAYS] = candidates(
+          ca_valid[choice*WAYS+:WAYS], ca_owner[choice*WAYS+:WAYS], cd_thread[1], quota_eff
+      );
+    end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // Token buckets

@@ -197,6 +197,9 @@ module kx_top #(
   wire [           `KX_LANES*WAYS-1:0] cd_owner;
   wire [           `KX_LANES*WAYS-1:0] cd_mask;
   wire [      `KX_THREADS*QUOTA_W-1:0] cd_quota;
+  wire [            (WAYS+1)*WAYS-1:0] ca_valid;
+  wire [            (WAYS+1)*WAYS-1:0] ca_owner;
+  wire [            (WAYS+1)*WAYS-1:0] ca_mask;
   wire [                `KX_LANES-1:0] tk_commit;
   wire [                `KX_LANES-1:0] tk_thread;
   wire [                `KX_LANES-1:0] tk_attempt;
@@ -208,10 +211,14 @@ module kx_top #(
   wire [                  ENTRIES-1:0] ev_thread;
   wire [        ENTRIES*`KX_AGE_W-1:0] ev_age;
   wire [                  ENTRIES-1:0] ev_mask;
-  wire [           `KX_LANES*WAYS-1:0] er_valid;
-  wire [           `KX_LANES*WAYS-1:0] er_thread;
-  wire [ `KX_LANES*WAYS*`KX_AGE_W-1:0] er_age;
-  wire [           `KX_LANES*WAYS-1:0] er_mask;
+  wire [            (WAYS+2)*WAYS-1:0] er0_valid;
+  wire [            (WAYS+2)*WAYS-1:0] er0_thread;
+  wire [  (WAYS+2)*WAYS*`KX_AGE_W-1:0] er0_age;
+  wire [            (WAYS+2)*WAYS-1:0] er0_mask;
+  wire [            (WAYS+2)*WAYS-1:0] er1_valid;
+  wire [            (WAYS+2)*WAYS-1:0] er1_thread;
+  wire [  (WAYS+2)*WAYS*`KX_AGE_W-1:0] er1_age;
+  wire [            (WAYS+2)*WAYS-1:0] er1_mask;
 
   // --------------------------------------------------------------------------
   // Status and usefulness
@@ -531,15 +538,22 @@ module kx_top #(
       .cd_owner           (cd_owner),
       .cd_mask            (cd_mask),
       .cd_quota           (cd_quota),
+      .ca_valid           (ca_valid),
+      .ca_owner           (ca_owner),
+      .ca_mask            (ca_mask),
       .tk_commit          (tk_commit),
       .tk_thread          (tk_thread),
       .tk_attempt         (tk_attempt),
       .tk_grant           (tk_grant),
       .tk_level           (tk_level),
-      .er_valid           (er_valid),
-      .er_thread          (er_thread),
-      .er_age             (er_age),
-      .er_mask            (er_mask),
+      .er0_valid          (er0_valid),
+      .er1_valid          (er1_valid),
+      .er0_thread         (er0_thread),
+      .er1_thread         (er1_thread),
+      .er0_age            (er0_age),
+      .er1_age            (er1_age),
+      .er0_mask           (er0_mask),
+      .er1_mask           (er1_mask),
       .useful_next        (useful_next),
       .useful             (useful),
       .ovr_inc            (ovr_inc),
@@ -577,15 +591,22 @@ module kx_top #(
       .tr_commit  (tr_commit),
       .tr_set     (tr_set),
       .ev_mask    (ev_mask),
-      .er_valid   (er_valid),
-      .er_thread  (er_thread),
-      .er_age     (er_age),
-      .er_mask    (er_mask),
+      .er0_valid  (er0_valid),
+      .er1_valid  (er1_valid),
+      .er0_thread (er0_thread),
+      .er1_thread (er1_thread),
+      .er0_age    (er0_age),
+      .er1_age    (er1_age),
+      .er0_mask   (er0_mask),
+      .er1_mask   (er1_mask),
       .cd_thread  (cd_thread),
       .cd_valid   (cd_valid),
       .cd_owner   (cd_owner),
       .cd_mask    (cd_mask),
       .cd_quota   (cd_quota),
+      .ca_valid   (ca_valid),
+      .ca_owner   (ca_owner),
+      .ca_mask    (ca_mask),
       .tk_commit  (tk_commit),
       .tk_thread  (tk_thread),
       .tk_attempt (tk_attempt),

@@ -76,22 +76,29 @@ module kx_train #(
     input wire [`KX_DOM_W-1:0] fl_domain,
 
     // Sharing (T2)
-    output wire [         `KX_LANES-1:0] cd_thread,
-    output wire [`KX_LANES*`KX_WAYS-1:0] cd_valid,
-    output wire [`KX_LANES*`KX_WAYS-1:0] cd_owner,
-    input  wire [`KX_LANES*`KX_WAYS-1:0] cd_mask,
-    input  wire [     `KX_THREADS*3-1:0] cd_quota,
-    output wire [         `KX_LANES-1:0] tk_commit,
-    output wire [         `KX_LANES-1:0] tk_thread,
-    output wire [         `KX_LANES-1:0] tk_attempt,
-    input  wire [         `KX_LANES-1:0] tk_grant,
-    input  wire [       `KX_LANES*4-1:0] tk_level,
+    output wire [            `KX_LANES-1:0] cd_thread,
+    output wire [   `KX_LANES*`KX_WAYS-1:0] cd_valid,
+    output wire [   `KX_LANES*`KX_WAYS-1:0] cd_owner,
+    input  wire [   `KX_LANES*`KX_WAYS-1:0] cd_mask,
+    input  wire [        `KX_THREADS*3-1:0] cd_quota,
+    output wire [(`KX_WAYS+1)*`KX_WAYS-1:0] ca_valid,
+    output wire [(`KX_WAYS+1)*`KX_WAYS-1:0] ca_owner,
+    input  wire [(`KX_WAYS+1)*`KX_WAYS-1:0] ca_mask,
+    output wire [            `KX_LANES-1:0] tk_commit,
+    output wire [            `KX_LANES-1:0] tk_thread,
+    output wire [            `KX_LANES-1:0] tk_attempt,
+    input  wire [            `KX_LANES-1:0] tk_grant,
+    input  wire [          `KX_LANES*4-1:0] tk_level,
 
     // Quota eviction of the T2 rows
-    output wire [          `KX_LANES*`KX_WAYS-1:0] er_valid,
-    output wire [          `KX_LANES*`KX_WAYS-1:0] er_thread,
-    output wire [`KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] er_age,
-    input  wire [          `KX_LANES*`KX_WAYS-1:0] er_mask,
+    output wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er0_valid,
+    output wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er0_thread,
+    output wire [(`KX_WAYS+2)*`KX_WAYS*`KX_AGE_W-1:0] er0_age,
+    input  wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er0_mask,
+    output wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er1_valid,
+    output wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er1_thread,
+    output wire [(`KX_WAYS+2)*`KX_WAYS*`KX_AGE_W-1:0] er1_age,
+    input  wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er1_mask,
 
     // Usefulness and override counts
     output wire [`KX_THREADS*`KX_USE_W-1:0] useful_next,
@@ -134,10 +141,12 @@ module kx_train #(
   // --------------------------------------------------------------------------
   // Unused inputs
   // --------------------------------------------------------------------------
-  // Pointer, slot and old count are consumed by kx_spec, the quota and level
-  // copies only by the bound checker, and LOG_DEPTH is kept for a uniform
-  // parameter list.
-  wire unused_inputs = ^{s_cmt_ftq, s_cmt_slot, t1_rec_old, cd_quota, tk_level, LOG_DEPTH[0]};
+  // Pointer, slot and old count are consumed by kx_spec, the quota copy, lane
+  // 0's level and lane 1's direct candidate mask only by the bound checker,
+  // and LOG_DEPTH is kept for a uniform parameter list.
+  wire unused_inputs = ^{
+    s_cmt_ftq, s_cmt_slot, t1_rec_old, cd_quota, tk_level[0+:4], cd_mask[WAYS+:WAYS], LOG_DEPTH[0]
+  };
 
   // --------------------------------------------------------------------------
   // C stage
@@ -350,13 +359,31 @@ module kx_train #(
   wire [ WAYS*AGE_W-1:0] lane0_age;
   wire [       WAYS-1:0] lane0_gen;
 
-  wire [      LANES-1:0] lane_learn_we;
-  wire [LANES*CNT_W-1:0] lane_learn_count;
-  wire [      LANES-1:0] lane_inval;
-  wire [      LANES-1:0] lane_alloc;
-  wire [LANES*WAY_W-1:0] lane_alloc_way;
-  wire [      LANES-1:0] lane_kill_valid;
-  wire [LANES*WAY_W-1:0] lane_kill_way;
+  localparam OUTCOMES = WAYS + 2;
+  localparam OUTCOME_W = $clog2(OUTCOMES);
+  localparam CHOICES = WAYS + 1;
+
+  wire [       OUTCOMES*WAYS-1:0] lane0_alt_valid;
+  wire [       OUTCOMES*WAYS-1:0] lane0_alt_thread;
+  wire [ OUTCOMES*WAYS*DOM_W-1:0] lane0_alt_domain;
+  wire [ OUTCOMES*WAYS*TAG_W-1:0] lane0_alt_tag;
+  wire [ OUTCOMES*WAYS*CNT_W-1:0] lane0_alt_trip;
+  wire [OUTCOMES*WAYS*CONF_W-1:0] lane0_alt_conf;
+  wire [ OUTCOMES*WAYS*AGE_W-1:0] lane0_alt_age;
+  wire [       OUTCOMES*WAYS-1:0] lane0_alt_gen;
+  // Lane 1's query and token ports are packed with lane 0's, so Verilator
+  // sees a loop at vector granularity. No bit depends on itself.
+  /* verilator lint_off UNOPTFLAT */
+  wire [           OUTCOME_W-1:0] lane0_outcome;
+  /* verilator lint_on UNOPTFLAT */
+
+  wire [               LANES-1:0] lane_learn_we;
+  wire [         LANES*CNT_W-1:0] lane_learn_count;
+  wire [               LANES-1:0] lane_inval;
+  wire [               LANES-1:0] lane_alloc;
+  wire [         LANES*WAY_W-1:0] lane_alloc_way;
+  wire [               LANES-1:0] lane_kill_valid;
+  wire [         LANES*WAY_W-1:0] lane_kill_way;
 
   kx_train_lane u_lane0 (
       .row_valid_in  (t2_row_valid_reg[0+:WAYS]),
@@ -384,6 +411,15 @@ module kx_train #(
       .share_attempt (tk_attempt[0]),
       .share_grant   (tk_grant[0]),
       .share_mask    (cd_mask[0+:WAYS]),
+      .alt_valid     (lane0_alt_valid),
+      .alt_thread    (lane0_alt_thread),
+      .alt_domain    (lane0_alt_domain),
+      .alt_tag       (lane0_alt_tag),
+      .alt_trip      (lane0_alt_trip),
+      .alt_conf      (lane0_alt_conf),
+      .alt_age       (lane0_alt_age),
+      .alt_gen       (lane0_alt_gen),
+      .outcome       (lane0_outcome),
       .row_valid_out (lane0_valid),
       .row_thread_out(lane0_thread),
       .row_domain_out(lane0_domain),
@@ -404,14 +440,12 @@ module kx_train #(
   // --------------------------------------------------------------------------
   // Lane 1 on the state that lane 0 leaves
   // --------------------------------------------------------------------------
+  // Lane 1 runs once for every lane 0 outcome (allocation of a way, ageing or
+  // neither), and lane 0's outcome then selects one result. Only a mux
+  // follows lane 0's pick, instead of a second candidate query and pick.
   wire [WAY_W-1:0] rec1_way = t2_rec_entry_reg[ENTRY_W+:WAY_W];
   wire [SET_W-1:0] rec1_set = t2_rec_entry_reg[ENTRY_W+WAY_W+:SET_W];
   wire rec1_in_set0 = (rec1_set == t2_set_reg[0+:SET_W]);
-
-  // Lane 0 kills lane 1's record by invalidating or allocating its entry
-  wire lane1_killed = (lane_inval[0] && t2_same_entry_reg) ||
-                      (lane_alloc[0] && rec1_in_set0 && (lane_alloc_way[0+:WAY_W] == rec1_way));
-  wire lane1_live = t2_live_reg[1] && !lane1_killed;
 
   wire lane1_chained = lane_learn_we[0] && t2_same_entry_reg;
   wire [CNT_W-1:0] lane1_count = lane1_chained ? lane_learn_count[0+:CNT_W] : t2_count_reg[CNT_W+:CNT_W];
@@ -420,140 +454,244 @@ module kx_train #(
   wire             lane1_count_full = lane1_chained ? (t2_taken_reg[0] && t2_count_almost_reg)
                                                     : t2_count_full_reg[1];
 
-  // Way taken by lane 0 holds lane 0's triple
-  reg [WAYS-1:0] lane1_match_after;
-  integer way_index;
-
-  always @* begin
-    lane1_match_after = t2_way_match_reg[WAYS+:WAYS];
-    for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
-      if (lane_alloc[0] && (lane_alloc_way[0+:WAY_W] == way_index[WAY_W-1:0])) begin
-        lane1_match_after[way_index] = t2_same_triple_reg;
-      end
-    end
-  end
-
   wire share_row = t2_same_set_reg && t2_valid_reg[0];
 
-  wire [WAYS-1:0] lane1_in_valid = share_row ? lane0_valid : t2_row_valid_reg[WAYS+:WAYS];
-  wire [WAYS-1:0] lane1_in_thread = share_row ? lane0_thread : t2_row_thread_reg[WAYS+:WAYS];
-  wire [WAYS*DOM_W-1:0] lane1_in_domain = share_row ? lane0_domain
-                                                    : t2_row_domain_reg[WAYS*DOM_W+:WAYS*DOM_W];
-  wire [WAYS*TAG_W-1:0] lane1_in_tag = share_row ? lane0_tag : t2_row_tag_reg[WAYS*TAG_W+:WAYS*TAG_W];
-  wire [WAYS*CNT_W-1:0] lane1_in_trip = share_row ? lane0_trip
-                                                  : t2_row_trip_reg[WAYS*CNT_W+:WAYS*CNT_W];
-  wire [WAYS*CONF_W-1:0] lane1_in_conf = share_row ? lane0_conf
-                                                   : t2_row_conf_reg[WAYS*CONF_W+:WAYS*CONF_W];
-  wire [WAYS*AGE_W-1:0] lane1_in_age = share_row ? lane0_age : t2_row_age_reg[WAYS*AGE_W+:WAYS*AGE_W];
-  wire [WAYS-1:0] lane1_in_gen = share_row ? lane0_gen : t2_row_gen_reg[WAYS+:WAYS];
-  wire [WAYS-1:0] lane1_in_match = share_row ? lane1_match_after : t2_way_match_reg[WAYS+:WAYS];
+  // Lane 1's token is granted after lane 0's take
+  wire lane1_token_ready = tk_commit[1] && (tk_level[4+:4] != 4'd0);
 
-  wire [WAYS-1:0] lane1_valid;
-  wire [WAYS-1:0] lane1_thread;
-  wire [WAYS*DOM_W-1:0] lane1_domain;
-  wire [WAYS*TAG_W-1:0] lane1_tag;
-  wire [WAYS*CNT_W-1:0] lane1_trip;
-  wire [WAYS*CONF_W-1:0] lane1_conf;
-  wire [WAYS*AGE_W-1:0] lane1_age;
-  wire [WAYS-1:0] lane1_gen;
+  wire [OUTCOMES*WAYS-1:0] try_valid;
+  wire [OUTCOMES*WAYS-1:0] try_thread;
+  wire [OUTCOMES*WAYS*DOM_W-1:0] try_domain;
+  wire [OUTCOMES*WAYS*TAG_W-1:0] try_tag;
+  wire [OUTCOMES*WAYS*CNT_W-1:0] try_trip;
+  wire [OUTCOMES*WAYS*CONF_W-1:0] try_conf;
+  wire [OUTCOMES*WAYS*AGE_W-1:0] try_age;
+  wire [OUTCOMES*WAYS-1:0] try_gen;
+  wire [OUTCOMES*WAYS-1:0] try_share_valid;
+  wire [OUTCOMES*WAYS-1:0] try_share_owner;
+  wire [OUTCOMES-1:0] try_attempt;
+  wire [OUTCOMES-1:0] try_learn_we;
+  wire [OUTCOMES*CNT_W-1:0] try_learn_count;
+  wire [OUTCOMES-1:0] try_inval;
+  wire [OUTCOMES-1:0] try_alloc;
+  wire [OUTCOMES*WAY_W-1:0] try_alloc_way;
+  wire [OUTCOMES-1:0] try_kill_valid;
+  wire [OUTCOMES*WAY_W-1:0] try_kill_way;
+  wire [OUTCOMES-1:0] try_live;
+  wire [OUTCOMES-1:0] try_unused;
 
-  kx_train_lane u_lane1 (
-      .row_valid_in  (lane1_in_valid),
-      .row_thread_in (lane1_in_thread),
-      .row_domain_in (lane1_in_domain),
-      .row_tag_in    (lane1_in_tag),
-      .row_trip_in   (lane1_in_trip),
-      .row_conf_in   (lane1_in_conf),
-      .row_age_in    (lane1_in_age),
-      .row_gen_in    (lane1_in_gen),
-      .way_match     (lane1_in_match),
-      .cmt_valid     (t2_valid_reg[1]),
-      .cmt_thread    (t2_thread_reg[1]),
-      .cmt_domain    (t2_domain_reg[DOM_W+:DOM_W]),
-      .cmt_tag       (t2_tag_reg[TAG_W+:TAG_W]),
-      .cmt_taken     (t2_taken_reg[1]),
-      .attempt_enable(t2_attempt_enable_reg[1]),
-      .rec_live      (lane1_live),
-      .rec_way       (rec1_way),
-      .rec_count     (lane1_count),
-      .rec_count_full(lane1_count_full),
-      .rec_age_rise  (t2_age_rise_reg[1]),
-      .share_valid   (cd_valid[WAYS+:WAYS]),
-      .share_owner   (cd_owner[WAYS+:WAYS]),
-      .share_attempt (tk_attempt[1]),
-      .share_grant   (tk_grant[1]),
-      .share_mask    (cd_mask[WAYS+:WAYS]),
-      .row_valid_out (lane1_valid),
-      .row_thread_out(lane1_thread),
-      .row_domain_out(lane1_domain),
-      .row_tag_out   (lane1_tag),
-      .row_trip_out  (lane1_trip),
-      .row_conf_out  (lane1_conf),
-      .row_age_out   (lane1_age),
-      .row_gen_out   (lane1_gen),
-      .learn_we      (lane_learn_we[1]),
-      .learn_count   (lane_learn_count[CNT_W+:CNT_W]),
-      .inval         (lane_inval[1]),
-      .alloc         (lane_alloc[1]),
-      .alloc_way     (lane_alloc_way[WAY_W+:WAY_W]),
-      .kill_valid    (lane_kill_valid[1]),
-      .kill_way      (lane_kill_way[WAY_W+:WAY_W])
-  );
+  genvar try;
+  generate
+    for (try = 0; try < OUTCOMES; try = try + 1) begin : g_lane1
+      localparam CHOICE = (try < CHOICES) ? try : WAYS;
+      localparam TRY_INDEX = try % WAYS;
+      localparam [WAY_W-1:0] TRY_WAY = TRY_INDEX[WAY_W-1:0];
 
-  assign cd_thread = t2_thread_reg;
-  assign tk_commit = t2_valid_reg;
-  assign tk_thread = t2_thread_reg;
+      // Lane 0 kills lane 1's record by invalidating or allocating its entry
+      wire killed = (lane_inval[0] && t2_same_entry_reg) ||
+                    ((try < WAYS) && rec1_in_set0 && (rec1_way == TRY_WAY));
+
+      // Way taken by lane 0 holds lane 0's triple
+      reg [WAYS-1:0] match_after;
+      integer way_index;
+
+      always @* begin
+        match_after = t2_way_match_reg[WAYS+:WAYS];
+        for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
+          if (way_index == try) begin
+            match_after[way_index] = t2_same_triple_reg;
+          end
+        end
+      end
+
+      wire [WAYS-1:0] in_valid = share_row ? lane0_alt_valid[try*WAYS+:WAYS]
+                                           : t2_row_valid_reg[WAYS+:WAYS];
+      wire [WAYS-1:0] in_thread = share_row ? lane0_alt_thread[try*WAYS+:WAYS]
+                                            : t2_row_thread_reg[WAYS+:WAYS];
+      wire [WAYS*DOM_W-1:0] in_domain = share_row ? lane0_alt_domain[try*WAYS*DOM_W+:WAYS*DOM_W]
+                                                  : t2_row_domain_reg[WAYS*DOM_W+:WAYS*DOM_W];
+      wire [WAYS*TAG_W-1:0] in_tag = share_row ? lane0_alt_tag[try*WAYS*TAG_W+:WAYS*TAG_W]
+                                               : t2_row_tag_reg[WAYS*TAG_W+:WAYS*TAG_W];
+      wire [WAYS*CNT_W-1:0] in_trip = share_row ? lane0_alt_trip[try*WAYS*CNT_W+:WAYS*CNT_W]
+                                                : t2_row_trip_reg[WAYS*CNT_W+:WAYS*CNT_W];
+      wire [WAYS*CONF_W-1:0] in_conf = share_row ? lane0_alt_conf[try*WAYS*CONF_W+:WAYS*CONF_W]
+                                                 : t2_row_conf_reg[WAYS*CONF_W+:WAYS*CONF_W];
+      wire [WAYS*AGE_W-1:0] in_age = share_row ? lane0_alt_age[try*WAYS*AGE_W+:WAYS*AGE_W]
+                                               : t2_row_age_reg[WAYS*AGE_W+:WAYS*AGE_W];
+      wire [WAYS-1:0] in_gen = share_row ? lane0_alt_gen[try*WAYS+:WAYS] : t2_row_gen_reg[WAYS+:WAYS];
+      wire [WAYS-1:0] in_match = share_row ? match_after : t2_way_match_reg[WAYS+:WAYS];
+
+      wire [OUTCOMES*WAYS-1:0] alt_valid;
+      wire [OUTCOMES*WAYS-1:0] alt_thread;
+      wire [OUTCOMES*WAYS*DOM_W-1:0] alt_domain;
+      wire [OUTCOMES*WAYS*TAG_W-1:0] alt_tag;
+      wire [OUTCOMES*WAYS*CNT_W-1:0] alt_trip;
+      wire [OUTCOMES*WAYS*CONF_W-1:0] alt_conf;
+      wire [OUTCOMES*WAYS*AGE_W-1:0] alt_age;
+      wire [OUTCOMES*WAYS-1:0] alt_gen;
+      wire [OUTCOME_W-1:0] outcome;
+
+      assign try_live[try] = t2_live_reg[1] && !killed;
+      assign try_unused[try] = ^{
+        alt_valid, alt_thread, alt_domain, alt_tag, alt_trip, alt_conf, alt_age, alt_gen, outcome
+      };
+
+      kx_train_lane u_lane1 (
+          .row_valid_in  (in_valid),
+          .row_thread_in (in_thread),
+          .row_domain_in (in_domain),
+          .row_tag_in    (in_tag),
+          .row_trip_in   (in_trip),
+          .row_conf_in   (in_conf),
+          .row_age_in    (in_age),
+          .row_gen_in    (in_gen),
+          .way_match     (in_match),
+          .cmt_valid     (t2_valid_reg[1]),
+          .cmt_thread    (t2_thread_reg[1]),
+          .cmt_domain    (t2_domain_reg[DOM_W+:DOM_W]),
+          .cmt_tag       (t2_tag_reg[TAG_W+:TAG_W]),
+          .cmt_taken     (t2_taken_reg[1]),
+          .attempt_enable(t2_attempt_enable_reg[1]),
+          .rec_live      (try_live[try]),
+          .rec_way       (rec1_way),
+          .rec_count     (lane1_count),
+          .rec_count_full(lane1_count_full),
+          .rec_age_rise  (t2_age_rise_reg[1]),
+          .share_valid   (try_share_valid[try*WAYS+:WAYS]),
+          .share_owner   (try_share_owner[try*WAYS+:WAYS]),
+          .share_attempt (try_attempt[try]),
+          .share_grant   (try_attempt[try] && lane1_token_ready),
+          .share_mask    (ca_mask[CHOICE*WAYS+:WAYS]),
+          .alt_valid     (alt_valid),
+          .alt_thread    (alt_thread),
+          .alt_domain    (alt_domain),
+          .alt_tag       (alt_tag),
+          .alt_trip      (alt_trip),
+          .alt_conf      (alt_conf),
+          .alt_age       (alt_age),
+          .alt_gen       (alt_gen),
+          .outcome       (outcome),
+          .row_valid_out (try_valid[try*WAYS+:WAYS]),
+          .row_thread_out(try_thread[try*WAYS+:WAYS]),
+          .row_domain_out(try_domain[try*WAYS*DOM_W+:WAYS*DOM_W]),
+          .row_tag_out   (try_tag[try*WAYS*TAG_W+:WAYS*TAG_W]),
+          .row_trip_out  (try_trip[try*WAYS*CNT_W+:WAYS*CNT_W]),
+          .row_conf_out  (try_conf[try*WAYS*CONF_W+:WAYS*CONF_W]),
+          .row_age_out   (try_age[try*WAYS*AGE_W+:WAYS*AGE_W]),
+          .row_gen_out   (try_gen[try*WAYS+:WAYS]),
+          .learn_we      (try_learn_we[try]),
+          .learn_count   (try_learn_count[try*CNT_W+:CNT_W]),
+          .inval         (try_inval[try]),
+          .alloc         (try_alloc[try]),
+          .alloc_way     (try_alloc_way[try*WAY_W+:WAY_W]),
+          .kill_valid    (try_kill_valid[try]),
+          .kill_way      (try_kill_way[try*WAY_W+:WAY_W])
+      );
+    end
+  endgenerate
+
+  // Candidate queries of the rows with different valid or owner bits
+  assign ca_valid = try_share_valid[0+:CHOICES*WAYS];
+  assign ca_owner = try_share_owner[0+:CHOICES*WAYS];
+
+  wire unused_tries = ^{try_unused, try_share_valid[CHOICES*WAYS+:WAYS], try_share_owner[CHOICES*WAYS+:WAYS]};
+
+  // Lane 0 outcome selects lane 1
+  wire [WAYS-1:0] lane1_valid = try_valid[lane0_outcome*WAYS+:WAYS];
+  wire [WAYS-1:0] lane1_thread = try_thread[lane0_outcome*WAYS+:WAYS];
+  wire [WAYS*DOM_W-1:0] lane1_domain = try_domain[lane0_outcome*WAYS*DOM_W+:WAYS*DOM_W];
+  wire [WAYS*TAG_W-1:0] lane1_tag = try_tag[lane0_outcome*WAYS*TAG_W+:WAYS*TAG_W];
+  wire [WAYS*CNT_W-1:0] lane1_trip = try_trip[lane0_outcome*WAYS*CNT_W+:WAYS*CNT_W];
+  wire [WAYS*CONF_W-1:0] lane1_conf = try_conf[lane0_outcome*WAYS*CONF_W+:WAYS*CONF_W];
+  wire [WAYS*AGE_W-1:0] lane1_age = try_age[lane0_outcome*WAYS*AGE_W+:WAYS*AGE_W];
+  wire lane1_live = try_live[lane0_outcome];
+
+  assign cd_valid[WAYS+:WAYS]           = try_share_valid[lane0_outcome*WAYS+:WAYS];
+  assign cd_owner[WAYS+:WAYS]           = try_share_owner[lane0_outcome*WAYS+:WAYS];
+  assign tk_attempt[1]                  = try_attempt[lane0_outcome];
+  assign lane_learn_we[1]               = try_learn_we[lane0_outcome];
+  assign lane_learn_count[CNT_W+:CNT_W] = try_learn_count[lane0_outcome*CNT_W+:CNT_W];
+  assign lane_inval[1]                  = try_inval[lane0_outcome];
+  assign lane_alloc[1]                  = try_alloc[lane0_outcome];
+  assign lane_alloc_way[WAY_W+:WAY_W]   = try_alloc_way[lane0_outcome*WAY_W+:WAY_W];
+  assign lane_kill_valid[1]             = try_kill_valid[lane0_outcome];
+  assign lane_kill_way[WAY_W+:WAY_W]    = try_kill_way[lane0_outcome*WAY_W+:WAY_W];
+
+  assign cd_thread                      = t2_thread_reg;
+  assign tk_commit                      = t2_valid_reg;
+  assign tk_thread                      = t2_thread_reg;
 
   // --------------------------------------------------------------------------
   // Row writes with the T1 eviction and flush
   // --------------------------------------------------------------------------
   // The T1 snapshot predates a quota drop and a flush of the T1 cycle, which
   // are younger than these commits, so both are applied again, in that
-  // order, to every way written here.
-  wire [LANES*WAYS-1:0] lane_row_valid = {lane1_valid, lane0_valid};
+  // order, to every way written here. They run on every outcome row, ahead
+  // of the select by lane 0's outcome.
   wire [LANES*WAYS-1:0] lane_row_thread = {lane1_thread, lane0_thread};
   wire [LANES*WAYS*DOM_W-1:0] lane_row_domain = {lane1_domain, lane0_domain};
   wire [LANES*WAYS*AGE_W-1:0] lane_row_age = {lane1_age, lane0_age};
-  wire [LANES*WAYS-1:0] lane_row_gen = {lane1_gen, lane0_gen};
 
-  assign er_valid  = lane_row_valid;
-  assign er_thread = lane_row_thread;
-  assign er_age    = lane_row_age;
+  assign er0_valid  = lane0_alt_valid;
+  assign er0_thread = lane0_alt_thread;
+  assign er0_age    = lane0_alt_age;
+  assign er1_valid  = try_valid;
+  assign er1_thread = try_thread;
+  assign er1_age    = try_age;
 
-  wire [LANES*WAYS-1:0] kept_valid = lane_row_valid & ~er_mask;
-  wire [LANES*WAYS-1:0] kept_gen = lane_row_gen ^ er_mask;
-  reg [LANES*WAYS-1:0] flushed_valid;
-  reg [LANES*WAYS-1:0] flushed_gen;
-  integer row_way;
+  wire [LANES*WAYS-1:0] write_valid;
+  wire [LANES*WAYS-1:0] write_gen;
 
-  always @* begin
-    flushed_valid = kept_valid;
-    flushed_gen   = kept_gen;
-    for (row_way = 0; row_way < LANES * WAYS; row_way = row_way + 1) begin
-      if (kept_valid[row_way] && kx_flush_match(
-              t2_fl_valid_reg,
-              t2_fl_kind_reg,
-              t2_fl_thread_reg,
-              t2_fl_domain_reg,
-              lane_row_thread[row_way],
-              lane_row_domain[row_way*DOM_W+:DOM_W]
-          )) begin
-        flushed_valid[row_way] = 1'b0;
-        flushed_gen[row_way]   = ~kept_gen[row_way];
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_write
+      wire [OUTCOMES*WAYS-1:0] row_valid = (lane == 0) ? lane0_alt_valid : try_valid;
+      wire [OUTCOMES*WAYS-1:0] row_thread = (lane == 0) ? lane0_alt_thread : try_thread;
+      wire [OUTCOMES*WAYS*DOM_W-1:0] row_domain = (lane == 0) ? lane0_alt_domain : try_domain;
+      wire [OUTCOMES*WAYS-1:0] row_gen = (lane == 0) ? lane0_alt_gen : try_gen;
+      wire [OUTCOMES*WAYS-1:0] row_evict = (lane == 0) ? er0_mask : er1_mask;
+
+      wire [OUTCOMES*WAYS-1:0] kept_valid = row_valid & ~row_evict;
+      wire [OUTCOMES*WAYS-1:0] kept_gen = row_gen ^ row_evict;
+      reg [OUTCOMES*WAYS-1:0] flushed_valid;
+      reg [OUTCOMES*WAYS-1:0] flushed_gen;
+      integer row_way;
+
+      always @* begin
+        flushed_valid = kept_valid;
+        flushed_gen   = kept_gen;
+        for (row_way = 0; row_way < OUTCOMES * WAYS; row_way = row_way + 1) begin
+          if (kept_valid[row_way] && kx_flush_match(
+                  t2_fl_valid_reg,
+                  t2_fl_kind_reg,
+                  t2_fl_thread_reg,
+                  t2_fl_domain_reg,
+                  row_thread[row_way],
+                  row_domain[row_way*DOM_W+:DOM_W]
+              )) begin
+            flushed_valid[row_way] = 1'b0;
+            flushed_gen[row_way]   = ~kept_gen[row_way];
+          end
+        end
       end
+
+      assign write_valid[lane*WAYS+:WAYS] = flushed_valid[lane0_outcome*WAYS+:WAYS];
+      assign write_gen[lane*WAYS+:WAYS]   = flushed_gen[lane0_outcome*WAYS+:WAYS];
     end
-  end
+  endgenerate
+
+  // Rows before eviction and flush are read by the bound checker only
+  wire unused_rows = ^{lane0_valid, lane1_valid, lane0_gen};
 
   assign tw_valid      = t2_valid_reg;
   assign tw_set        = t2_set_reg;
-  assign tw_row_valid  = flushed_valid;
+  assign tw_row_valid  = write_valid;
   assign tw_row_thread = lane_row_thread;
   assign tw_row_domain = lane_row_domain;
   assign tw_row_tag    = {lane1_tag, lane0_tag};
   assign tw_row_trip   = {lane1_trip, lane0_trip};
   assign tw_row_conf   = {lane1_conf, lane0_conf};
   assign tw_row_age    = lane_row_age;
-  assign tw_row_gen    = flushed_gen;
+  assign tw_row_gen    = write_gen;
 
   // --------------------------------------------------------------------------
   // Count writes and kills

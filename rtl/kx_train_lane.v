@@ -38,26 +38,32 @@ module kx_train_lane (
     input  wire                share_grant,
     input  wire [`KX_WAYS-1:0] share_mask,
 
+    // Row leaving this lane for each outcome
+    output reg  [           (`KX_WAYS+2)*`KX_WAYS-1:0] alt_valid,
+    output reg  [           (`KX_WAYS+2)*`KX_WAYS-1:0] alt_thread,
+    output reg  [ (`KX_WAYS+2)*`KX_WAYS*`KX_DOM_W-1:0] alt_domain,
+    output reg  [ (`KX_WAYS+2)*`KX_WAYS*`KX_TAG_W-1:0] alt_tag,
+    output reg  [ (`KX_WAYS+2)*`KX_WAYS*`KX_CNT_W-1:0] alt_trip,
+    output reg  [(`KX_WAYS+2)*`KX_WAYS*`KX_CONF_W-1:0] alt_conf,
+    output reg  [ (`KX_WAYS+2)*`KX_WAYS*`KX_AGE_W-1:0] alt_age,
+    output reg  [           (`KX_WAYS+2)*`KX_WAYS-1:0] alt_gen,
+    output wire [              $clog2(`KX_WAYS+2)-1:0] outcome,
+
     // Row leaving this lane
-    output reg [           `KX_WAYS-1:0] row_valid_out,
-    output reg [           `KX_WAYS-1:0] row_thread_out,
-    output reg [ `KX_WAYS*`KX_DOM_W-1:0] row_domain_out,
-    output reg [ `KX_WAYS*`KX_TAG_W-1:0] row_tag_out,
-    output reg [ `KX_WAYS*`KX_CNT_W-1:0] row_trip_out,
-    output reg [`KX_WAYS*`KX_CONF_W-1:0] row_conf_out,
-    output reg [ `KX_WAYS*`KX_AGE_W-1:0] row_age_out,
-    output reg [           `KX_WAYS-1:0] row_gen_out,
+    output wire [           `KX_WAYS-1:0] row_valid_out,
+    output wire [           `KX_WAYS-1:0] row_thread_out,
+    output wire [ `KX_WAYS*`KX_DOM_W-1:0] row_domain_out,
+    output wire [ `KX_WAYS*`KX_TAG_W-1:0] row_tag_out,
+    output wire [ `KX_WAYS*`KX_CNT_W-1:0] row_trip_out,
+    output wire [`KX_WAYS*`KX_CONF_W-1:0] row_conf_out,
+    output wire [ `KX_WAYS*`KX_AGE_W-1:0] row_age_out,
+    output wire [           `KX_WAYS-1:0] row_gen_out,
 
     // Results
     output wire                 learn_we,
     output wire [`KX_CNT_W-1:0] learn_count,
     output wire                 inval,
-    // Lane 1 queries kx_share with the row that lane 0 leaves, and the query
-    // and grant ports are packed per lane, so Verilator sees a loop at vector
-    // granularity. No bit depends on itself.
-    /* verilator lint_off UNOPTFLAT */
     output wire                 alloc,
-    /* verilator lint_on UNOPTFLAT */
     output wire [`KX_WAY_W-1:0] alloc_way,
     output wire                 kill_valid,
     output wire [`KX_WAY_W-1:0] kill_way
@@ -67,6 +73,13 @@ module kx_train_lane (
   localparam CNT_W = `KX_CNT_W;
   localparam CONF_W = `KX_CONF_W;
   localparam AGE_W = `KX_AGE_W;
+  localparam DOM_W = `KX_DOM_W;
+  localparam TAG_W = `KX_TAG_W;
+  localparam OUTCOMES = WAYS + 2;
+  localparam OUTCOME_W = $clog2(OUTCOMES);
+  localparam [OUTCOME_W-1:0] NO_ALLOC = WAYS;
+  localparam AGE_DOWN_INDEX = WAYS + 1;
+  localparam [OUTCOME_W-1:0] AGE_DOWN = AGE_DOWN_INDEX;
 
   // --------------------------------------------------------------------------
   // Learning
@@ -153,6 +166,10 @@ module kx_train_lane (
     end
   end
 
+  // Lane 1 queries kx_share with the row that lane 0 leaves, and the query
+  // and grant ports are packed per lane, so Verilator sees a loop at vector
+  // granularity. No bit depends on itself.
+  /* verilator lint_off UNOPTFLAT */
   wire [WAYS-1:0] invalid_pick = share_mask & ~learned_valid;
   wire [WAYS-1:0] zero_pick = share_mask & learned_valid & age_zero;
   wire [WAYS-1:0] pick_vector = (|invalid_pick) ? invalid_pick : zero_pick;
@@ -171,6 +188,7 @@ module kx_train_lane (
   end
 
   wire token_used = share_attempt && share_grant;
+  /* verilator lint_on UNOPTFLAT */
 
   assign alloc     = token_used && (|pick_vector);
   assign alloc_way = pick_way;
@@ -180,46 +198,78 @@ module kx_train_lane (
   // --------------------------------------------------------------------------
   // Row after allocation or ageing
   // --------------------------------------------------------------------------
+  // Outcome w is an allocation of way w. Every outcome row is built here, so
+  // that lane 1 can start on each of them before lane 0 has picked.
+  reg [WAYS-1:0] next_valid;
+  reg [WAYS-1:0] next_thread;
+  reg [WAYS*DOM_W-1:0] next_domain;
+  reg [WAYS*TAG_W-1:0] next_tag;
+  reg [WAYS*CNT_W-1:0] next_trip;
+  reg [WAYS*CONF_W-1:0] next_conf;
+  reg [WAYS*AGE_W-1:0] next_age;
+  reg [WAYS-1:0] next_gen;
+  integer row_outcome;
   integer write_way;
 
   always @* begin
-    row_valid_out  = learned_valid;
-    row_thread_out = row_thread_in;
-    row_domain_out = row_domain_in;
-    row_tag_out    = row_tag_in;
-    row_trip_out   = learned_trip;
-    row_conf_out   = learned_conf;
-    row_age_out    = learned_age;
-    row_gen_out    = learned_gen;
-    for (write_way = 0; write_way < WAYS; write_way = write_way + 1) begin
-      if (age_down && share_mask[write_way] && !age_zero[write_way]) begin
-        row_age_out[write_way*AGE_W+:AGE_W] = learned_age[write_way*AGE_W+:AGE_W] - 1'b1;
+    for (row_outcome = 0; row_outcome < OUTCOMES; row_outcome = row_outcome + 1) begin
+      next_valid  = learned_valid;
+      next_thread = row_thread_in;
+      next_domain = row_domain_in;
+      next_tag    = row_tag_in;
+      next_trip   = learned_trip;
+      next_conf   = learned_conf;
+      next_age    = learned_age;
+      next_gen    = learned_gen;
+      for (write_way = 0; write_way < WAYS; write_way = write_way + 1) begin
+        if ((row_outcome == AGE_DOWN_INDEX) && share_mask[write_way] && !age_zero[write_way]) begin
+          next_age[write_way*AGE_W+:AGE_W] = learned_age[write_way*AGE_W+:AGE_W] - 1'b1;
+        end
+        if (row_outcome == write_way) begin
+          next_valid[write_way]               = 1'b1;
+          next_thread[write_way]              = cmt_thread;
+          next_domain[write_way*DOM_W+:DOM_W] = cmt_domain;
+          next_tag[write_way*TAG_W+:TAG_W]    = cmt_tag;
+          next_trip[write_way*CNT_W+:CNT_W]   = {CNT_W{1'b0}};
+          next_conf[write_way*CONF_W+:CONF_W] = {CONF_W{1'b0}};
+          next_age[write_way*AGE_W+:AGE_W]    = `KX_AGE_INIT;
+          next_gen[write_way]                 = ~learned_gen[write_way];
+        end
       end
-    end
-    if (alloc) begin
-      row_valid_out[alloc_way]                       = 1'b1;
-      row_thread_out[alloc_way]                      = cmt_thread;
-      row_domain_out[alloc_way*`KX_DOM_W+:`KX_DOM_W] = cmt_domain;
-      row_tag_out[alloc_way*`KX_TAG_W+:`KX_TAG_W]    = cmt_tag;
-      row_trip_out[alloc_way*CNT_W+:CNT_W]           = {CNT_W{1'b0}};
-      row_conf_out[alloc_way*CONF_W+:CONF_W]         = {CONF_W{1'b0}};
-      row_age_out[alloc_way*AGE_W+:AGE_W]            = `KX_AGE_INIT;
-      row_gen_out[alloc_way]                         = ~learned_gen[alloc_way];
+      alt_valid[row_outcome*WAYS+:WAYS]              = next_valid;
+      alt_thread[row_outcome*WAYS+:WAYS]             = next_thread;
+      alt_domain[row_outcome*WAYS*DOM_W+:WAYS*DOM_W] = next_domain;
+      alt_tag[row_outcome*WAYS*TAG_W+:WAYS*TAG_W]    = next_tag;
+      alt_trip[row_outcome*WAYS*CNT_W+:WAYS*CNT_W]   = next_trip;
+      alt_conf[row_outcome*WAYS*CONF_W+:WAYS*CONF_W] = next_conf;
+      alt_age[row_outcome*WAYS*AGE_W+:WAYS*AGE_W]    = next_age;
+      alt_gen[row_outcome*WAYS+:WAYS]                = next_gen;
     end
   end
+
+  assign outcome        = alloc ? {1'b0, alloc_way} : (age_down ? AGE_DOWN : NO_ALLOC);
+
+  assign row_valid_out  = alt_valid[outcome*WAYS+:WAYS];
+  assign row_thread_out = alt_thread[outcome*WAYS+:WAYS];
+  assign row_domain_out = alt_domain[outcome*WAYS*DOM_W+:WAYS*DOM_W];
+  assign row_tag_out    = alt_tag[outcome*WAYS*TAG_W+:WAYS*TAG_W];
+  assign row_trip_out   = alt_trip[outcome*WAYS*CNT_W+:WAYS*CNT_W];
+  assign row_conf_out   = alt_conf[outcome*WAYS*CONF_W+:WAYS*CONF_W];
+  assign row_age_out    = alt_age[outcome*WAYS*AGE_W+:WAYS*AGE_W];
+  assign row_gen_out    = alt_gen[outcome*WAYS+:WAYS];
 
   // --------------------------------------------------------------------------
   // Results
   // --------------------------------------------------------------------------
-  assign learn_we    = rec_live && !overflow;
-  assign learn_count = overflow ? rec_count : new_count;
-  assign inval       = overflow;
+  assign learn_we       = rec_live && !overflow;
+  assign learn_count    = overflow ? rec_count : new_count;
+  assign inval          = overflow;
 
   // One kill per lane. When an overflow and an allocation of another way meet,
   // the allocation takes the kill, and the inverted generation of the
   // invalidated way keeps its records from writing until a later allocation
   // of that way kills them.
-  assign kill_valid  = alloc || overflow;
-  assign kill_way    = alloc ? alloc_way : rec_way;
+  assign kill_valid     = alloc || overflow;
+  assign kill_way       = alloc ? alloc_way : rec_way;
 
 endmodule
