@@ -102,7 +102,10 @@ flush of the T2 cycle to every row that it writes. For the same reason
 ``t1_rec_dead`` holds the stored dead bit, the kills and flushes of cycle C
 and the T2 kills of the T1 cycle, but never a flush of the T1 or T2 cycle.
 When both lanes write one set, lane 1's row is built on lane 0's T2 row
-(all four ways), and every ``cd_*`` input of lane 1 is taken after lane 0.
+(all four ways), and every candidate input of lane 1 is taken after lane 0.
+To keep this off one serial path, lane 1 is evaluated in parallel for each
+of the six outcomes of lane 0 (allocation into one of the four ways, age
+down, or neither), and lane 0's outcome selects among them.
 
 A quota drop (interface section 9.3) follows the same pattern one step
 later, because the register write completes in cycle ``c`` and the new
@@ -316,11 +319,10 @@ Port                     Width               Dir  Meaning
 ``tr_set``, ``tr_*``     as 4.1              -    Training read ports (T1)
 ``tr_commit``            2                   out  T1 lane holds a commit, whose row
                                                   is written in T2
-``er_valid``             2*WAYS              out  T2 rows after learning and
-``er_thread``            2*WAYS              out  allocation, before the T1 flush
-``er_age``               2*WAYS*AGE_W        out
-``er_mask``              2*WAYS              in   Ways evicted by a drop of the
-                                                  T1 cycle
+``er0_*``, ``er1_*``     (WAYS+2)*WAYS etc.  -    T2 rows of lane 0 and lane 1 for
+                                                  each lane 0 outcome, and their
+                                                  eviction masks (see 4.5)
+``ca_*``                 (WAYS+1)*WAYS       -    Lane 1 candidate queries (see 4.5)
 ``tw_*``                 as 4.1              out  Training row writes (T2)
 ``t2_*``                 as 4.2              out  Count writes and kills (T2)
 ``fl_*``                 as 4.1              in   Flush of the T1 cycle, applied in T2
@@ -351,11 +353,15 @@ Port                     Width               Dir  Meaning
 ``tr_commit``            2                   in   kx_train T1 lanes, whose sets are
 ``tr_set``               2*SET_W             in   left out of ``ev_mask``
 ``ev_mask``              ENTRIES             out  Eviction by a drop of this cycle
-``er_valid``             2*WAYS              in   kx_train T2 rows
-``er_thread``            2*WAYS              in
-``er_age``               2*WAYS*AGE_W        in
-``er_mask``              2*WAYS              out  Eviction by a drop of the previous
-                                                  cycle
+``er0_valid``            (WAYS+2)*WAYS       in   Lane 0 T2 rows, one per lane 0
+``er0_thread``           (WAYS+2)*WAYS       in   outcome (allocate way 0 to 3,
+``er0_age``              (WAYS+2)*WAYS*AGE_W in   age down, neither)
+``er0_mask``             (WAYS+2)*WAYS       out  Eviction of each row by a drop of
+                                                  the previous cycle
+``er1_*``                as ``er0_*``        -    The same for lane 1's rows
+``ca_valid``             (WAYS+1)*WAYS       in   Lane 1 rows after each lane 0
+``ca_owner``             (WAYS+1)*WAYS       in   allocation way, and after none
+``ca_mask``              (WAYS+1)*WAYS       out  Lane 1 candidates for each row
 ``cd_thread``            2                   in   T2 candidate query per lane
 ``cd_valid``             2*WAYS              in   Row valid bits (lane 1: after lane 0)
 ``cd_owner``             2*WAYS              in   Row thread bits
