@@ -355,7 +355,7 @@ Port                     Width               Dir  Meaning
 ``ev_mask``              ENTRIES             out  Eviction by a drop of this cycle
 ``er0_valid``            (WAYS+2)*WAYS       in   Lane 0 T2 rows, one per lane 0
 ``er0_thread``           (WAYS+2)*WAYS       in   outcome (allocate way 0 to 3,
-``er0_age``              (WAYS+2)*WAYS*AGE_W in   age down, neither)
+``er0_age``              6*WAYS*AGE_W        in   age down, neither)
 ``er0_mask``             (WAYS+2)*WAYS       out  Eviction of each row by a drop of
                                                   the previous cycle
 ``er1_*``                as ``er0_*``        -    The same for lane 1's rows
