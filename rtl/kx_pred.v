@@ -390,13 +390,69 @@ module kx_pred #(
   // --------------------------------------------------------------------------
   // Response
   // --------------------------------------------------------------------------
+  // The response has its own copy of the late selects, so that the bump
+  // enables in kx_spec do not load it. Each slot 1 field is tabulated over
+  // the slot 0 main confidence for both values of the slot 0 main
+  // direction, and the main inputs only index the tables.
+  localparam MCONF_VALUES = 1 << MCONF_W;
+
+  reg  [MCONF_VALUES-1:0] low_table;
+  reg  [MCONF_VALUES-1:0] hit1_if_taken;
+  reg  [MCONF_VALUES-1:0] hit1_if_not_taken;
+  reg  [MCONF_VALUES-1:0] ovr1_if_taken;
+  reg  [MCONF_VALUES-1:0] ovr1_if_not_taken;
+  reg  [MCONF_VALUES-1:0] loop1_if_taken;
+  reg  [MCONF_VALUES-1:0] loop1_if_not_taken;
+
+  wire [       SLOTS-1:0] rsp_eligible;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_rsp_eligible
+      assign rsp_eligible[slot] = p2_valid_reg && p2_hit_reg[slot] && p2_confident_reg[slot] &&
+                                  p2_ovr_ok_reg;
+    end
+  endgenerate
+
+  wire slot0_absent = !p2_present_reg[0];
+  wire hit1_base = p2_valid_reg && p2_present_reg[1] && p2_hit_reg[1];
+  wire ovr1_base = rsp_eligible[1] && p2_present_reg[1];
+
+  always @* begin : rsp_tables
+    integer value;
+    reg     ovr0;
+    reg     live1_taken;
+    reg     live1_not_taken;
+
+    for (value = 0; value < MCONF_VALUES; value = value + 1) begin
+      low_table[value]          = ({1'b0, value[MCONF_W-1:0]} < p2_conf_limit_reg);
+      ovr0                      = rsp_eligible[0] && low_table[value];
+      live1_taken               = slot0_absent || (ovr0 && !loop_dir[0]);
+      live1_not_taken           = slot0_absent || !(ovr0 && loop_dir[0]);
+      hit1_if_taken[value]      = hit1_base && live1_taken;
+      hit1_if_not_taken[value]  = hit1_base && live1_not_taken;
+      ovr1_if_taken[value]      = ovr1_base && live1_taken;
+      ovr1_if_not_taken[value]  = ovr1_base && live1_not_taken;
+      loop1_if_taken[value]     = hit1_base && loop_dir[1] && live1_taken;
+      loop1_if_not_taken[value] = hit1_base && loop_dir[1] && live1_not_taken;
+    end
+  end
+
+  wire [MCONF_W-1:0] conf0 = s_main_conf[0+:MCONF_W];
+  wire [MCONF_W-1:0] conf1 = s_main_conf[MCONF_W+:MCONF_W];
+  wire               dir0 = s_main_dir[0];
+  wire               rsp_hit0 = p2_valid_reg && p2_present_reg[0] && p2_hit_reg[0];
+
   // Fields are held at 0 between responses so that no unreset state shows.
-  assign m_rsp_valid    = p2_valid_reg;
-  assign m_rsp_thread   = p2_valid_reg && p2_thread_reg;
-  assign m_rsp_ftq      = {FTQ_PTR_W{p2_valid_reg}} & p2_ftq_reg;
-  assign m_rsp_hit      = {SLOTS{p2_valid_reg}} & live_hit;
-  assign m_rsp_override = {SLOTS{p2_valid_reg}} & live_override;
-  assign m_rsp_loop_dir = {SLOTS{p2_valid_reg}} & live_hit & loop_dir;
+  assign m_rsp_valid = p2_valid_reg;
+  assign m_rsp_thread = p2_valid_reg && p2_thread_reg;
+  assign m_rsp_ftq = {FTQ_PTR_W{p2_valid_reg}} & p2_ftq_reg;
+  assign m_rsp_hit[0] = rsp_hit0;
+  assign m_rsp_hit[1] = dir0 ? hit1_if_taken[conf0] : hit1_if_not_taken[conf0];
+  assign m_rsp_override[0] = p2_present_reg[0] && rsp_eligible[0] && low_table[conf0];
+  assign m_rsp_override[1] = low_table[conf1] &&
+                             (dir0 ? ovr1_if_taken[conf0] : ovr1_if_not_taken[conf0]);
+  assign m_rsp_loop_dir[0] = rsp_hit0 && loop_dir[0];
+  assign m_rsp_loop_dir[1] = dir0 ? loop1_if_taken[conf0] : loop1_if_not_taken[conf0];
 
   // --------------------------------------------------------------------------
   // Record and bump requests

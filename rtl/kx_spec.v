@@ -93,7 +93,6 @@ module kx_spec #(
   localparam DOM_W = `KX_DOM_W;
   localparam POS_W = $clog2(LOG_DEPTH);
   localparam LOG_CNT_W = $clog2(LOG_DEPTH + 1);
-  localparam BANK_CNT_W = $clog2(LOG_BANKS + 1);
 
   // --------------------------------------------------------------------------
   // Record layout
@@ -113,14 +112,24 @@ module kx_spec #(
 
   `include "kx_func.vh"
 
-  function automatic kill_hit;
-    input [ENTRY_W-1:0] entry;
-    input thread;
-    input [DOM_W-1:0] domain;
+  // Same order as kx_point_younger on pointers with an index below
+  // FTQ_DEPTH, the only ones that reach the ports, without the adder of the
+  // linear position.
+  function automatic point_younger;
+    input [FTQ_PTR_W-1:0] ptr_a;
+    input slot_a;
+    input [FTQ_PTR_W-1:0] ptr_b;
+    input slot_b;
+    reg [FTQ_PTR_W-2:0] index_a;
+    reg [FTQ_PTR_W-2:0] index_b;
     begin
-      kill_hit = (t2_kill_valid[0] && (t2_kill_entry[0+:ENTRY_W] == entry)) ||
-                 (t2_kill_valid[1] && (t2_kill_entry[ENTRY_W+:ENTRY_W] == entry)) ||
-                 kx_flush_match(fl_valid, fl_kind, fl_thread, fl_domain, thread, domain);
+      index_a = ptr_a[FTQ_PTR_W-2:0];
+      index_b = ptr_b[FTQ_PTR_W-2:0];
+      if (ptr_a[FTQ_PTR_W-1] == ptr_b[FTQ_PTR_W-1]) begin
+        point_younger = (index_a > index_b) || ((index_a == index_b) && slot_a && !slot_b);
+      end else begin
+        point_younger = (index_a <= index_b);
+      end
     end
   endfunction
 
@@ -150,13 +159,15 @@ module kx_spec #(
   // --------------------------------------------------------------------------
   // Logs
   // --------------------------------------------------------------------------
-  wire [`KX_THREADS*POS_W-1:0] log_tail;
+  wire [`KX_THREADS*POS_W-1:0] log_top;
   wire [`KX_THREADS*2*REC_W-1:0] hd_rec;
   wire [`KX_THREADS*2-1:0] hd_dead;
   wire [`KX_THREADS*LOG_BANKS*REC_W-1:0] grp_rec;
   wire [`KX_THREADS*LOG_BANKS-1:0] grp_dead;
+  wire [`KX_THREADS*LOG_BANKS*(FTQ_PTR_W+1)-1:0] bank_key;
+  wire [`KX_THREADS*LOG_BANKS-1:0] top_bank_hot;
   wire [`KX_THREADS*2-1:0] log_ret;
-  wire [`KX_THREADS*BANK_CNT_W-1:0] pop_num;
+  wire [`KX_THREADS*LOG_BANKS-1:0] pop_mask;
   wire [`KX_THREADS-1:0] fdir_we;
   wire [POS_W-1:0] fdir_pos;
   wire fdir_value;
@@ -194,17 +205,19 @@ module kx_spec #(
           .fl_thread    (fl_thread),
           .fl_domain    (fl_domain),
           .ret_num      (log_ret[log_thread*2+:2]),
-          .pop_num      (pop_num[log_thread*BANK_CNT_W+:BANK_CNT_W]),
+          .pop_mask     (pop_mask[log_thread*LOG_BANKS+:LOG_BANKS]),
           .fdir_we      (fdir_we[log_thread]),
           .fdir_pos     (fdir_pos),
           .fdir_value   (fdir_value),
-          .tail_pos     (log_tail[log_thread*POS_W+:POS_W]),
+          .top_pos      (log_top[log_thread*POS_W+:POS_W]),
           .occ          (log_occ[log_thread*LOG_CNT_W+:LOG_CNT_W]),
           .free         (log_free[log_thread*LOG_CNT_W+:LOG_CNT_W]),
           .hd_rec       (hd_rec[log_thread*2*REC_W+:2*REC_W]),
           .hd_dead      (hd_dead[log_thread*2+:2]),
           .grp_rec      (grp_rec[log_thread*LOG_BANKS*REC_W+:LOG_BANKS*REC_W]),
-          .grp_dead     (grp_dead[log_thread*LOG_BANKS+:LOG_BANKS])
+          .grp_dead     (grp_dead[log_thread*LOG_BANKS+:LOG_BANKS]),
+          .bank_key     (bank_key[log_thread*LOG_BANKS*(FTQ_PTR_W+1)+:LOG_BANKS*(FTQ_PTR_W+1)]),
+          .top_bank_hot (top_bank_hot[log_thread*LOG_BANKS+:LOG_BANKS])
       );
     end
   endgenerate
@@ -225,45 +238,69 @@ module kx_spec #(
     input slot;
     begin
       rec_removed = (rdr_valid && (rdr_thread == thread) &&
-                     kx_point_younger(ftq, slot, rdr_ftq, rdr_slot)) ||
+                     point_younger(ftq, slot, rdr_ftq, rdr_slot)) ||
           (hold_valid[thread] &&
-           kx_point_younger(ftq, slot, hold_ftq[thread*FTQ_PTR_W+:FTQ_PTR_W], hold_slot[thread]));
+           point_younger(ftq, slot, hold_ftq[thread*FTQ_PTR_W+:FTQ_PTR_W], hold_slot[thread]));
     end
   endfunction
+
+  // Both lanes are resolved against the head and head+1 records of both
+  // threads at once, and the commit thread and lane 0 outcome only select.
+  // Candidate c is record c % 2 after the head of thread c / 2.
+  localparam CANDS = 2 * `KX_THREADS;
+
+  reg [          CANDS-1:0] cand_kept;
+  reg [CANDS*`KX_LANES-1:0] cand_match;
+  reg [CANDS*`KX_LANES-1:0] cand_orphan;
+
+  always @* begin : retire_candidates
+    integer cand;
+    integer lane_index;
+    reg [REC_W-1:0] rec;
+    reg [LOG_CNT_W-1:0] occ;
+
+    for (cand = 0; cand < CANDS; cand = cand + 1) begin
+      rec = hd_rec[cand*REC_W+:REC_W];
+      occ = log_occ[(cand/2)*LOG_CNT_W+:LOG_CNT_W];
+      cand_kept[cand] = (occ > {{(LOG_CNT_W - 1) {1'b0}}, cand[0]}) &&
+          !rec_removed(cand / 2 == 1, rec[R_FTQ+:FTQ_PTR_W], rec[R_SLOT]);
+      for (lane_index = 0; lane_index < `KX_LANES; lane_index = lane_index + 1) begin
+        cand_match[lane_index*CANDS+cand] = cmt_valid[lane_index] && cand_kept[cand] &&
+            (rec[R_FTQ+:FTQ_PTR_W] == cmt_ftq[lane_index*FTQ_PTR_W+:FTQ_PTR_W]) &&
+            (rec[R_SLOT] == cmt_slot[lane_index]);
+        cand_orphan[lane_index*CANDS+cand] = cmt_valid[lane_index] && cand_kept[cand] &&
+            !cand_match[lane_index*CANDS+cand] && point_younger(
+          cmt_ftq[lane_index*FTQ_PTR_W+:FTQ_PTR_W],
+          cmt_slot[lane_index],
+          rec[R_FTQ+:FTQ_PTR_W],
+          rec[R_SLOT]
+        );
+      end
+    end
+  end
 
   // Lane 1 looks one record further when lane 0 took the head of its thread.
   wire lane0_thread = cmt_thread[0];
   wire lane1_thread = cmt_thread[1];
-  wire [FTQ_PTR_W-1:0] lane0_ftq = cmt_ftq[0+:FTQ_PTR_W];
-  wire [FTQ_PTR_W-1:0] lane1_ftq = cmt_ftq[FTQ_PTR_W+:FTQ_PTR_W];
-
-  wire [LOG_CNT_W-1:0] lane0_occ = log_occ[lane0_thread*LOG_CNT_W+:LOG_CNT_W];
-  wire [LOG_CNT_W-1:0] lane1_occ = log_occ[lane1_thread*LOG_CNT_W+:LOG_CNT_W];
-  wire [REC_W-1:0] lane0_rec = hd_rec[lane0_thread*2*REC_W+:REC_W];
-  wire lane0_dead = hd_dead[lane0_thread*2];
-
-  wire lane0_avail = cmt_valid[0] && (lane0_occ != {LOG_CNT_W{1'b0}}) && !rec_removed(
-      lane0_thread, lane0_rec[R_FTQ+:FTQ_PTR_W], lane0_rec[R_SLOT]
-  );
-  wire lane0_match = lane0_avail && (lane0_rec[R_FTQ+:FTQ_PTR_W] == lane0_ftq) &&
-                     (lane0_rec[R_SLOT] == cmt_slot[0]);
-  wire lane0_orphan = lane0_avail && !lane0_match && kx_point_younger(
-      lane0_ftq, cmt_slot[0], lane0_rec[R_FTQ+:FTQ_PTR_W], lane0_rec[R_SLOT]
-  );
+  wire [1:0] lane0_cand = {lane0_thread, 1'b0};
+  wire [REC_W-1:0] lane0_rec = hd_rec[lane0_cand*REC_W+:REC_W];
+  wire lane0_dead = hd_dead[lane0_cand];
+  wire [CANDS-1:0] lane0_matches = cand_match[0+:CANDS];
+  wire [CANDS-1:0] lane0_orphans = cand_orphan[0+:CANDS];
+  wire [CANDS-1:0] lane1_matches = cand_match[CANDS+:CANDS];
+  wire [CANDS-1:0] lane1_orphans = cand_orphan[CANDS+:CANDS];
+  wire lane0_match = lane0_matches[lane0_cand];
+  wire lane0_orphan = lane0_orphans[lane0_cand];
   wire lane0_take = lane0_match || lane0_orphan;
 
   wire lane1_after = lane0_take && (lane1_thread == lane0_thread);
-  wire [REC_W-1:0] lane1_rec = hd_rec[(lane1_thread*2+lane1_after)*REC_W+:REC_W];
-  wire lane1_dead = hd_dead[lane1_thread*2+lane1_after];
-  wire lane1_avail = cmt_valid[1] && (lane1_occ > {{(LOG_CNT_W - 1) {1'b0}}, lane1_after}) &&
-                     !rec_removed(
-      lane1_thread, lane1_rec[R_FTQ+:FTQ_PTR_W], lane1_rec[R_SLOT]
-  );
-  wire lane1_match = lane1_avail && (lane1_rec[R_FTQ+:FTQ_PTR_W] == lane1_ftq) &&
-                     (lane1_rec[R_SLOT] == cmt_slot[1]);
-  wire lane1_orphan = lane1_avail && !lane1_match && kx_point_younger(
-      lane1_ftq, cmt_slot[1], lane1_rec[R_FTQ+:FTQ_PTR_W], lane1_rec[R_SLOT]
-  );
+  wire [1:0] lane1_cand = {lane1_thread, lane1_after};
+  wire [REC_W-1:0] lane1_rec = hd_rec[lane1_cand*REC_W+:REC_W];
+  wire lane1_dead = hd_dead[lane1_cand];
+  wire [1:0] lane1_head_cand = {lane1_thread, 1'b0};
+  wire [1:0] lane1_next_cand = {lane1_thread, 1'b1};
+  wire lane1_match = lane1_after ? lane1_matches[lane1_next_cand] : lane1_matches[lane1_head_cand];
+  wire lane1_orphan = lane1_after ? lane1_orphans[lane1_next_cand] : lane1_orphans[lane1_head_cand];
   wire lane1_take = lane1_match || lane1_orphan;
 
   assign log_ret[0+:2] = {1'b0, lane0_take && !lane0_thread} + {1'b0, lane1_take && !lane1_thread};
@@ -359,7 +396,9 @@ module kx_spec #(
       .rdr_taken     (rdr_taken),
       .grp_rec       (grp_rec),
       .grp_dead      (grp_dead),
-      .log_tail      (log_tail),
+      .bank_key      (bank_key),
+      .top_bank_hot  (top_bank_hot),
+      .log_top       (log_top),
       .log_occ       (log_occ),
       .log_ret       (log_ret),
       .ho_valid      ({lane1_match, lane0_match}),
@@ -381,7 +420,7 @@ module kx_spec #(
       .hold_valid    (hold_valid),
       .hold_ftq      (hold_ftq),
       .hold_slot     (hold_slot),
-      .pop_num       (pop_num),
+      .pop_mask      (pop_mask),
       .fdir_we       (fdir_we),
       .fdir_pos      (fdir_pos),
       .fdir_value    (fdir_value),
@@ -398,17 +437,31 @@ module kx_spec #(
   // --------------------------------------------------------------------------
   // Bump qualification
   // --------------------------------------------------------------------------
-  reg [`KX_SLOTS-1:0] bump_we;
+  // The T2 kills are applied at each count, and pq_valid only enters the way
+  // decode, because both arrive late.
   reg [`KX_SLOTS-1:0] bump_fwd;
   reg [`KX_SLOTS-1:0] bump_blocked;
+  reg [`KX_SLOTS-1:0] bump_ready;
+  reg [`KX_SLOTS*SETS-1:0] bump_set_hot;
+  reg [`KX_SLOTS*WAYS-1:0] bump_way_hot;
   integer slot;
   integer rec_index;
+  integer set_index;
+  integer way_index;
 
   always @* begin
     for (slot = 0; slot < `KX_SLOTS; slot = slot + 1) begin
-      bump_we[slot] = pq_valid[slot] && !pq_dead[slot] &&
-          !kill_hit(pq_entry[slot*ENTRY_W+:ENTRY_W], pq_thread, pq_domain) &&
+      bump_ready[slot] = !pq_dead[slot] &&
+          !kx_flush_match(fl_valid, fl_kind, fl_thread, fl_domain, pq_thread, pq_domain) &&
           (pq_gen[slot] == ent_gen[pq_entry[slot*ENTRY_W+:ENTRY_W]]);
+      for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin
+        bump_set_hot[slot*SETS+set_index] =
+            (pq_entry[slot*ENTRY_W+`KX_WAY_W+:SET_W] == set_index[SET_W-1:0]);
+      end
+      for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
+        bump_way_hot[slot*WAYS+way_index] = pq_valid[slot] && bump_ready[slot] &&
+            (pq_entry[slot*ENTRY_W+:`KX_WAY_W] == way_index[`KX_WAY_W-1:0]);
+      end
       bump_fwd[slot] = pq_valid[slot] && !pq_dead[slot] &&
           !entry_kill_hit(pq_entry[slot*ENTRY_W+:ENTRY_W]) &&
           (pq_gen[slot] == ent_gen[pq_entry[slot*ENTRY_W+:ENTRY_W]]);
@@ -433,57 +486,43 @@ module kx_spec #(
   // Count writes
   // --------------------------------------------------------------------------
   // Speculative: allocation reset, correction, undo group, slot 1, slot 0.
-  // Committed: allocation reset, lane 1, lane 0.
+  // Committed: allocation reset, lane 1, lane 0. At most one undo record of
+  // a group writes an entry. The late T2 kill and allocation only gate the
+  // write and force the value at the end.
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : gen_count
-      wire    [ENTRY_W-1:0] entry_id = entry;
-      wire                  alloc_here = alloc_hit(entry_id);
-      reg                   spec_we;
-      reg     [  CNT_W-1:0] spec_value;
-      reg                   commit_we;
-      reg     [  CNT_W-1:0] commit_value;
-      integer               group_index;
+      wire [ENTRY_W-1:0] entry_id = entry;
+      wire alloc_here = alloc_hit(entry_id);
+      wire kill_here = entry_kill_hit(entry_id);
+      wire corr_here = corr_we && (corr_entry == entry_id);
+      wire bump0_here = bump_set_hot[entry/WAYS] && bump_way_hot[entry%WAYS];
+      wire bump1_here = bump_set_hot[SETS+entry/WAYS] && bump_way_hot[WAYS+entry%WAYS];
+      reg undo_here;
+      reg [CNT_W-1:0] undo_here_value;
+      wire rewind_here = corr_here || undo_here;
+      wire [CNT_W-1:0] rewind_value = corr_here ? corr_value : undo_here_value;
+      wire [CNT_W-1:0] bump_value = bump1_here ? pq_new[CNT_W+:CNT_W] : pq_new[0+:CNT_W];
+      wire spec_source = rewind_here || bump1_here || bump0_here;
+      wire [CNT_W-1:0] spec_source_value = rewind_here ? rewind_value : bump_value;
+      wire spec_we = alloc_here || (spec_source && !kill_here);
+      wire [CNT_W-1:0] spec_value = alloc_here ? {CNT_W{1'b0}} : spec_source_value;
+      wire commit0_here = t2_ccnt_we[0] && (t2_ccnt_entry[0+:ENTRY_W] == entry_id);
+      wire commit1_here = t2_ccnt_we[1] && (t2_ccnt_entry[ENTRY_W+:ENTRY_W] == entry_id);
+      wire commit_we = alloc_here || commit0_here || commit1_here;
+      wire    [  CNT_W-1:0] commit_value = alloc_here ? {CNT_W{1'b0}} :
+                                           commit1_here ? t2_ccnt_value[CNT_W+:CNT_W] :
+                                           t2_ccnt_value[0+:CNT_W];
+      integer group_index;
 
       always @* begin
-        spec_we = 1'b0;
-        spec_value = pq_new[0+:CNT_W];
-        if (bump_we[0] && (pq_entry[0+:ENTRY_W] == entry_id)) begin
-          spec_we = 1'b1;
-        end
-        if (bump_we[1] && (pq_entry[ENTRY_W+:ENTRY_W] == entry_id)) begin
-          spec_we = 1'b1;
-          spec_value = pq_new[CNT_W+:CNT_W];
-        end
+        undo_here = 1'b0;
+        undo_here_value = {CNT_W{1'b0}};
         for (group_index = 0; group_index < LOG_BANKS; group_index = group_index + 1) begin
           if (undo_we[group_index] && (undo_entry[group_index*ENTRY_W+:ENTRY_W] == entry_id)) begin
-            spec_we = 1'b1;
-            spec_value = undo_value[group_index*CNT_W+:CNT_W];
+            undo_here = 1'b1;
+            undo_here_value = undo_here_value | undo_value[group_index*CNT_W+:CNT_W];
           end
-        end
-        if (corr_we && (corr_entry == entry_id)) begin
-          spec_we = 1'b1;
-          spec_value = corr_value;
-        end
-        if (alloc_here) begin
-          spec_we = 1'b1;
-          spec_value = {CNT_W{1'b0}};
-        end
-      end
-
-      always @* begin
-        commit_we = 1'b0;
-        commit_value = t2_ccnt_value[0+:CNT_W];
-        if (t2_ccnt_we[0] && (t2_ccnt_entry[0+:ENTRY_W] == entry_id)) begin
-          commit_we = 1'b1;
-        end
-        if (t2_ccnt_we[1] && (t2_ccnt_entry[ENTRY_W+:ENTRY_W] == entry_id)) begin
-          commit_we = 1'b1;
-          commit_value = t2_ccnt_value[CNT_W+:CNT_W];
-        end
-        if (alloc_here) begin
-          commit_we = 1'b1;
-          commit_value = {CNT_W{1'b0}};
         end
       end
 

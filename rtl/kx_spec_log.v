@@ -37,8 +37,8 @@ module kx_spec_log #(
     input wire [                 `KX_DOM_W-1:0] fl_domain,
 
     // Head retire and tail removal
-    input wire [                    1:0] ret_num,
-    input wire [$clog2(LOG_BANKS+1)-1:0] pop_num,
+    input wire [          1:0] ret_num,
+    input wire [LOG_BANKS-1:0] pop_mask,
 
     // Corrected direction
     input wire                         fdir_we,
@@ -46,7 +46,7 @@ module kx_spec_log #(
     input wire                         fdir_value,
 
     // Pointers and occupancy
-    output wire [  $clog2(LOG_DEPTH)-1:0] tail_pos,
+    output wire [  $clog2(LOG_DEPTH)-1:0] top_pos,
     output wire [$clog2(LOG_DEPTH+1)-1:0] occ,
     output wire [$clog2(LOG_DEPTH+1)-1:0] free,
 
@@ -56,7 +56,12 @@ module kx_spec_log #(
 
     // Youngest LOG_BANKS records, youngest first
     output wire [LOG_BANKS*REC_W-1:0] grp_rec,
-    output wire [      LOG_BANKS-1:0] grp_dead
+    output wire [      LOG_BANKS-1:0] grp_dead,
+
+    // FTQ pointer and slot of the same records in bank order, and the bank
+    // of record 0 as a one-hot
+    output wire [LOG_BANKS*($clog2(FTQ_DEPTH)+2)-1:0] bank_key,
+    output wire [                      LOG_BANKS-1:0] top_bank_hot
 );
 
   localparam SET_W = $clog2(SETS);
@@ -66,12 +71,7 @@ module kx_spec_log #(
   localparam DOM_W = `KX_DOM_W;
   localparam POS_W = $clog2(LOG_DEPTH);
   localparam LOG_CNT_W = $clog2(LOG_DEPTH + 1);
-  localparam BANK_W = $clog2(LOG_BANKS);
-  localparam BANK_CNT_W = $clog2(LOG_BANKS + 1);
   localparam ROWS = LOG_DEPTH / LOG_BANKS;
-  localparam ROW_W = POS_W - BANK_W;
-  localparam integer LAST_ROW_INT = ROWS - 1;
-  localparam [ROW_W-1:0] LAST_ROW = LAST_ROW_INT[ROW_W-1:0];
 
   // --------------------------------------------------------------------------
   // Record layout
@@ -93,29 +93,19 @@ module kx_spec_log #(
   // --------------------------------------------------------------------------
   // Position arithmetic modulo LOG_DEPTH
   // --------------------------------------------------------------------------
-  function automatic [POS_W-1:0] pos_add;
+  // Offsets are constants, so every call is a small fixed adder.
+  function automatic [POS_W-1:0] pos_step;
     input [POS_W-1:0] pos;
-    input [POS_W-1:0] delta;
-    reg [POS_W:0] sum;
+    input integer offset;
+    integer sum;
     begin
-      sum = {1'b0, pos} + {1'b0, delta};
-      if (sum >= LOG_DEPTH) begin
+      sum = offset + $signed({{(32 - POS_W) {1'b0}}, pos});
+      if (sum < 0) begin
+        sum = sum + LOG_DEPTH;
+      end else if (sum >= LOG_DEPTH) begin
         sum = sum - LOG_DEPTH;
       end
-      pos_add = sum[POS_W-1:0];
-    end
-  endfunction
-
-  function automatic [POS_W-1:0] pos_sub;
-    input [POS_W-1:0] pos;
-    input [POS_W-1:0] delta;
-    reg [POS_W:0] diff;
-    begin
-      diff = {1'b0, pos} + LOG_DEPTH - {1'b0, delta};
-      if (diff >= LOG_DEPTH) begin
-        diff = diff - LOG_DEPTH;
-      end
-      pos_sub = diff[POS_W-1:0];
+      pos_step = sum[POS_W-1:0];
     end
   endfunction
 
@@ -134,9 +124,15 @@ module kx_spec_log #(
   // --------------------------------------------------------------------------
   reg     [LOG_DEPTH*REC_W-1:0] rec_reg;
   reg     [      LOG_DEPTH-1:0] dead_reg;
-  reg     [          POS_W-1:0] head_reg;
+  reg     [      LOG_DEPTH-1:0] head_hot_reg;
   reg     [          POS_W-1:0] tail_reg;
+  reg     [          POS_W-1:0] top_reg;
   reg     [      LOG_CNT_W-1:0] occ_reg;
+
+  // The LOG_BANKS positions up to top_reg, and the bank of top_reg, as
+  // one-hot copies for the group read
+  reg     [      LOG_DEPTH-1:0] window_reg;
+  reg     [      LOG_BANKS-1:0] top_bank_reg;
 
   // --------------------------------------------------------------------------
   // Incoming records
@@ -165,22 +161,112 @@ module kx_spec_log #(
   // --------------------------------------------------------------------------
   // Pointer update
   // --------------------------------------------------------------------------
-  wire [    POS_W-1:0] app_num = {{(POS_W - 1) {1'b0}}, app_valid[0]} +
-                                 {{(POS_W - 1) {1'b0}}, app_valid[1]};
-  wire [POS_W-1:0] slot1_pos = app_valid[0] ? pos_add(tail_reg, 1) : tail_reg;
-  wire [POS_W-1:0] pop_pos = {{(POS_W - BANK_CNT_W) {1'b0}}, pop_num};
-  wire [POS_W-1:0] ret_pos = {{(POS_W - 2) {1'b0}}, ret_num};
-  wire [LOG_CNT_W-1:0] occ_next = occ_reg + app_num - ret_pos - pop_pos;
+  wire [  POS_W-1:0] slot1_pos = app_valid[0] ? pos_step(tail_reg, 1) : tail_reg;
+
+  // The walk, the appends and the retires all arrive late, so every pointer
+  // and the occupancy are built for each outcome from the registers and the
+  // late signals only select.
+  wire [LOG_BANKS:0] pop_hot;
+
+  assign pop_hot[0] = !pop_mask[0];
+  assign pop_hot[LOG_BANKS] = pop_mask[LOG_BANKS-1];
+
+  genvar pop_index;
+  generate
+    for (pop_index = 1; pop_index < LOG_BANKS; pop_index = pop_index + 1) begin : gen_pop_hot
+      assign pop_hot[pop_index] = pop_mask[pop_index-1] && !pop_mask[pop_index];
+    end
+  endgenerate
+
+  wire [2:0] app_hot = {
+    app_valid[0] && app_valid[1], app_valid[0] ^ app_valid[1], !app_valid[0] && !app_valid[1]
+  };
+  wire ret_one = (ret_num == 2'd1);
+  wire ret_two = (ret_num == 2'd2);
+
+  // The head is kept one-hot, so the head reads need no position decode
+  wire [LOG_DEPTH-1:0] head1_hot = {head_hot_reg[LOG_DEPTH-2:0], head_hot_reg[LOG_DEPTH-1]};
+  wire [LOG_DEPTH-1:0] head2_hot = {
+    head_hot_reg[LOG_DEPTH-3:0], head_hot_reg[LOG_DEPTH-1:LOG_DEPTH-2]
+  };
+
+  // Appends less pops move the tail by shift - LOG_BANKS
+  localparam SHIFTS = LOG_BANKS + 3;
+
+  reg [SHIFTS-1:0] shift_hot;
+
+  always @* begin : shift_decode
+    integer pops;
+    integer apps;
+
+    shift_hot = {SHIFTS{1'b0}};
+    for (pops = 0; pops <= LOG_BANKS; pops = pops + 1) begin
+      for (apps = 0; apps < 3; apps = apps + 1) begin
+        shift_hot[apps-pops+LOG_BANKS] = shift_hot[apps-pops+LOG_BANKS] ||
+                                         (pop_hot[pops] && app_hot[apps]);
+      end
+    end
+  end
+
+  reg [      POS_W-1:0] tail_next;
+  reg [      POS_W-1:0] top_next;
+  reg [3*LOG_CNT_W-1:0] occ_by_ret;
+  reg [  LOG_CNT_W-1:0] occ_delta;
+  reg [  LOG_DEPTH-1:0] window_next;
+  reg [  LOG_BANKS-1:0] top_bank_next;
+
+  always @* begin : pointer_select
+    integer shift;
+    integer rets;
+    integer pos_index;
+    integer bank_index;
+
+    tail_next = {POS_W{1'b0}};
+    top_next = {POS_W{1'b0}};
+    occ_by_ret = {(3 * LOG_CNT_W) {1'b0}};
+    occ_delta = {LOG_CNT_W{1'b0}};
+    window_next = {LOG_DEPTH{1'b0}};
+    top_bank_next = {LOG_BANKS{1'b0}};
+    for (shift = 0; shift < SHIFTS; shift = shift + 1) begin
+      tail_next = tail_next | ({POS_W{shift_hot[shift]}} & pos_step(tail_reg, shift - LOG_BANKS));
+      top_next  = top_next | ({POS_W{shift_hot[shift]}} & pos_step(top_reg, shift - LOG_BANKS));
+      for (rets = 0; rets < 3; rets = rets + 1) begin
+        occ_delta = shift[LOG_CNT_W-1:0] - LOG_BANKS[LOG_CNT_W-1:0] - rets[LOG_CNT_W-1:0];
+        occ_by_ret[rets*LOG_CNT_W+:LOG_CNT_W] = occ_by_ret[rets*LOG_CNT_W+:LOG_CNT_W] |
+                                                 ({LOG_CNT_W{shift_hot[shift]}} &
+                                                  (occ_reg + occ_delta));
+      end
+      for (pos_index = 0; pos_index < LOG_DEPTH; pos_index = pos_index + 1) begin
+        window_next[pos_index] = window_next[pos_index] || (shift_hot[shift] &&
+            window_reg[(pos_index-shift+LOG_BANKS+LOG_DEPTH)%LOG_DEPTH]);
+      end
+      for (bank_index = 0; bank_index < LOG_BANKS; bank_index = bank_index + 1) begin
+        top_bank_next[bank_index] = top_bank_next[bank_index] || (shift_hot[shift] &&
+            top_bank_reg[(bank_index-shift+2*LOG_BANKS)%LOG_BANKS]);
+      end
+    end
+  end
+
+  // The retire is the latest of the three and selects last
+  wire [LOG_CNT_W-1:0] occ_next = ret_two ? occ_by_ret[2*LOG_CNT_W+:LOG_CNT_W] :
+                                  ret_one ? occ_by_ret[LOG_CNT_W+:LOG_CNT_W] :
+                                  occ_by_ret[0+:LOG_CNT_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      head_reg <= {POS_W{1'b0}};
+      head_hot_reg <= {{(LOG_DEPTH - 1) {1'b0}}, 1'b1};
       tail_reg <= {POS_W{1'b0}};
-      occ_reg  <= {LOG_CNT_W{1'b0}};
+      top_reg <= pos_step({POS_W{1'b0}}, -1);
+      occ_reg <= {LOG_CNT_W{1'b0}};
+      window_reg <= {{LOG_BANKS{1'b1}}, {(LOG_DEPTH - LOG_BANKS) {1'b0}}};
+      top_bank_reg <= {1'b1, {(LOG_BANKS - 1) {1'b0}}};
     end else begin
-      head_reg <= pos_add(head_reg, ret_pos);
-      tail_reg <= pos_sub(pos_add(tail_reg, app_num), pop_pos);
-      occ_reg  <= occ_next;
+      window_reg <= window_next;
+      top_bank_reg <= top_bank_next;
+      head_hot_reg <= ret_two ? head2_hot : ret_one ? head1_hot : head_hot_reg;
+      tail_reg <= tail_next;
+      top_reg <= top_next;
+      occ_reg <= occ_next;
     end
   end
 
@@ -218,63 +304,96 @@ module kx_spec_log #(
   // --------------------------------------------------------------------------
   // Head reads
   // --------------------------------------------------------------------------
-  wire [POS_W-1:0] head1_pos = pos_add(head_reg, 1);
-  wire [REC_W-1:0] head0_rec = rec_reg[head_reg*REC_W+:REC_W];
-  wire [REC_W-1:0] head1_rec = rec_reg[head1_pos*REC_W+:REC_W];
+  reg [REC_W-1:0] head0_rec;
+  reg [REC_W-1:0] head1_rec;
+  reg             head0_dead;
+  reg             head1_dead;
+
+  always @* begin : head_read
+    integer pos_index;
+
+    head0_rec  = {REC_W{1'b0}};
+    head1_rec  = {REC_W{1'b0}};
+    head0_dead = 1'b0;
+    head1_dead = 1'b0;
+    for (pos_index = 0; pos_index < LOG_DEPTH; pos_index = pos_index + 1) begin
+      head0_rec  = head0_rec | ({REC_W{head_hot_reg[pos_index]}} & rec_reg[pos_index*REC_W+:REC_W]);
+      head1_rec  = head1_rec | ({REC_W{head1_hot[pos_index]}} & rec_reg[pos_index*REC_W+:REC_W]);
+      head0_dead = head0_dead || (head_hot_reg[pos_index] && dead_reg[pos_index]);
+      head1_dead = head1_dead || (head1_hot[pos_index] && dead_reg[pos_index]);
+    end
+  end
 
   assign hd_rec = {head1_rec, head0_rec};
-  assign hd_dead[0] = dead_reg[head_reg] || kill_hit(
-      head0_rec[R_ENTRY+:ENTRY_W], head0_rec[R_DOM+:DOM_W]
-  );
-  assign hd_dead[1] = dead_reg[head1_pos] || kill_hit(
-      head1_rec[R_ENTRY+:ENTRY_W], head1_rec[R_DOM+:DOM_W]
-  );
+  assign hd_dead[0] = head0_dead || kill_hit(head0_rec[R_ENTRY+:ENTRY_W], head0_rec[R_DOM+:DOM_W]);
+  assign hd_dead[1] = head1_dead || kill_hit(head1_rec[R_ENTRY+:ENTRY_W], head1_rec[R_DOM+:DOM_W]);
 
   // --------------------------------------------------------------------------
   // Banked group read
   // --------------------------------------------------------------------------
   // Position p sits in bank p % LOG_BANKS, row p / LOG_BANKS. Each bank reads
-  // one row, and the banks are rotated so that record 0 is at tail - 1.
-  wire [          POS_W-1:0] top_pos = pos_sub(tail_reg, 1);
-  wire [         BANK_W-1:0] top_bank = top_pos[BANK_W-1:0];
-  wire [          ROW_W-1:0] top_row = top_pos[POS_W-1:BANK_W];
-  wire [          ROW_W-1:0] below_row = (top_row == {ROW_W{1'b0}}) ? LAST_ROW : top_row - 1'b1;
-  wire [LOG_BANKS*REC_W-1:0] bank_rec;
+  // the one row that the window marks, and the banks are rotated so that
+  // record 0 is at tail - 1.
+  reg  [LOG_BANKS*REC_W-1:0] bank_rec;
+  reg  [      LOG_BANKS-1:0] bank_dead_stored;
+  reg  [LOG_BANKS*REC_W-1:0] grp_rec_rotated;
+  reg  [      LOG_BANKS-1:0] grp_dead_rotated;
   wire [      LOG_BANKS-1:0] bank_dead;
+
+  always @* begin : bank_read
+    integer bank_index;
+    integer row_index;
+    integer pos_index;
+
+    bank_rec = {(LOG_BANKS * REC_W) {1'b0}};
+    bank_dead_stored = {LOG_BANKS{1'b0}};
+    for (bank_index = 0; bank_index < LOG_BANKS; bank_index = bank_index + 1) begin
+      for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin
+        pos_index = row_index * LOG_BANKS + bank_index;
+        bank_rec[bank_index*REC_W+:REC_W] = bank_rec[bank_index*REC_W+:REC_W] |
+            ({REC_W{window_reg[pos_index]}} & rec_reg[pos_index*REC_W+:REC_W]);
+        bank_dead_stored[bank_index] = bank_dead_stored[bank_index] ||
+                                       (window_reg[pos_index] && dead_reg[pos_index]);
+      end
+    end
+  end
 
   genvar bank;
   generate
     for (bank = 0; bank < LOG_BANKS; bank = bank + 1) begin : gen_bank
-      wire [BANK_W-1:0] bank_id = bank;
-      wire [ ROW_W-1:0] row;
-      wire [ POS_W-1:0] bank_pos = {row, bank_id};
-      wire [ REC_W-1:0] rec = rec_reg[bank_pos*REC_W+:REC_W];
-
-      if (bank == 0) begin : gen_first
-        assign row = top_row;
-      end else begin : gen_other
-        assign row = (bank_id > top_bank) ? below_row : top_row;
-      end
-
-      assign bank_rec[bank*REC_W+:REC_W] = rec;
-      assign bank_dead[bank] = dead_reg[bank_pos] || kill_hit(
-          rec[R_ENTRY+:ENTRY_W], rec[R_DOM+:DOM_W]
+      assign bank_key[bank*(FTQ_PTR_W+1)+:FTQ_PTR_W+1] = bank_rec[bank*REC_W+R_SLOT+:FTQ_PTR_W+1];
+      assign bank_dead[bank] = bank_dead_stored[bank] || kill_hit(
+          bank_rec[bank*REC_W+R_ENTRY+:ENTRY_W], bank_rec[bank*REC_W+R_DOM+:DOM_W]
       );
     end
-
-    for (bank = 0; bank < LOG_BANKS; bank = bank + 1) begin : gen_group
-      wire [BANK_W-1:0] index = bank;
-      wire [BANK_W-1:0] source = top_bank - index;
-
-      assign grp_rec[bank*REC_W+:REC_W] = bank_rec[source*REC_W+:REC_W];
-      assign grp_dead[bank] = bank_dead[source];
-    end
   endgenerate
+
+  always @* begin : bank_rotate
+    integer rec_index;
+    integer bank_index;
+    integer source;
+
+    grp_rec_rotated  = {(LOG_BANKS * REC_W) {1'b0}};
+    grp_dead_rotated = {LOG_BANKS{1'b0}};
+    for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
+      for (bank_index = 0; bank_index < LOG_BANKS; bank_index = bank_index + 1) begin
+        source = (bank_index - rec_index + LOG_BANKS) % LOG_BANKS;
+        grp_rec_rotated[rec_index*REC_W+:REC_W] = grp_rec_rotated[rec_index*REC_W+:REC_W] |
+            ({REC_W{top_bank_reg[bank_index]}} & bank_rec[source*REC_W+:REC_W]);
+        grp_dead_rotated[rec_index] = grp_dead_rotated[rec_index] ||
+                                      (top_bank_reg[bank_index] && bank_dead[source]);
+      end
+    end
+  end
+
+  assign grp_rec = grp_rec_rotated;
+  assign grp_dead = grp_dead_rotated;
+  assign top_bank_hot = top_bank_reg;
 
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign tail_pos = tail_reg;
+  assign top_pos = top_reg;
   assign occ = occ_reg;
   assign free = LOG_DEPTH[LOG_CNT_W-1:0] - occ_reg;
 

@@ -23,11 +23,13 @@ module kx_spec_rewind #(
     input wire                           rdr_taken,
 
     // Log state of both threads
-    input wire [    `KX_THREADS*LOG_BANKS*REC_W-1:0] grp_rec,
-    input wire [          `KX_THREADS*LOG_BANKS-1:0] grp_dead,
-    input wire [  `KX_THREADS*$clog2(LOG_DEPTH)-1:0] log_tail,
-    input wire [`KX_THREADS*$clog2(LOG_DEPTH+1)-1:0] log_occ,
-    input wire [                  `KX_THREADS*2-1:0] log_ret,
+    input wire [                `KX_THREADS*LOG_BANKS*REC_W-1:0] grp_rec,
+    input wire [                      `KX_THREADS*LOG_BANKS-1:0] grp_dead,
+    input wire [`KX_THREADS*LOG_BANKS*($clog2(FTQ_DEPTH)+2)-1:0] bank_key,
+    input wire [                      `KX_THREADS*LOG_BANKS-1:0] top_bank_hot,
+    input wire [              `KX_THREADS*$clog2(LOG_DEPTH)-1:0] log_top,
+    input wire [            `KX_THREADS*$clog2(LOG_DEPTH+1)-1:0] log_occ,
+    input wire [                              `KX_THREADS*2-1:0] log_ret,
 
     // Records retired this cycle
     input wire [                      `KX_LANES-1:0] ho_valid,
@@ -50,10 +52,10 @@ module kx_spec_rewind #(
     input wire [             SETS*`KX_WAYS-1:0] ent_gen,
 
     // Tail removal and corrected direction
-    output wire [`KX_THREADS*$clog2(LOG_BANKS+1)-1:0] pop_num,
-    output wire [                    `KX_THREADS-1:0] fdir_we,
-    output wire [              $clog2(LOG_DEPTH)-1:0] fdir_pos,
-    output wire                                       fdir_value,
+    output wire [`KX_THREADS*LOG_BANKS-1:0] pop_mask,
+    output wire [          `KX_THREADS-1:0] fdir_we,
+    output wire [    $clog2(LOG_DEPTH)-1:0] fdir_pos,
+    output wire                             fdir_value,
 
     // Count writes
     output wire [                 LOG_BANKS-1:0] undo_we,
@@ -80,7 +82,7 @@ module kx_spec_rewind #(
   localparam DOM_W = `KX_DOM_W;
   localparam POS_W = $clog2(LOG_DEPTH);
   localparam LOG_CNT_W = $clog2(LOG_DEPTH + 1);
-  localparam BANK_CNT_W = $clog2(LOG_BANKS + 1);
+  localparam KEY_W = FTQ_PTR_W + 1;
 
   // --------------------------------------------------------------------------
   // Record layout
@@ -94,8 +96,6 @@ module kx_spec_rewind #(
   localparam R_OLD = R_LOOP + 1;
   localparam R_GEN = R_OLD + CNT_W;
   localparam R_ENTRY = R_GEN + 1;
-  localparam R_SLOT = R_ENTRY + ENTRY_W;
-  localparam R_FTQ = R_SLOT + 1;
 
   `include "kx_func.vh"
 
@@ -110,16 +110,47 @@ module kx_spec_rewind #(
     end
   endfunction
 
-  function automatic [POS_W-1:0] pos_sub;
-    input [POS_W-1:0] pos;
-    input [POS_W-1:0] delta;
-    reg [POS_W:0] diff;
+  // Same order as kx_point_younger on pointers with an index below
+  // FTQ_DEPTH, the only ones that reach the ports, without the adder of the
+  // linear position.
+  function automatic point_younger;
+    input [FTQ_PTR_W-1:0] ptr_a;
+    input slot_a;
+    input [FTQ_PTR_W-1:0] ptr_b;
+    input slot_b;
+    reg [FTQ_PTR_W-2:0] index_a;
+    reg [FTQ_PTR_W-2:0] index_b;
     begin
-      diff = {1'b0, pos} + LOG_DEPTH - {1'b0, delta};
-      if (diff >= LOG_DEPTH) begin
-        diff = diff - LOG_DEPTH;
+      index_a = ptr_a[FTQ_PTR_W-2:0];
+      index_b = ptr_b[FTQ_PTR_W-2:0];
+      if (ptr_a[FTQ_PTR_W-1] == ptr_b[FTQ_PTR_W-1]) begin
+        point_younger = (index_a > index_b) || ((index_a == index_b) && slot_a && !slot_b);
+      end else begin
+        point_younger = (index_a <= index_b);
       end
-      pos_sub = diff[POS_W-1:0];
+    end
+  endfunction
+
+  function automatic flush_hit;
+    input thread;
+    input [DOM_W-1:0] domain;
+    begin
+      flush_hit = kx_flush_match(fl_valid, fl_kind, fl_thread, fl_domain, thread, domain);
+    end
+  endfunction
+
+  function automatic [POS_W-1:0] pos_step;
+    input [POS_W-1:0] pos;
+    input integer offset;
+    integer sum;
+    begin
+      sum = offset + $signed({{(32 - POS_W) {1'b0}}, pos});
+      if (sum < 0) begin
+        sum = sum + LOG_DEPTH;
+      end else if (sum >= LOG_DEPTH) begin
+        sum = sum - LOG_DEPTH;
+      end
+      pos_step = sum[POS_W-1:0];
     end
   endfunction
 
@@ -180,7 +211,7 @@ module kx_spec_rewind #(
         end else if ((rdr_ftq == rdr_ftq_reg[thread*FTQ_PTR_W+:FTQ_PTR_W]) &&
                      (rdr_slot == rdr_slot_reg[thread])) begin
           take_equal[thread] = 1'b1;
-        end else if (!kx_point_younger(
+        end else if (!point_younger(
                 rdr_ftq, rdr_slot, rdr_ftq_reg[thread*FTQ_PTR_W+:FTQ_PTR_W], rdr_slot_reg[thread]
             )) begin
           take_new[thread] = 1'b1;
@@ -201,55 +232,113 @@ module kx_spec_rewind #(
   wire walk_active = run_reg && read_reg;
   wire [LOG_BANKS*REC_W-1:0] walk_rec = grp_rec[run_thread*LOG_BANKS*REC_W+:LOG_BANKS*REC_W];
   wire [LOG_BANKS-1:0] walk_dead = grp_dead[run_thread*LOG_BANKS+:LOG_BANKS];
-  wire [POS_W-1:0] walk_tail = log_tail[run_thread*POS_W+:POS_W];
-  wire [FTQ_PTR_W-1:0] walk_ftq = rdr_ftq_reg[run_thread*FTQ_PTR_W+:FTQ_PTR_W];
-  wire walk_slot = rdr_slot_reg[run_thread];
+  wire [POS_W-1:0] walk_top = log_top[run_thread*POS_W+:POS_W];
+  wire [LOG_CNT_W-1:0] walk_occ = log_occ[run_thread*LOG_CNT_W+:LOG_CNT_W];
+  wire [1:0] walk_ret = log_ret[run_thread*2+:2];
 
-  // Records retired this cycle are left to the commit, so the walk limit
-  // excludes them and the walk never removes a record that the head frees.
-  wire [LOG_CNT_W-1:0] walk_limit = log_occ[run_thread*LOG_CNT_W+:LOG_CNT_W] -
-                                    {{(LOG_CNT_W - 2) {1'b0}}, log_ret[run_thread*2+:2]};
+  // The walk is bounded by the registered occupancy. A record that the head
+  // retires in this cycle is never younger than the held point, so the pops
+  // are the same as with the retire taken out, and the retire only selects
+  // whether the stop record still exists.
+  // Order compares run on the records of both threads in bank order, ahead
+  // of the thread select and the bank rotation, which then move only the
+  // compare results.
+  reg [`KX_THREADS*LOG_BANKS-1:0] key_younger;
+  reg [`KX_THREADS*LOG_BANKS-1:0] key_point;
 
-  reg [LOG_BANKS-1:0] walk_pop;
-  reg [BANK_CNT_W-1:0] walk_pop_num;
-  reg walk_chain;
-  reg [REC_W-1:0] stop_rec;
-  reg stop_dead;
+  always @* begin : key_compare
+    integer thread;
+    integer bank;
+    reg [KEY_W-1:0] key;
 
-  always @* begin : walk_compare
-    integer rec_index;
-
-    walk_chain = 1'b1;
-    walk_pop_num = {BANK_CNT_W{1'b0}};
-    stop_rec = walk_rec[0+:REC_W];
-    stop_dead = walk_dead[0];
-    for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
-      walk_pop[rec_index] = walk_chain && (rec_index < walk_limit) && kx_point_younger(
-        walk_rec[rec_index*REC_W+R_FTQ+:FTQ_PTR_W],
-        walk_rec[rec_index*REC_W+R_SLOT],
-        walk_ftq,
-        walk_slot
-      );
-      if (walk_chain && !walk_pop[rec_index]) begin
-        stop_rec  = walk_rec[rec_index*REC_W+:REC_W];
-        stop_dead = walk_dead[rec_index];
+    for (thread = 0; thread < `KX_THREADS; thread = thread + 1) begin
+      for (bank = 0; bank < LOG_BANKS; bank = bank + 1) begin
+        key = bank_key[(thread*LOG_BANKS+bank)*KEY_W+:KEY_W];
+        key_younger[thread*LOG_BANKS+bank] = point_younger(
+            key[KEY_W-1:1], key[0], rdr_ftq_reg[thread*FTQ_PTR_W+:FTQ_PTR_W], rdr_slot_reg[thread]);
+        key_point[thread*LOG_BANKS+bank] = (key == {
+          rdr_ftq_reg[thread*FTQ_PTR_W+:FTQ_PTR_W], rdr_slot_reg[thread]
+        });
       end
-      walk_chain   = walk_pop[rec_index];
-      walk_pop_num = walk_pop_num + {{(BANK_CNT_W - 1) {1'b0}}, walk_pop[rec_index]};
     end
   end
 
-  wire [LOG_CNT_W-1:0] walk_pop_wide = {{(LOG_CNT_W - BANK_CNT_W) {1'b0}}, walk_pop_num};
-  wire walk_full = walk_pop_num == LOG_BANKS[BANK_CNT_W-1:0];
-  wire walk_done = !walk_full || (walk_limit == LOG_BANKS[LOG_CNT_W-1:0]);
-  wire walk_found = !walk_full && (walk_pop_wide < walk_limit);
-  wire walk_point = walk_active && walk_found && !take_new[run_thread] &&
-                    (stop_rec[R_FTQ+:FTQ_PTR_W] == walk_ftq) && (stop_rec[R_SLOT] == walk_slot);
-  wire [POS_W-1:0] walk_point_pos = pos_sub(walk_tail, walk_pop_wide[POS_W-1:0] + 1'b1);
+  wire [LOG_BANKS-1:0] walk_bank_hot = top_bank_hot[run_thread*LOG_BANKS+:LOG_BANKS];
+  wire [LOG_BANKS-1:0] bank_younger = key_younger[run_thread*LOG_BANKS+:LOG_BANKS];
+  wire [LOG_BANKS-1:0] bank_point = key_point[run_thread*LOG_BANKS+:LOG_BANKS];
+  reg  [LOG_BANKS-1:0] rec_younger;
+  reg  [LOG_BANKS-1:0] stop_point;
 
-  assign pop_num = walk_active ?
-      (run_thread ? {walk_pop_num, {BANK_CNT_W{1'b0}}} : {{BANK_CNT_W{1'b0}}, walk_pop_num}) :
-      {(`KX_THREADS * BANK_CNT_W) {1'b0}};
+  always @* begin : key_rotate
+    integer rec_index;
+    integer bank_index;
+
+    rec_younger = {LOG_BANKS{1'b0}};
+    stop_point  = {LOG_BANKS{1'b0}};
+    for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
+      for (bank_index = 0; bank_index < LOG_BANKS; bank_index = bank_index + 1) begin
+        rec_younger[rec_index] = rec_younger[rec_index] || (walk_bank_hot[bank_index] &&
+            bank_younger[(bank_index-rec_index+LOG_BANKS)%LOG_BANKS]);
+        stop_point[rec_index] = stop_point[rec_index] || (walk_bank_hot[bank_index] &&
+            bank_point[(bank_index-rec_index+LOG_BANKS)%LOG_BANKS]);
+      end
+    end
+  end
+
+  reg [LOG_BANKS-1:0] walk_pop;
+  reg [LOG_BANKS-1:0] stop_at;
+  reg [3*LOG_BANKS-1:0] stop_kept;
+  reg walk_chain;
+  reg [REC_W-1:0] stop_rec;
+  reg stop_dead;
+  reg [POS_W-1:0] stop_pos;
+
+  always @* begin : walk_compare
+    integer rec_index;
+    integer retired;
+
+    walk_chain = 1'b1;
+    stop_rec   = {REC_W{1'b0}};
+    stop_dead  = 1'b0;
+    stop_pos   = {POS_W{1'b0}};
+    for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
+      walk_pop[rec_index] = walk_chain && (rec_index < walk_occ) && rec_younger[rec_index];
+      stop_at[rec_index]  = walk_chain && !walk_pop[rec_index];
+      for (retired = 0; retired < 3; retired = retired + 1) begin
+        stop_kept[retired*LOG_BANKS+rec_index] = (rec_index + retired < walk_occ);
+      end
+      if (stop_at[rec_index]) begin
+        stop_rec  = walk_rec[rec_index*REC_W+:REC_W];
+        stop_dead = walk_dead[rec_index];
+        stop_pos  = pos_step(walk_top, -rec_index);
+      end
+      walk_chain = walk_pop[rec_index];
+    end
+  end
+
+  // Point found and not retired in this cycle, per retire count
+
+  wire [2:0] point_by_ret;
+  wire [2:0] last_by_ret;
+
+  genvar retired_count;
+  generate
+    for (retired_count = 0; retired_count < 3; retired_count = retired_count + 1) begin : gen_ret
+      wire [LOG_BANKS-1:0] kept = stop_kept[retired_count*LOG_BANKS+:LOG_BANKS];
+
+      assign point_by_ret[retired_count] = |(stop_at & kept & stop_point);
+      assign last_by_ret[retired_count]  = (walk_occ == LOG_BANKS + retired_count);
+    end
+  endgenerate
+
+  wire walk_full = walk_pop[LOG_BANKS-1];
+  wire walk_done = !walk_full || last_by_ret[walk_ret];
+  wire walk_point = walk_active && !take_new[run_thread] && point_by_ret[walk_ret];
+  wire [POS_W-1:0] walk_point_pos = stop_pos;
+
+  assign pop_mask = walk_active ?
+      (run_thread ? {walk_pop, {LOG_BANKS{1'b0}}} : {{LOG_BANKS{1'b0}}, walk_pop}) :
+      {(`KX_THREADS * LOG_BANKS) {1'b0}};
 
   // --------------------------------------------------------------------------
   // Finish
@@ -259,8 +348,11 @@ module kx_spec_rewind #(
   wire finish_now = run_reg && !read_reg && !merge_now;
   wire [ENTRY_W-1:0] fin_entry = point_entry_reg[run_thread*ENTRY_W+:ENTRY_W];
   wire [CNT_W-1:0] fin_old = point_old_reg[run_thread*CNT_W+:CNT_W];
-  wire fin_live = point_has_reg[run_thread] && !point_dead_reg[run_thread] && !kill_hit(
-      fin_entry, run_thread, point_domain_reg[run_thread*DOM_W+:DOM_W]
+  // The T2 kills of this cycle are left out of the correction and undo
+  // enables, because they arrive late. kx_spec drops every count write to a
+  // killed entry at the count itself.
+  wire fin_live = point_has_reg[run_thread] && !point_dead_reg[run_thread] && !flush_hit(
+      run_thread, point_domain_reg[run_thread*DOM_W+:DOM_W]
   ) && (point_gen_reg[run_thread] == ent_gen[fin_entry]);
   wire fin_correct = finish_now && rdr_misp_reg[run_thread];
 
@@ -412,7 +504,8 @@ module kx_spec_rewind #(
   // Undo writes
   // --------------------------------------------------------------------------
   // Among the live records of one entry in a group, the oldest (highest
-  // index) writes.
+  // index) writes. A T2 kill hits every record of its entry, so it never
+  // changes which record of another entry writes.
   reg [LOG_BANKS-1:0] grp_live;
   reg [LOG_BANKS-1:0] grp_win;
 
@@ -421,11 +514,9 @@ module kx_spec_rewind #(
     integer older;
 
     for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
-      grp_live[rec_index] = grp_valid_reg[rec_index] && !grp_dead_reg[rec_index] && !kill_hit(
-        grp_entry_reg[rec_index*ENTRY_W+:ENTRY_W],
-        run_thread,
-        grp_domain_reg[rec_index*DOM_W+:DOM_W]
-      ) && (grp_gen_reg[rec_index] == ent_gen[grp_entry_reg[rec_index*ENTRY_W+:ENTRY_W]]);
+      grp_live[rec_index] = grp_valid_reg[rec_index] && !grp_dead_reg[rec_index] &&
+          !flush_hit(run_thread, grp_domain_reg[rec_index*DOM_W+:DOM_W]) &&
+          (grp_gen_reg[rec_index] == ent_gen[grp_entry_reg[rec_index*ENTRY_W+:ENTRY_W]]);
     end
     for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
       grp_win[rec_index] = grp_live[rec_index];

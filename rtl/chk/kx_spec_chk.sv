@@ -21,25 +21,32 @@ module kx_spec_chk #(
     input logic [SETS*`KX_WAYS*`KX_CNT_W-1:0] commit_reg,
 
     // Log state, thread 0 and thread 1
-    input logic [$clog2(LOG_DEPTH)-1:0] head0,
+    input logic [LOG_DEPTH-1:0] head_hot0,
+    input logic [$clog2(LOG_DEPTH)-1:0] top0,
+    input logic [LOG_DEPTH-1:0] window0,
+    input logic [LOG_BANKS-1:0] top_bank0,
     input logic [$clog2(LOG_DEPTH)-1:0] tail0,
     input logic [$clog2(LOG_DEPTH+1)-1:0] occ0,
     input logic [LOG_DEPTH*REC_W-1:0] rec0,
     input logic [LOG_DEPTH-1:0] dead0,
     input logic [`KX_SLOTS-1:0] app0,
     input logic [1:0] ret0,
-    input logic [$clog2(LOG_BANKS+1)-1:0] pop0,
-    input logic [$clog2(LOG_DEPTH)-1:0] head1,
+    input logic [LOG_BANKS-1:0] pop_mask0,
+    input logic [LOG_DEPTH-1:0] head_hot1,
+    input logic [$clog2(LOG_DEPTH)-1:0] top1,
+    input logic [LOG_DEPTH-1:0] window1,
+    input logic [LOG_BANKS-1:0] top_bank1,
     input logic [$clog2(LOG_DEPTH)-1:0] tail1,
     input logic [$clog2(LOG_DEPTH+1)-1:0] occ1,
     input logic [LOG_DEPTH*REC_W-1:0] rec1,
     input logic [LOG_DEPTH-1:0] dead1,
     input logic [`KX_SLOTS-1:0] app1,
     input logic [1:0] ret1,
-    input logic [$clog2(LOG_BANKS+1)-1:0] pop1,
+    input logic [LOG_BANKS-1:0] pop_mask1,
 
     // Rewind
     input logic rdr_valid,
+    input logic [$clog2(FTQ_DEPTH):0] rdr_ftq,
     input logic rewind_busy,
     input logic run,
     input logic run_thread,
@@ -50,6 +57,10 @@ module kx_spec_chk #(
     input logic [`KX_THREADS-1:0] point_slot,
 
     // Commit pipeline and kills
+    input logic [`KX_LANES-1:0] cmt_valid,
+    input logic [`KX_LANES*($clog2(FTQ_DEPTH)+1)-1:0] cmt_ftq,
+    input logic [`KX_SLOTS-1:0] pq_valid,
+    input logic [$clog2(FTQ_DEPTH):0] pq_ftq,
     input logic [`KX_LANES-1:0] t1_retire,
     input logic [`KX_LANES-1:0] t2_ccnt_we,
     input logic [`KX_LANES*($clog2(SETS)+2)-1:0] t2_ccnt_entry,
@@ -104,9 +115,42 @@ module kx_spec_chk #(
   // --------------------------------------------------------------------------
   logic [LOG_CNT_W-1:0] app_num0;
   logic [LOG_CNT_W-1:0] app_num1;
+  logic [LOG_CNT_W-1:0] pop0;
+  logic [LOG_CNT_W-1:0] pop1;
 
   assign app_num0 = LOG_CNT_W'(app0[0]) + LOG_CNT_W'(app0[1]);
   assign app_num1 = LOG_CNT_W'(app1[0]) + LOG_CNT_W'(app1[1]);
+  assign pop0 = LOG_CNT_W'($countones(pop_mask0));
+  assign pop1 = LOG_CNT_W'($countones(pop_mask1));
+
+  // The walk pops a run of records from the tail
+  assert_pop_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((pop_mask0 & (pop_mask0 + 1'b1)) == '0) && ((pop_mask1 & (pop_mask1 + 1'b1)) == '0));
+
+  // Head position from its one-hot register
+  logic [POS_W-1:0] head0;
+  logic [POS_W-1:0] head1;
+
+  always_comb begin
+    head0 = '0;
+    head1 = '0;
+    for (int index = 0; index < LOG_DEPTH; index++) begin
+      if (head_hot0[index]) head0 = POS_W'(index);
+      if (head_hot1[index]) head1 = POS_W'(index);
+    end
+  end
+
+  assert_head_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(head_hot0) && $onehot(head_hot1));
+
+  // Precomputed neighbour of the tail
+  assert_pointer_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) (pos_step(
+      top0, 1
+  ) == tail0) && (pos_step(
+      top1, 1
+  ) == tail1));
 
   assert_occ_range :
   assert property (@(posedge clk) disable iff (!rst_n) (occ0 <= LOG_DEPTH) && (occ1 <= LOG_DEPTH));
@@ -125,6 +169,42 @@ module kx_spec_chk #(
   assert_retire_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n)
       (int'(ret0) + int'(pop0) <= int'(occ0)) && (int'(ret1) + int'(pop1) <= int'(occ1)));
+
+  function automatic logic [LOG_DEPTH-1:0] window_of(input logic [POS_W-1:0] top);
+    logic [LOG_DEPTH-1:0] window;
+    window = '0;
+    for (int index = 0; index < LOG_BANKS; index++) begin
+      window[pos_step(top, LOG_DEPTH-index)] = 1'b1;
+    end
+    return window;
+  endfunction
+
+  assert_window_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) (window0 == window_of(
+      top0
+  )) && (window1 == window_of(
+      top1
+  )) && (top_bank0 == LOG_BANKS'(1) << (int'(top0) % LOG_BANKS)) &&
+      (top_bank1 == LOG_BANKS'(1) << (int'(top1) % LOG_BANKS)));
+
+  // The order compares of kx_spec take every FTQ index below FTQ_DEPTH.
+  // The wrap bit may take either value.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic index_ok(input logic [FTQ_PTR_W-1:0] ptr);
+    return int'(ptr[FTQ_PTR_W-2:0]) < FTQ_DEPTH;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assert_ftq_index :
+  assert property (@(posedge clk) disable iff (!rst_n) (!rdr_valid || index_ok(
+      rdr_ftq
+  )) && (!(|pq_valid) || index_ok(
+      pq_ftq
+  )) && (!cmt_valid[0] || index_ok(
+      cmt_ftq[0+:FTQ_PTR_W]
+  )) && (!cmt_valid[1] || index_ok(
+      cmt_ftq[FTQ_PTR_W+:FTQ_PTR_W]
+  )));
 
   assert_no_append_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -307,23 +387,34 @@ bind kx_top kx_spec_chk #(
     .ent_gen       (u_spec.ent_gen),
     .spec_reg      (u_spec.spec_reg),
     .commit_reg    (u_spec.commit_reg),
-    .head0         (u_spec.gen_log[0].u_log.head_reg),
+    .head_hot0     (u_spec.gen_log[0].u_log.head_hot_reg),
     .tail0         (u_spec.gen_log[0].u_log.tail_reg),
     .occ0          (u_spec.gen_log[0].u_log.occ_reg),
     .rec0          (u_spec.gen_log[0].u_log.rec_reg),
     .dead0         (u_spec.gen_log[0].u_log.dead_reg),
     .app0          (u_spec.gen_log[0].u_log.app_valid),
     .ret0          (u_spec.gen_log[0].u_log.ret_num),
-    .pop0          (u_spec.gen_log[0].u_log.pop_num),
-    .head1         (u_spec.gen_log[1].u_log.head_reg),
+    .top0          (u_spec.gen_log[0].u_log.top_reg),
+    .window0       (u_spec.gen_log[0].u_log.window_reg),
+    .top_bank0     (u_spec.gen_log[0].u_log.top_bank_reg),
+    .pop_mask0     (u_spec.gen_log[0].u_log.pop_mask),
+    .head_hot1     (u_spec.gen_log[1].u_log.head_hot_reg),
     .tail1         (u_spec.gen_log[1].u_log.tail_reg),
     .occ1          (u_spec.gen_log[1].u_log.occ_reg),
     .rec1          (u_spec.gen_log[1].u_log.rec_reg),
     .dead1         (u_spec.gen_log[1].u_log.dead_reg),
     .app1          (u_spec.gen_log[1].u_log.app_valid),
     .ret1          (u_spec.gen_log[1].u_log.ret_num),
-    .pop1          (u_spec.gen_log[1].u_log.pop_num),
+    .top1          (u_spec.gen_log[1].u_log.top_reg),
+    .window1       (u_spec.gen_log[1].u_log.window_reg),
+    .top_bank1     (u_spec.gen_log[1].u_log.top_bank_reg),
+    .pop_mask1     (u_spec.gen_log[1].u_log.pop_mask),
     .rdr_valid     (u_spec.rdr_valid),
+    .rdr_ftq       (u_spec.rdr_ftq),
+    .cmt_valid     (u_spec.cmt_valid),
+    .cmt_ftq       (u_spec.cmt_ftq),
+    .pq_valid      (u_spec.pq_valid),
+    .pq_ftq        (u_spec.pq_ftq),
     .rewind_busy   (u_spec.rewind_busy),
     .run           (u_spec.u_rewind.run_reg),
     .run_thread    (u_spec.u_rewind.run_thread_reg),
