@@ -159,7 +159,7 @@ Port                          Width  Dir     Description
 ``s_apb_pstrb``               4      in      Write byte strobes
 ``s_apb_pprot``               3      in      Protection type, ignored
 ``s_apb_prdata``              32     out     Read data
-``s_apb_pready``              1      out     Ready, always high
+``s_apb_pready``              1      out     Ready, low only in a debug read (11.4)
 ``s_apb_pslverr``             1      out     Error on an unmapped address
 ============================  =====  ======  =========================================
 
@@ -191,6 +191,12 @@ when ``(pos(a) - pos(b)) mod 96`` lies between 1 and 48 inclusive. A point
 ``(a, sa)`` is younger than ``(b, sb)`` when ``a`` is younger than ``b``, or
 when ``a == b``, ``sa == 1`` and ``sb == 0``. Each thread has its own pointer
 sequence. When both commit lanes carry the same thread, lane 1 is the younger.
+
+The rule compares positions modulo 96, so it orders two pointers correctly
+only when they lie within 48 positions of each other. Every pointer that a
+redirect or a record carries lies within 48 positions before the youngest
+request of its thread accepted so far (section 6.3), and the order of two
+redirect points follows from their distances back from that request.
 
 4.3 Entry
 ---------
@@ -310,7 +316,9 @@ recorded. Requests of the other thread are not affected.
 * from the cycle after a redirect is accepted until its rewind and every
   pending rewind have completed (section 6.5),
 * when the log of ``s_req_thread`` has fewer than two free records beyond
-  those reserved by requests of that thread still in P1 and P2.
+  those reserved by requests of that thread still in P1 and P2,
+* while a debug read has waited longer than ``DBG_WAIT`` cycles, until it
+  completes (section 11.4).
 
 Ready may depend combinationally on ``s_req_thread``. The last term never
 holds for a thread with at most 47 blocks in flight, where a block is in
@@ -361,13 +369,17 @@ of ``t``. Its effect is complete in its acceptance cycle:
 
 To squash a whole block, the front end names the last slot of the block
 before it. The redirect must name a block whose response was delivered in an
-earlier cycle. That block may have committed already. In particular, the
+earlier cycle. That block may have committed already, and every block of
+``t`` in flight must lie 0 to 48 positions after it. In particular, the
 block immediately older than the oldest block in flight squashes every record
 of the thread.
 
-A second redirect of the same thread while the first is still rewinding is
-applied in the same way. A point younger than the first point removes
-nothing, and an equal point applies its own correction.
+A second redirect of the same thread, also while the first is still
+rewinding or waiting, is applied in the same way to the records that the
+first left. Its point can be older than the first point, for example when an
+older block of the thread takes an exception after a younger one
+mispredicted, and it then removes the remaining younger records. An equal
+point applies its own correction, and a younger point removes nothing.
 
 6.4 Correction and commit
 -------------------------
@@ -521,49 +533,45 @@ With ``n(x)`` the number of valid ways of the set held by thread ``x`` and
 
 An allocation therefore never raises a thread above its quota. A change of
 ``QUOTA`` or ``CTRL.ACTIVE`` applies to the attempts accepted after it, and a
-change that lowers a quota evicts at once (section 9.3), so no thread exceeds
-its quota at any transaction boundary.
+change that lowers a quota flushes the thread (section 9.3), so no thread
+exceeds its quota at any transaction boundary.
 
 9.3 Mode changes
 ----------------
 
-A write to ``CTRL`` or ``QUOTA`` that completes in cycle ``c`` is applied
-after every transaction accepted up to and including cycle ``c`` and before
-those of cycle ``c + 1``. The effective quotas before and after the write are
-compared, and two steps follow in order on the entries as the transactions of
-cycle ``c`` leave them:
+A write to ``CTRL`` or ``QUOTA`` that completes in cycle ``c`` compares the
+effective quotas and the ``ACTIVE`` bits before and after it. It flushes
+every thread ``t`` for which either holds:
 
-1. Every thread whose ``CTRL.ACTIVE`` bit the write clears is flushed as by a
-   flush of kind thread for that thread (section 8).
-2. Every thread ``t`` whose effective quota the write lowers to ``q`` is
-   brought within it in every set. In a set where ``t`` holds ``n > q``
-   valid ways, the ``n - q`` ways of ``t`` with the lowest age are
-   invalidated, ties going to the lowest way number, and their generations
-   are inverted.
+* the write clears ``CTRL.ACTIVE[t]``,
+* the write lowers the effective quota of ``t``, because it sets the other
+  thread active or lowers ``QUOTA.Qt`` below the effective quota.
 
-An eviction of step 2 leaves ages, counts and records unchanged. The records
-of an evicted entry are not marked dead, but they are no longer live because
-the generation changed, and the next allocation of the way kills them.
+The flush of thread ``t`` is exactly a flush of kind thread for ``t``
+(section 8), and one write can flush both threads. It is applied after
+every transaction accepted up to and including cycle ``c``, as if it were a
+flush accepted in cycle ``c + 1`` (section 10). A write that clears no
+``ACTIVE`` bit and lowers no effective quota flushes nothing, and a raised
+quota takes effect through later allocations only.
 
-A commit accepted in or before cycle ``c`` attempts its allocation with the
-quotas that it captured at acceptance. When that allocation takes a way above
-the new quota, step 2 counts the new entry like any other and may evict it
-(its age is 3, so ways of lower age go first). A prediction accepted in or
-before cycle ``c`` responds as it would without the write, and its record is
-not live after the eviction. A write that clears no ``ACTIVE`` bit and lowers
-no effective quota evicts nothing, and a raised quota takes effect through
-later allocations only.
+Work in flight is completed against the flush by the rules of section 8. A
+commit accepted in or before cycle ``c`` trains and allocates with the
+quotas that it captured at acceptance, and the flush then invalidates its
+allocation when the allocation belongs to the flushed thread. A prediction
+accepted in or before cycle ``c`` responds as it would without the write,
+and its record is dead after the flush.
 
 10 Transaction order
 ====================
 
 Every transaction takes effect in the order of its acceptance cycle. Within
 one cycle the order is flush, prediction, redirect, commit lane 0, commit
-lane 1, and then a register write that completes in the cycle, followed by
-the flush and eviction that the write causes (section 9.3). Each
-transaction sees the complete effect of every earlier one and none of a later
-one. The cases in which two transactions of one cycle meet on one resource
-are listed below.
+lane 1, and then a register write that completes in the cycle. The flush of
+a mode change (section 9.3) written in cycle ``c`` is applied together with
+the flush port of cycle ``c + 1``, ahead of every other transaction of that
+cycle, and the two flushes commute. Each transaction sees the complete
+effect of every earlier one and none of a later one. The cases in which two
+transactions of one cycle meet on one resource are listed below.
 
 ==================================  ================================================
 Meeting                             Outcome
@@ -588,14 +596,16 @@ Register write and any transaction  The write applies from the next cycle's
                                     transactions
 Quota drop and commit               A commit accepted in or before the write's
                                     cycle trains and allocates with its captured
-                                    quotas first, and the eviction then counts
-                                    its allocation
+                                    quotas first, and the flush then invalidates
+                                    its allocation when the thread matches
 Quota drop and prediction           A prediction accepted in or before the
-                                    write's cycle sees the ways before the
-                                    eviction, and its record of an evicted entry
-                                    is not live after it
-Quota drop and flush                A flush accepted in the cycle after the write
-                                    is applied after the eviction
+                                    write's cycle sees the entries before the
+                                    flush, and its record is dead after it
+Quota drop and flush                The mode-change flush and a flush accepted
+                                    in the cycle after the write are applied
+                                    together
+Debug read and any transaction      The snapshot is exact at a quiet point only
+                                    (section 11.4)
 Counter clear and commit            The cleared counter ignores every commit
                                     accepted in or before the write's cycle
 ==================================  ================================================
@@ -606,8 +616,9 @@ Counter clear and commit            The cleared counter ignores every commit
 11.1 Access
 -----------
 
-The slave decodes ``s_apb_paddr[11:2]`` and completes every transfer in its
-access phase with ``s_apb_pready`` high. An address outside the map
+The slave decodes ``s_apb_paddr[11:2]`` and completes every transfer in the
+first cycle of its access phase with ``s_apb_pready`` high, except a read of
+``DBG_ENTRY``, which waits for its snapshot (section 11.4). An address outside the map
 completes with ``s_apb_pslverr`` high, reads as 0 and changes nothing.
 Writes honor ``s_apb_pstrb`` per byte. A write to a read-only register is
 ignored without error. A write that completes in cycle ``c`` applies to the
@@ -633,6 +644,10 @@ Offset   Name            Access  Reset          Description
 0x024    ``OVR_CNT1``    RWC     0x00000000     Overrides of thread 1
 0x028    ``OVR_OK0``     RWC     0x00000000     Correct overrides of thread 0
 0x02C    ``OVR_OK1``     RWC     0x00000000     Correct overrides of thread 1
+0x030    ``DBG_INDEX``   RW      0x00000000     Entry number of the debug read
+0x034    ``DBG_ENTRY``   RO      0x00000000     Snapshot and entry fields
+0x038    ``DBG_TRIP``    RO      0x00000000     Trip of the last snapshot
+0x03C    ``DBG_COUNT``   RO      0x00000000     Counts of the last snapshot
 =======  ==============  ======  =============  ===============================
 
 Access RWC means that a read returns the value and a write clears it.
@@ -667,6 +682,17 @@ Register        Bits     Field         Description
 ``OCCUPANCY``   8:0      N0            Valid entries of thread 0
 ``OCCUPANCY``   24:16    N1            Valid entries of thread 1
 ``OVR_*``       31:0     COUNT         Event count, wrapping
+``DBG_INDEX``   7:0      ENTRY         Entry number, ``set * 4 + way``
+``DBG_ENTRY``   0        VALID         Entry valid
+``DBG_ENTRY``   1        THREAD        Owner thread
+``DBG_ENTRY``   7:4      DOMAIN        Owner domain
+``DBG_ENTRY``   19:8     TAG           Tag
+``DBG_ENTRY``   22:20    CONF          Confidence
+``DBG_ENTRY``   26:24    AGE           Replacement age
+``DBG_ENTRY``   28       GEN           Generation
+``DBG_TRIP``    13:0     TRIP          Learned trip
+``DBG_COUNT``   13:0     SPEC          Speculative count
+``DBG_COUNT``   29:16    COMMIT        Committed count
 ==============  =======  ============  ==========================================
 
 A write to an ``OVR_*`` counter with any strobe set clears it to 0,
@@ -674,6 +700,32 @@ whatever the data. The cleared counter then counts only the commits accepted
 after the write's cycle. ``USEFUL``, ``OCCUPANCY``, ``STATUS.ORPHAN`` and the
 counters are exact at a quiet point (section 13.3). ``STATUS`` fields other than ``ORPHAN``
 depend on pipeline timing and are not predicted by the reference model.
+At a reduced size ``DBG_INDEX.ENTRY`` has ``log2(SETS) + 2`` bits.
+
+11.4 Debug read
+---------------
+
+A read of ``DBG_ENTRY`` takes a snapshot of entry ``DBG_INDEX.ENTRY``: all
+of its table fields and both of its counts. The snapshot borrows the
+training read port of commit lane 1 and the count read port of prediction
+slot 1, so it is taken in the first cycle of the access phase, or later, in
+which no commit of lane 1 is in its first training stage and no request is in
+P1. Such a cycle is one in which no lane 1 commit and no request was
+accepted in the cycle before. ``s_apb_pready`` stays low until the cycle
+after the snapshot, in which the read completes with the ``DBG_ENTRY``
+fields. ``DBG_TRIP`` and ``DBG_COUNT`` read the same snapshot without wait
+states, until the next read of ``DBG_ENTRY``.
+
+A commit stream that fills lane 1 in every cycle would hold the read without
+limit. Once the read has waited ``DBG_WAIT`` cycles (16) in its access phase,
+``s_req_ready`` is held low until the read completes. The wait then ends at
+the first cycle without a lane 1 commit, which the blocks already in flight
+bound.
+
+The snapshot shows the state left by the transactions whose effects have
+landed, which at a quiet point (section 13.3) is the state that every
+transaction so far leaves. A read of an invalid entry reports VALID and GEN
+exactly. Its other fields are unspecified.
 
 12 Error behaviour
 ==================
@@ -692,6 +744,8 @@ Redirect naming a block without a delivered    The rewind runs as specified
 response
 Record entry outside the commit's set          The record is retired as dead
 ``s_flush_kind`` of 3                          The flush is ignored
+Redirect point more than 48 positions before   The records are removed by the
+the youngest accepted request of its thread    rule of section 4.2 as written
 APB access to an unmapped address              ``PSLVERR``, no effect
 =============================================  ===================================
 

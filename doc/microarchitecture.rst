@@ -79,62 +79,62 @@ and it takes the same kills as a log record.
 2.4 Visibility rules between the pipelines
 ------------------------------------------
 
+No read port of kx_table or of the counts in kx_spec returns combinational
+write-through of a write of the same cycle. A read stage (P1, T1) reads the
+registered state and registers, with the read, whether its set matches a row
+that the training lanes write in the same cycle. The next stage (P2, T2)
+then substitutes the written row for the row that it read. The rows come
+from ``wq_*`` of kx_table, which are registered copies of the previous
+cycle's training writes as kx_train issued them (before the flush of that
+cycle) together with the ways that each write allocated. When both lanes
+wrote the matched set, lane 1's row is taken, because lane 1's row is built
+on lane 0's.
+
 A prediction accepted in cycle ``d`` must see every commit accepted before
-``d``. The T2 of a commit accepted in ``d - 1`` is in the prediction's P1
-cycle, so kx_table and kx_spec read ports return write-through data of the
-T2 writes of the same cycle. Commits accepted in ``d`` or later reach T2 in
-P2 or after, and their allocations and invalidations kill the prediction's
-record in kx_spec.
+``d``. The commit accepted in ``d - 2`` or earlier has landed before the
+prediction's P1 read. The T2 write of a commit accepted in ``d - 1`` lands
+at the end of P1, so P2 substitutes it from ``wq_*``. A way that the
+substituted write allocated reads a speculative count of 0. Commits
+accepted in ``d`` or later reach T2 in P2 or after, and their allocations
+and invalidations kill the prediction's record in kx_spec. A training
+pipeline with more than two stages keeps this rule by substituting every
+write that is older than the prediction and has not landed before P1.
 
 The P2 forwarding of the previous cycle's bump uses ``pq_landed``, which is
 high when the bump was written or when a flush of that cycle alone stopped
 it. Such a flush is ordered after the next request, which must still see the
 bump. A T2 kill of that cycle does stop the forwarding, because the next
-request already sees the new owner through write-through. When both slots of
-the previous cycle bumped one entry, slot 1's value is forwarded. A flush in P0 lands before the P1 read. A flush in P1 or
-P2 kills the prediction's record (kx_pred marks a P1 flush match in the
-record request, and kx_spec applies a P2 flush match itself).
+request then sees the new owner through the substitution. When both slots
+of the previous cycle bumped one entry, slot 1's value is forwarded. A flush
+in P0 lands before the P1 read. A flush in P1 or P2 kills the prediction's
+record (kx_pred marks a P1 flush match in the record request, and kx_spec
+applies a P2 flush match itself).
 
 A commit accepted in ``c`` is older than a flush of ``c + 1`` or ``c + 2``.
 Its T1 snapshot does not contain those flushes, so kx_train applies a flush
 of its T1 cycle to the row that it writes in T2, and kx_table applies the
-flush of the T2 cycle to every row that it writes. For the same reason
-``t1_rec_dead`` holds the stored dead bit, the kills and flushes of cycle C
-and the T2 kills of the T1 cycle, but never a flush of the T1 or T2 cycle.
+flush of the T2 cycle to every row that it writes. The row substituted from
+``wq_*`` is the row before the flush of its own cycle, which is the T1 cycle
+of the reading commit, so the same rule covers it. ``t1_rec_dead`` holds the
+stored dead bit and the kills and flushes of cycle C, never a flush of the
+T1 or T2 cycle, and never a T2 kill of the T1 cycle. kx_train finds the
+latter itself from the substituted row: a record is not live when its way
+was allocated by the substituted write or its generation differs from the
+substituted row's. The committed count of the record's entry is read
+without write-through as well, and kx_train substitutes the value that its
+own previous T2 wrote to that entry.
+
 When both lanes write one set, lane 1's row is built on lane 0's T2 row
 (all four ways), and every candidate input of lane 1 is taken after lane 0.
-To keep this off one serial path, lane 1 is evaluated in parallel for each
-of the six outcomes of lane 0 (allocation into one of the four ways, age
-down, or neither), and lane 0's outcome selects among them.
+The organization of the training stages that keeps this one-cycle
+recurrence within the clock is given in section 2.2.
 
-A quota drop (interface section 9.3) follows the same pattern one step
-later, because the register write completes in cycle ``c`` and the new
-fields reach kx_share in ``c + 1``. kx_share compares them with its copies of
-cycle ``c`` and derives a limit per thread: 0 for a thread whose active bit
-fell, the new effective quota for a thread whose quota fell, and 4
-otherwise. In ``c + 1`` it computes an eviction mask over all sets on the
-state that the T2 writes of ``c + 1`` leave (the commits of ``c - 1``), and
-kx_table applies it ahead of the flush of ``c + 1``. The mask leaves out the
-sets that a commit in T1 in ``c + 1`` reads, because that commit of cycle
-``c`` is older than the drop and rewrites the whole row in ``c + 2``. kx_train
-applies the registered limits of ``c + 1`` to its T2 rows in ``c + 2``, after
-learning and allocation and before the flush of its T1 cycle, so an
-allocation made with the old quotas is counted and the set is left within
-the new ones. Until ``c + 2`` the registered state of such a set can still
-hold ways above the new quota, and the read ports never return the mask of
-the same cycle, so a prediction or commit accepted in ``c`` reads the ways
-as they were before the drop.
-
-The eviction and the idle flush kill no record. A prediction in P1 or P2
-over an evicted entry carries the old generation, so its bump does not land,
-and the next allocation of the way kills the records left in the logs. This
-matches the thread flush of the idle thread at the ports, because a record
-of an invalidated entry can become live again only through an allocation of
-its way, which kills it first.
-While a set waits for its T2 row, ``ent_gen`` still shows the generation
-before the drop. A record write that lands in that cycle is either one that
-the transaction order also makes or one into an entry that the row then
-invalidates, whose counts are never observed.
+A mode change that lowers a quota or clears an ``ACTIVE`` bit (interface
+section 9.3) is a thread flush. kx_regs registers the threads to flush when
+the write completes in cycle ``c`` and raises ``mode_flush`` in ``c + 1``,
+where kx_iso merges it into the decoded flush of that cycle. Every unit
+therefore sees it as an ordinary flush of cycle ``c + 1``, and no quota
+eviction exists.
 
 Every write caused by a record applies only when the record is live. A record
 is live in a cycle when it is not dead, is not killed in that cycle (by a T2
@@ -143,6 +143,21 @@ kill of its entry or a flush match), and its generation equals
 records of that entry or leaves the entry invalid, so this rule is
 equivalent to the next-state rule of the architecture. An allocation's count
 reset wins over every other count write of the cycle.
+
+2.5 Debug read
+--------------
+
+The debug read of interface section 11.4 borrows commit lane 1's training
+read and committed-count read and prediction slot 1's count read. kx_regs
+drives ``dbg_entry`` for the whole access phase. kx_train drives lane 1's
+``tr_set`` from it in every cycle in which lane 1's T1 holds no commit,
+kx_spec reads lane 1's committed count for it in the same cycles, and
+kx_pred drives slot 1's ``cr_set`` from it in every cycle in which P1 holds
+no request. In a cycle with neither (``tr_commit[1]`` and ``p1_busy`` low),
+kx_regs takes the snapshot from ``tr_*``, ``t1_commit_count`` and
+``cr_spec`` of lane and slot 1 and completes the access in the next cycle.
+After ``DBG_WAIT`` cycles it raises ``dbg_hold``, which holds
+``s_req_ready`` low.
 
 3 Conventions
 =============
@@ -164,13 +179,11 @@ below use ``SET_W = $clog2(SETS)``, ``ENTRY_W = SET_W + 2``,
 4.1 kx_table
 ------------
 
-Entry storage (valid, thread, domain, tag, trip, conf, age, gen). The
-table has two lookup read ports and three write ports. The two training
-write ports are read-modify-write ports that read the set they modify, and
-the third write port is the invalidation by eviction mask and flush. Every
-read port is combinational from its set input and returns write-through data
-of the training writes of the same cycle (lane 1 over lane 0 on one set),
-never of the eviction or the flush.
+Entry storage (valid, thread, domain, tag, trip, conf, age, gen). The table
+has two lookup read ports and three write ports. The two training write
+ports are read-modify-write ports that read the set they modify, and the
+third write port is the invalidation by flush. Every read port is
+combinational from its set input and returns the registered state only.
 
 =====================  =====================  ===  ==================================
 Port                   Width                  Dir  Meaning
@@ -186,18 +199,18 @@ Port                   Width                  Dir  Meaning
 ``tr_set``             2*SET_W                in   T1 training read set per lane
 ``tr_valid`` ...       as lk_*, plus          out  Same fields as lk_* and
 ``tr_age``             2*WAYS*AGE_W                ``tr_age``
-``tw_valid``           2                      in   T2 row write per lane
+``tw_valid``           2                      in   Row write per lane
 ``tw_set``             2*SET_W                in
 ``tw_row_valid`` ...   2*WAYS etc.            in   Full row: valid, thread, domain,
                                                    tag, trip, conf, age, gen
-``fl_valid``           1                      in   Decoded flush (kx_iso)
-``fl_kind``            2                      in
-``fl_thread``          1                      in
+``tw_alloc``           2*WAYS                 in   Ways that the write allocates
+``wq_valid``           2                      out  Registered ``tw_valid``
+``wq_set``             2*SET_W                out  Registered ``tw_set``
+``wq_row_*``           as ``tw_row_*``        out  Registered rows, before the flush
+``wq_alloc``           2*WAYS                 out  Registered ``tw_alloc``
+``fl_threads``         2                      in   Decoded flush (kx_iso)
+``fl_dom_valid``       1                      in
 ``fl_domain``          DOM_W                  in
-``ev_valid``           ENTRIES                out  State after this cycle's training
-``ev_thread``          ENTRIES                out  writes, before the eviction and
-``ev_age``             ENTRIES*AGE_W          out  the flush (to kx_share)
-``ev_mask``            ENTRIES                in   Ways evicted this cycle
 ``ent_valid``          ENTRIES                out  Current valid bits
 ``ent_thread``         ENTRIES                out
 ``ent_gen``            ENTRIES                out
@@ -206,9 +219,12 @@ Port                   Width                  Dir  Meaning
                                                    ``ent_age`` (observation)
 =====================  =====================  ===  ==================================
 
-The next state of an entry is the training write (if any), then, when its
-``ev_mask`` bit is set, valid cleared and gen inverted, and then, when the
-value left is valid and matches the flush, valid cleared and gen inverted.
+The next state of an entry is the training write (if any, lane 1 over
+lane 0 on one set), and then, when the value left is valid and matches the
+flush, valid cleared and gen inverted. A decoded flush matches an owner
+``(thread, domain)`` when ``fl_threads[thread]`` is set, or when
+``fl_dom_valid`` is set and ``domain`` equals ``fl_domain``
+(``kx_flush_hit`` in ``kx_func.vh``).
 
 4.2 kx_spec
 -----------
@@ -220,8 +236,7 @@ correction, pending redirects and kills.
 Port                     Width               Dir  Meaning
 =======================  ==================  ===  ======================================
 ``cr_set``               2*SET_W             in   P1 count read set per slot
-``cr_spec``              2*WAYS*CNT_W        out  Speculative counts; an allocation
-                                                  reset of the same cycle reads 0
+``cr_spec``              2*WAYS*CNT_W        out  Registered speculative counts
 ``pq_valid``             2                   in   P2 record and bump per slot
 ``pq_thread``            1                   in
 ``pq_ftq``               FTQ_PTR_W           in
@@ -237,6 +252,9 @@ Port                     Width               Dir  Meaning
 ``pq_dead``              2                   in   Killed by a flush in P1
 ``pq_landed``            2                   out  The bump was written, or only a
                                                   flush of this cycle stopped it
+``p0_fire``              1                   in   kx_pred acceptance, for the
+``p0_thread``            1                   in   youngest accepted pointer of each
+``p0_ftq``               FTQ_PTR_W           in   thread
 ``cmt_valid``            2                   in   Commit ports, cycle C
 ``cmt_thread``           2                   in
 ``cmt_ftq``              2*FTQ_PTR_W         in
@@ -251,9 +269,12 @@ Port                     Width               Dir  Meaning
 ``t1_rec_main_dir``      2                   out
 ``t1_rec_override``      2                   out
 ``t1_rec_confident``     2                   out
-``t1_rec_dead``          2                   out  Includes T2 kills of this cycle
-``t1_commit_count``      2*CNT_W             out  Committed count of the record's
-                                                  entry, write-through of T2 writes
+``t1_rec_dead``          2                   out  Stored dead bit, kills and flushes
+                                                  of cycle C
+``t1_commit_count``      2*CNT_W             out  Registered committed count of the
+                                                  record's entry; lane 1 reads
+                                                  ``dbg_entry`` when its T1 is empty
+``dbg_entry``            ENTRY_W             in   Debug read entry (kx_regs)
 ``t2_ccnt_we``           2                   in   T2 committed count write per lane
 ``t2_ccnt_entry``        2*ENTRY_W           in
 ``t2_ccnt_value``        2*CNT_W             in
@@ -273,11 +294,19 @@ Port                     Width               Dir  Meaning
 A head record younger than a redirect point of its thread, of the same
 cycle or held by a running or waiting rewind, is not retired, because the
 redirect is ordered before the commit and removes it. The T1 outputs
-describe the commit accepted in the previous cycle. Lane 1
-retires the head record when lane 0 is of the other thread or retired
-nothing, and the record after the head when lane 0 of the same thread
-retired or removed one. kx_train orders lane 1 after lane 0 for the same
-entry in T2.
+describe the commit accepted in the previous cycle. Lane 1 retires the head
+record when lane 0 is of the other thread or retired nothing, and the record
+after the head when lane 0 of the same thread retired or removed one.
+kx_train orders lane 1 after lane 0 for the same entry in T2. Inputs are
+ignored in the first cycle after reset.
+
+Two redirect points of one thread are ordered by their distance back from
+the youngest pointer of that thread accepted by kx_pred, which lies 0 to
+``FTQ_DEPTH`` positions after every legal point. A larger distance is older,
+and on an equal pointer slot 0 is older. This order decides whether a
+redirect merges into the running walk or into the waiting register. The
+plain pointer order of ``kx_func.vh`` stays correct between a record and a
+point, because both lie within ``FTQ_DEPTH`` positions.
 
 4.3 kx_pred
 -----------
@@ -298,12 +327,19 @@ Port                     Width               Dir  Meaning
 ``log_free``             2*LOG_CNT_W         in   kx_spec
 ``fl_*``                 as 4.1              in   Flush kill in P1
 ``lk_*``                 as 4.1              -    Lookup ports
-``cr_*``                  as 4.2              -    Count read ports
+``tw_valid``             2                   in   T2 writes of the P1 cycle, for the
+``tw_set``               2*SET_W             in   set match registered into P2
+``wq_*``                 as 4.1              in   Rows substituted in P2
+``cr_*``                 as 4.2              -    Count read ports; slot 1 reads
+                                                  ``dbg_set`` when P1 is empty
 ``pq_*``                 as 4.2              out  Record and bump requests
 ``pq_landed``            2                   in
-``p0_fire``              1                   out  P0 acceptance to kx_iso
+``p0_fire``              1                   out  P0 acceptance to kx_iso, kx_spec
 ``p0_thread``            1                   out
 ``p0_ftq``               FTQ_PTR_W           out
+``p1_busy``              1                   out  P1 holds a request
+``dbg_set``              SET_W               in   Set of the debug read entry
+``dbg_hold``             1                   in   Hold ``s_req_ready`` low
 =======================  ==================  ===  ======================================
 
 4.4 kx_train
@@ -316,16 +352,15 @@ Port                     Width               Dir  Meaning
 ``ctrl_train_en``        1                   in   Captured at C
 ``t1_domain``            2*DOM_W             in   kx_iso block domain in T1
 ``t1_*``                 as 4.2              in   kx_spec retire results
-``tr_set``, ``tr_*``     as 4.1              -    Training read ports (T1)
-``tr_commit``            2                   out  T1 lane holds a commit, whose row
-                                                  is written in T2
-``er0_*``, ``er1_*``     (WAYS+2)*WAYS etc.  -    T2 rows of lane 0 and lane 1 for
-                                                  each lane 0 outcome, and their
-                                                  eviction masks (see 4.5)
-``ca_*``                 (WAYS+1)*WAYS       -    Lane 1 candidate queries (see 4.5)
-``tw_*``                 as 4.1              out  Training row writes (T2)
-``t2_*``                 as 4.2              out  Count writes and kills (T2)
-``fl_*``                 as 4.1              in   Flush of the T1 cycle, applied in T2
+``tr_set``, ``tr_*``     as 4.1              -    Training read ports (T1); lane 1
+                                                  reads ``dbg_set`` when its T1 is
+                                                  empty
+``tr_commit``            2                   out  T1 lane holds a commit
+``wq_*``                 as 4.1              in   Rows substituted in T2
+``tw_*``                 as 4.1              out  Training row writes
+``t2_*``                 as 4.2              out  Count writes and kills
+``fl_*``                 as 4.1              in   Decoded flush
+``dbg_set``              SET_W               in   Set of the debug read entry
 ``cd_*``, ``tk_*``       as 4.5              -    kx_share ports
 ``useful_next``          2*USE_W             out  Usefulness after this cycle's T2
 ``useful``               2*USE_W             out  Current usefulness
@@ -333,6 +368,9 @@ Port                     Width               Dir  Meaning
 ``ovr_ok_inc``           2*2                 out  T2 correct overrides per thread
 ``obs_cmt_*``            as specified        out  Observation, interface section 13.1
 =======================  ==================  ===  ======================================
+
+The candidate and token ports between kx_train and kx_share belong to the
+training pipeline and are listed with kx_share.
 
 4.5 kx_share
 ------------
@@ -347,43 +385,26 @@ Port                     Width               Dir  Meaning
 ``tok_wr``               1                   in   TOKEN written this cycle
 ``ent_valid``            ENTRIES             in   kx_table
 ``ent_thread``           ENTRIES             in
-``ev_valid``             ENTRIES             in   kx_table state after the training
-``ev_thread``            ENTRIES             in   writes
-``ev_age``               ENTRIES*AGE_W       in
-``tr_commit``            2                   in   kx_train T1 lanes, whose sets are
-``tr_set``               2*SET_W             in   left out of ``ev_mask``
-``ev_mask``              ENTRIES             out  Eviction by a drop of this cycle
-``er0_valid``            (WAYS+2)*WAYS       in   Lane 0 T2 rows, one per lane 0
-``er0_thread``           (WAYS+2)*WAYS       in   outcome (allocate way 0 to 3,
-``er0_age``              6*WAYS*AGE_W        in   age down, neither)
-``er0_mask``             (WAYS+2)*WAYS       out  Eviction of each row by a drop of
-                                                  the previous cycle
-``er1_*``                as ``er0_*``        -    The same for lane 1's rows
-``ca_valid``             (WAYS+1)*WAYS       in   Lane 1 rows after each lane 0
-``ca_owner``             (WAYS+1)*WAYS       in   allocation way, and after none
-``ca_mask``              (WAYS+1)*WAYS       out  Lane 1 candidates for each row
-``cd_thread``            2                   in   T2 candidate query per lane
+``cd_thread``            2                   in   Candidate query per lane
 ``cd_valid``             2*WAYS              in   Row valid bits (lane 1: after lane 0)
 ``cd_owner``             2*WAYS              in   Row thread bits
 ``cd_mask``              2*WAYS              out  Candidate ways
-``tk_commit``            2                   in   T2 lane holds a commit
+``cd_quota``             2*3                 out  Effective quotas of the commits
+``tk_commit``            2                   in   Lane holds a commit
 ``tk_thread``            2                   in
-``tk_attempt``           2                   in   T2 allocation attempt per lane
+``tk_attempt``           2                   in   Allocation attempt per lane
 ``tk_grant``             2                   out  A token was available (lane 1 after
                                                   lane 0)
+``tk_level``             2*4                 out  Bucket level seen by each lane
 ``tokens``               2*4                 out  Bucket levels
 ``occupancy``            2*9                 out  Valid entries per thread, registered
 =======================  ==================  ===  ======================================
 
 kx_share applies the quota fields and token fields as captured at the
-commit's acceptance, by delaying its own copies two cycles to T2. A
-``tok_wr`` of cycle ``c`` is delayed in the same way and applied in
-``c + 2`` after that cycle's grants and refills. kx_train
-may add a T1 candidate query for its lookahead, reported with its ports.
-
-Both eviction masks use one selection per set. A valid way is evicted when
-fewer ways of its thread rank below it, by age and then by way number, than
-the thread holds above its limit.
+commit's acceptance, by delaying its own copies to the stage that uses
+them. A ``tok_wr`` of cycle ``c`` is delayed in the same way and applied
+after the grants and refills of the commits accepted in ``c``. kx_train may
+add candidate queries for its lookahead, reported with its ports.
 
 4.6 kx_iso
 ----------
@@ -402,11 +423,15 @@ Port                     Width               Dir  Meaning
 ``cmt_ftq``              2*FTQ_PTR_W         in
 ``t1_domain``            2*DOM_W             out  Block domain, registered into T1
 ``s_flush_*``            as the ports        in   Flush ports
-``fl_valid``             1                   out  Decoded flush, combinational;
-``fl_kind``              2                   out  kind 3 gives ``fl_valid`` low
-``fl_thread``            1                   out
-``fl_domain``            DOM_W               out
+``mode_flush``           2                   in   Mode-change flush per thread
+``fl_threads``           2                   out  Decoded flush, combinational:
+``fl_dom_valid``         1                   out  threads flushed whole, and a
+``fl_domain``            DOM_W               out  domain flushed in both threads
 =======================  ==================  ===  ======================================
+
+Kind thread sets one bit of ``fl_threads``, kind all sets both, kind domain
+sets ``fl_dom_valid``, and kind 3 sets nothing. ``mode_flush`` is ORed into
+``fl_threads``.
 
 4.7 kx_regs
 -----------
@@ -424,6 +449,8 @@ Port                     Width               Dir  Meaning
 ``tok_depth``            4                   out
 ``tok_refill``           8                   out
 ``tok_wr``               1                   out  TOKEN write completes this cycle
+``mode_flush``           2                   out  Registered; threads flushed by the
+                                                  CTRL or QUOTA write of the last cycle
 ``dom_we``               2                   out  DOMAIN write per field
 ``dom_wdata``            2*DOM_W             out
 ``dom_reg``              2*DOM_W             in   Read-back
@@ -435,10 +462,17 @@ Port                     Width               Dir  Meaning
 ``occupancy``            2*9                 in   OCCUPANCY
 ``ovr_inc``              2*2                 in   Counter increments (T2)
 ``ovr_ok_inc``           2*2                 in
+``dbg_entry``            ENTRY_W             out  DBG_INDEX, held during the read
+``dbg_hold``             1                   out  The read has waited DBG_WAIT cycles
+``tr_commit``            2                   in   Lane 1 T1 busy (bit 1)
+``p1_busy``              1                   in   P1 busy
+``tr_*`` of lane 1       as 4.1              in   Snapshot row
+``t1_commit_count``      2*CNT_W             in   Snapshot committed count (lane 1)
+``cr_spec``              2*WAYS*CNT_W        in   Snapshot speculative counts (slot 1)
 =======================  ==================  ===  ======================================
 
-A counter cleared by a write in cycle ``c`` ignores the increments of cycles
-``c`` to ``c + 2``, which belong to commits accepted up to ``c``.
+A counter cleared by a write in cycle ``c`` ignores the increments of the
+commits accepted up to ``c``, which arrive until their last training stage.
 
 5 Bound checkers
 ================

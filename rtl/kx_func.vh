@@ -108,3 +108,18 @@ function automatic kx_flush_match;
                       ((flush_kind == `KX_FLUSH_DOMAIN) && (owner_domain == flush_domain)));
   end
 endfunction
+
+// ----------------------------------------------------------------------------
+// Decoded flush match: whole threads, or one domain in both threads
+// ----------------------------------------------------------------------------
+function automatic kx_flush_hit;
+  input [`KX_THREADS-1:0] flush_threads;
+  input                   flush_dom_valid;
+  input [  `KX_DOM_W-1:0] flush_domain;
+  input                   owner_thread;
+  input [  `KX_DOM_W-1:0] owner_domain;
+  begin
+    kx_flush_hit = flush_threads[owner_thread] ||
+                   (flush_dom_valid && (owner_domain == flush_domain));
+  end
+endfunction
