@@ -92,24 +92,6 @@ function automatic kx_point_younger;
 endfunction
 
 // ----------------------------------------------------------------------------
-// Flush match on an owner (thread, domain)
-// ----------------------------------------------------------------------------
-function automatic kx_flush_match;
-  input                 flush_valid;
-  input [1:0]           flush_kind;
-  input                 flush_thread;
-  input [`KX_DOM_W-1:0] flush_domain;
-  input                 owner_thread;
-  input [`KX_DOM_W-1:0] owner_domain;
-  begin
-    kx_flush_match = flush_valid &&
-                     ((flush_kind == `KX_FLUSH_ALL) ||
-                      ((flush_kind == `KX_FLUSH_THREAD) && (owner_thread == flush_thread)) ||
-                      ((flush_kind == `KX_FLUSH_DOMAIN) && (owner_domain == flush_domain)));
-  end
-endfunction
-
-// ----------------------------------------------------------------------------
 // Decoded flush match: whole threads, or one domain in both threads
 // ----------------------------------------------------------------------------
 function automatic kx_flush_hit;

@@ -26,21 +26,20 @@ module kx_iso #(
     input  wire [`KX_LANES*($clog2(FTQ_DEPTH)+1)-1:0] cmt_ftq,
     output wire [            `KX_LANES*`KX_DOM_W-1:0] t1_domain,
 
-    // Flush
-    input  wire                 s_flush_valid,
-    input  wire [          1:0] s_flush_kind,
-    input  wire                 s_flush_thread,
-    input  wire [`KX_DOM_W-1:0] s_flush_domain,
-    output wire                 fl_valid,
-    output wire [          1:0] fl_kind,
-    output wire                 fl_thread,
-    output wire [`KX_DOM_W-1:0] fl_domain
+    // Flush port and mode-change flush
+    input  wire                   s_flush_valid,
+    input  wire [            1:0] s_flush_kind,
+    input  wire                   s_flush_thread,
+    input  wire [  `KX_DOM_W-1:0] s_flush_domain,
+    input  wire [`KX_THREADS-1:0] mode_flush,
+    output wire [`KX_THREADS-1:0] fl_threads,
+    output wire                   fl_dom_valid,
+    output wire [  `KX_DOM_W-1:0] fl_domain
 );
 
   localparam FTQ_PTR_W = $clog2(FTQ_DEPTH) + 1;
   localparam FTQ_IDX_W = FTQ_PTR_W - 1;
   localparam [FTQ_PTR_W-1:0] FTQ_LIMIT = FTQ_DEPTH[FTQ_PTR_W-1:0];
-  localparam FLUSH_IGNORED = 2'd3;
   localparam [31:0] DOMAIN_RESET = `KX_DOMAIN_RESET;
 
   // --------------------------------------------------------------------------
@@ -144,9 +143,17 @@ module kx_iso #(
   // --------------------------------------------------------------------------
   // Flush decode
   // --------------------------------------------------------------------------
-  assign fl_valid  = live_reg && s_flush_valid && (s_flush_kind != FLUSH_IGNORED);
-  assign fl_kind   = s_flush_kind;
-  assign fl_thread = s_flush_thread;
-  assign fl_domain = s_flush_domain;
+  // A mode-change flush of the last cycle's register write is merged with
+  // the flush port, because both are ordered first in this cycle.
+  wire       port_flush = live_reg && s_flush_valid;
+  wire       flush_all = port_flush && (s_flush_kind == `KX_FLUSH_ALL);
+  wire       flush_thread = port_flush && (s_flush_kind == `KX_FLUSH_THREAD);
+  wire [1:0] port_threads = {
+    flush_all || (flush_thread && s_flush_thread), flush_all || (flush_thread && !s_flush_thread)
+  };
+
+  assign fl_threads   = port_threads | mode_flush;
+  assign fl_dom_valid = port_flush && (s_flush_kind == `KX_FLUSH_DOMAIN);
+  assign fl_domain    = s_flush_domain;
 
 endmodule

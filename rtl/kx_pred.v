@@ -52,9 +52,8 @@ module kx_pred #(
     input wire [`KX_THREADS*$clog2(LOG_DEPTH+1)-1:0] log_free,
 
     // Decoded flush
-    input wire                 fl_valid,
-    input wire [          1:0] fl_kind,
-    input wire                 fl_thread,
+    input wire                 [`KX_THREADS-1:0] fl_threads,
+    input wire fl_dom_valid,
     input wire [`KX_DOM_W-1:0] fl_domain,
 
     // Lookup read
@@ -278,8 +277,7 @@ module kx_pred #(
 
   // A flush in this cycle comes after the request in order, so the request
   // still sees the entries and only its records are marked dead.
-  wire p1_dead = kx_flush_match(
-      fl_valid, fl_kind, fl_thread, fl_domain, p1_thread_reg, p1_domain_reg
+  wire p1_dead = kx_flush_hit(fl_threads, fl_dom_valid, fl_domain, p1_thread_reg, p1_domain_reg
   );
 
   always @(posedge clk) begin

@@ -69,9 +69,8 @@ module kx_spec #(
     input wire [                 `KX_LANES-1:0] t2_alloc_valid,
 
     // Flush and generations
-    input wire                     fl_valid,
-    input wire [              1:0] fl_kind,
-    input wire                     fl_thread,
+    input wire                     [`KX_THREADS-1:0] fl_threads,
+    input wire fl_dom_valid,
     input wire [    `KX_DOM_W-1:0] fl_domain,
     input wire [SETS*`KX_WAYS-1:0] ent_gen,
 
@@ -200,9 +199,8 @@ module kx_spec #(
           .app_dead     (pq_dead),
           .kill_valid   (t2_kill_valid),
           .kill_entry   (t2_kill_entry),
-          .fl_valid     (fl_valid),
-          .fl_kind      (fl_kind),
-          .fl_thread    (fl_thread),
+          .fl_threads     (fl_threads),
+          .fl_dom_valid      (fl_dom_valid),
           .fl_domain    (fl_domain),
           .ret_num      (log_ret[log_thread*2+:2]),
           .pop_mask     (pop_mask[log_thread*LOG_BANKS+:LOG_BANKS]),
@@ -412,9 +410,8 @@ module kx_spec #(
       .ho_dead       ({lane1_dead, lane0_dead}),
       .kill_valid    (t2_kill_valid),
       .kill_entry    (t2_kill_entry),
-      .fl_valid      (fl_valid),
-      .fl_kind       (fl_kind),
-      .fl_thread     (fl_thread),
+      .fl_threads      (fl_threads),
+      .fl_dom_valid       (fl_dom_valid),
       .fl_domain     (fl_domain),
       .ent_gen       (ent_gen),
       .hold_valid    (hold_valid),
@@ -452,7 +449,7 @@ module kx_spec #(
   always @* begin
     for (slot = 0; slot < `KX_SLOTS; slot = slot + 1) begin
       bump_ready[slot] = !pq_dead[slot] &&
-          !kx_flush_match(fl_valid, fl_kind, fl_thread, fl_domain, pq_thread, pq_domain) &&
+          !kx_flush_hit(fl_threads, fl_dom_valid, fl_domain, pq_thread, pq_domain) &&
           (pq_gen[slot] == ent_gen[pq_entry[slot*ENTRY_W+:ENTRY_W]]);
       for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin
         bump_set_hot[slot*SETS+set_index] =

@@ -31,9 +31,8 @@ module kx_spec_log #(
     // Kills
     input wire [                 `KX_LANES-1:0] kill_valid,
     input wire [`KX_LANES*($clog2(SETS)+2)-1:0] kill_entry,
-    input wire                                  fl_valid,
-    input wire [                           1:0] fl_kind,
-    input wire                                  fl_thread,
+    input wire                                  [`KX_THREADS-1:0] fl_threads,
+    input wire fl_dom_valid,
     input wire [                 `KX_DOM_W-1:0] fl_domain,
 
     // Head retire and tail removal
@@ -115,7 +114,7 @@ module kx_spec_log #(
     begin
       kill_hit = (kill_valid[0] && (kill_entry[0+:ENTRY_W] == entry)) ||
                  (kill_valid[1] && (kill_entry[ENTRY_W+:ENTRY_W] == entry)) ||
-                 kx_flush_match(fl_valid, fl_kind, fl_thread, fl_domain, THREAD[0], domain);
+                 kx_flush_hit(fl_threads, fl_dom_valid, fl_domain, THREAD[0], domain);
     end
   endfunction
 

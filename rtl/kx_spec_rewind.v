@@ -45,9 +45,8 @@ module kx_spec_rewind #(
     // Kills and generations
     input wire [                 `KX_LANES-1:0] kill_valid,
     input wire [`KX_LANES*($clog2(SETS)+2)-1:0] kill_entry,
-    input wire                                  fl_valid,
-    input wire [                           1:0] fl_kind,
-    input wire                                  fl_thread,
+    input wire                                  [`KX_THREADS-1:0] fl_threads,
+    input wire fl_dom_valid,
     input wire [                 `KX_DOM_W-1:0] fl_domain,
     input wire [             SETS*`KX_WAYS-1:0] ent_gen,
 
@@ -106,7 +105,7 @@ module kx_spec_rewind #(
     begin
       kill_hit = (kill_valid[0] && (kill_entry[0+:ENTRY_W] == entry)) ||
                  (kill_valid[1] && (kill_entry[ENTRY_W+:ENTRY_W] == entry)) ||
-                 kx_flush_match(fl_valid, fl_kind, fl_thread, fl_domain, thread, domain);
+                 kx_flush_hit(fl_threads, fl_dom_valid, fl_domain, thread, domain);
     end
   endfunction
 
@@ -135,7 +134,7 @@ module kx_spec_rewind #(
     input thread;
     input [DOM_W-1:0] domain;
     begin
-      flush_hit = kx_flush_match(fl_valid, fl_kind, fl_thread, fl_domain, thread, domain);
+      flush_hit = kx_flush_hit(fl_threads, fl_dom_valid, fl_domain, thread, domain);
     end
   endfunction
 

@@ -44,9 +44,8 @@ module kx_table #(
     input wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_gen,
 
     // Decoded flush
-    input wire                 fl_valid,
-    input wire [          1:0] fl_kind,
-    input wire                 fl_thread,
+    input wire                 [`KX_THREADS-1:0] fl_threads,
+    input wire fl_dom_valid,
     input wire [`KX_DOM_W-1:0] fl_domain,
 
     // Quota eviction, applied to the written state ahead of the flush
@@ -209,11 +208,7 @@ module kx_table #(
 
       // Eviction, then flush, after the write
       for (way = 0; way < WAYS; way = way + 1) begin : g_way
-        assign flushed[way] = valid_kept[way] && kx_flush_match(
-            fl_valid,
-            fl_kind,
-            fl_thread,
-            fl_domain,
+        assign flushed[way] = valid_kept[way] && kx_flush_hit(fl_threads, fl_dom_valid, fl_domain,
             thread_written[way],
             domain_written[way*`KX_DOM_W+:`KX_DOM_W]
         );

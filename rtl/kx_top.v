@@ -104,9 +104,12 @@ module kx_top #(
   // --------------------------------------------------------------------------
   // Flush decode
   // --------------------------------------------------------------------------
-  wire                                 fl_valid;
-  wire [                          1:0] fl_kind;
-  wire                                 fl_thread;
+  wire [              `KX_THREADS-1:0] fl_threads;
+  wire                                 fl_dom_valid;
+  wire [              `KX_THREADS-1:0] mode_flush;
+
+  // Mode-change flushes are not raised yet
+  assign mode_flush = {`KX_THREADS{1'b0}};
   wire [                `KX_DOM_W-1:0] fl_domain;
 
   // --------------------------------------------------------------------------
@@ -320,9 +323,8 @@ module kx_top #(
       .tw_row_conf  (tw_row_conf),
       .tw_row_age   (tw_row_age),
       .tw_row_gen   (tw_row_gen),
-      .fl_valid     (fl_valid),
-      .fl_kind      (fl_kind),
-      .fl_thread    (fl_thread),
+      .fl_threads     (fl_threads),
+      .fl_dom_valid      (fl_dom_valid),
       .fl_domain    (fl_domain),
       .ev_valid     (ev_valid),
       .ev_thread    (ev_thread),
@@ -392,9 +394,8 @@ module kx_top #(
       .t2_kill_valid   (t2_kill_valid),
       .t2_kill_entry   (t2_kill_entry),
       .t2_alloc_valid  (t2_alloc_valid),
-      .fl_valid        (fl_valid),
-      .fl_kind         (fl_kind),
-      .fl_thread       (fl_thread),
+      .fl_threads        (fl_threads),
+      .fl_dom_valid         (fl_dom_valid),
       .fl_domain       (fl_domain),
       .ent_gen         (ent_gen),
       .rewind_busy     (rewind_busy),
@@ -439,9 +440,8 @@ module kx_top #(
       .useful_next     (useful_next),
       .rewind_busy     (rewind_busy),
       .log_free        (log_free),
-      .fl_valid        (fl_valid),
-      .fl_kind         (fl_kind),
-      .fl_thread       (fl_thread),
+      .fl_threads        (fl_threads),
+      .fl_dom_valid         (fl_dom_valid),
       .fl_domain       (fl_domain),
       .lk_set          (lk_set),
       .lk_valid        (lk_valid),
@@ -529,9 +529,8 @@ module kx_top #(
       .t2_kill_valid      (t2_kill_valid),
       .t2_kill_entry      (t2_kill_entry),
       .t2_alloc_valid     (t2_alloc_valid),
-      .fl_valid           (fl_valid),
-      .fl_kind            (fl_kind),
-      .fl_thread          (fl_thread),
+      .fl_threads           (fl_threads),
+      .fl_dom_valid            (fl_dom_valid),
       .fl_domain          (fl_domain),
       .cd_thread          (cd_thread),
       .cd_valid           (cd_valid),
@@ -638,9 +637,9 @@ module kx_top #(
       .s_flush_kind  (s_flush_kind),
       .s_flush_thread(s_flush_thread),
       .s_flush_domain(s_flush_domain),
-      .fl_valid      (fl_valid),
-      .fl_kind       (fl_kind),
-      .fl_thread     (fl_thread),
+      .mode_flush    (mode_flush),
+      .fl_threads    (fl_threads),
+      .fl_dom_valid  (fl_dom_valid),
       .fl_domain     (fl_domain)
   );
 

@@ -70,9 +70,8 @@ module kx_train #(
     output wire [                 `KX_LANES-1:0] t2_alloc_valid,
 
     // Flush of the T1 cycle
-    input wire                 fl_valid,
-    input wire [          1:0] fl_kind,
-    input wire                 fl_thread,
+    input wire                 [`KX_THREADS-1:0] fl_threads,
+    input wire fl_dom_valid,
     input wire [`KX_DOM_W-1:0] fl_domain,
 
     // Sharing (T2)
@@ -291,9 +290,8 @@ module kx_train #(
   reg [LANES*WAYS*AGE_W-1:0] t2_row_age_reg;
   reg [LANES*WAYS-1:0] t2_row_gen_reg;
 
-  reg t2_fl_valid_reg;
-  reg [1:0] t2_fl_kind_reg;
-  reg t2_fl_thread_reg;
+  reg [`KX_THREADS-1:0] t2_fl_threads_reg;
+  reg t2_fl_dom_valid_reg;
   reg [DOM_W-1:0] t2_fl_domain_reg;
 
   always @(posedge clk) begin
@@ -304,7 +302,8 @@ module kx_train #(
       t2_live_reg     <= {LANES{1'b0}};
       t2_ovr_reg      <= {LANES{1'b0}};
       t2_ovr_ok_reg   <= {LANES{1'b0}};
-      t2_fl_valid_reg <= 1'b0;
+      t2_fl_threads_reg   <= {`KX_THREADS{1'b0}};
+      t2_fl_dom_valid_reg <= 1'b0;
     end else begin
       t2_valid_reg    <= c_valid_reg;
       t2_retire_reg   <= c_valid_reg & t1_retire;
@@ -312,7 +311,8 @@ module kx_train #(
       t2_live_reg     <= t1_live;
       t2_ovr_reg      <= t1_ovr;
       t2_ovr_ok_reg   <= t1_ovr_ok;
-      t2_fl_valid_reg <= fl_valid;
+      t2_fl_threads_reg   <= fl_threads;
+      t2_fl_dom_valid_reg <= fl_dom_valid;
     end
   end
 
@@ -342,8 +342,6 @@ module kx_train #(
     t2_row_conf_reg       <= tr_conf;
     t2_row_age_reg        <= tr_age;
     t2_row_gen_reg        <= tr_gen;
-    t2_fl_kind_reg        <= fl_kind;
-    t2_fl_thread_reg      <= fl_thread;
     t2_fl_domain_reg      <= fl_domain;
   end
 
@@ -660,10 +658,9 @@ module kx_train #(
         flushed_valid = kept_valid;
         flushed_gen   = kept_gen;
         for (row_way = 0; row_way < OUTCOMES * WAYS; row_way = row_way + 1) begin
-          if (kept_valid[row_way] && kx_flush_match(
-                  t2_fl_valid_reg,
-                  t2_fl_kind_reg,
-                  t2_fl_thread_reg,
+          if (kept_valid[row_way] && kx_flush_hit(
+                  t2_fl_threads_reg,
+                  t2_fl_dom_valid_reg,
                   t2_fl_domain_reg,
                   row_thread[row_way],
                   row_domain[row_way*DOM_W+:DOM_W]

@@ -429,5 +429,5 @@ bind kx_top kx_spec_chk #(
     .t2_ccnt_value (u_spec.t2_ccnt_value),
     .t2_kill_valid (u_spec.t2_kill_valid),
     .t2_alloc_valid(u_spec.t2_alloc_valid),
-    .fl_valid      (u_spec.fl_valid)
+    .fl_valid      ((u_spec.fl_threads != '0) || u_spec.fl_dom_valid)
 );

@@ -15,9 +15,8 @@ module kx_table_chk #(
     input logic [`KX_LANES*$clog2(SETS)-1:0] tw_set,
 
     // Decoded flush
-    input logic                 fl_valid,
-    input logic [          1:0] fl_kind,
-    input logic                 fl_thread,
+    input logic [`KX_THREADS-1:0] fl_threads,
+    input logic                   fl_dom_valid,
     input logic [`KX_DOM_W-1:0] fl_domain,
 
     // Quota eviction
@@ -83,8 +82,8 @@ module kx_table_chk #(
   // Flush and hold
   // --------------------------------------------------------------------------
   logic                       flush_seen;
-  logic [                1:0] flush_kind;
-  logic                       flush_thread;
+  logic [    `KX_THREADS-1:0] flush_threads;
+  logic                       flush_dom_valid;
   logic [          DOM_W-1:0] flush_domain;
   logic [      `KX_LANES-1:0] write_seen;
   logic [`KX_LANES*SET_W-1:0] write_set;
@@ -96,15 +95,15 @@ module kx_table_chk #(
       write_seen <= '0;
       evict_seen <= '0;
     end else begin
-      flush_seen <= fl_valid;
+      flush_seen <= (fl_threads != '0) || fl_dom_valid;
       write_seen <= tw_valid;
       evict_seen <= ev_mask;
     end
   end
 
   always_ff @(posedge clk) begin
-    flush_kind   <= fl_kind;
-    flush_thread <= fl_thread;
+    flush_threads   <= fl_threads;
+    flush_dom_valid <= fl_dom_valid;
     flush_domain <= fl_domain;
     write_set    <= tw_set;
   end
@@ -119,10 +118,9 @@ module kx_table_chk #(
       for (way = 0; way < WAYS; way = way + 1) begin : g_way
         localparam ENTRY = set_index * WAYS + way;
 
-        wire owner_flushed = kx_flush_match(
-            flush_seen,
-            flush_kind,
-            flush_thread,
+        wire owner_flushed = kx_flush_hit(
+            flush_threads,
+            flush_dom_valid,
             flush_domain,
             ent_thread[ENTRY],
             ent_domain[ENTRY*DOM_W+:DOM_W]
@@ -177,9 +175,8 @@ bind kx_table kx_table_chk #(
     .rst_n     (rst_n),
     .tw_valid  (tw_valid),
     .tw_set    (tw_set),
-    .fl_valid  (fl_valid),
-    .fl_kind   (fl_kind),
-    .fl_thread (fl_thread),
+    .fl_threads  (fl_threads),
+    .fl_dom_valid(fl_dom_valid),
     .fl_domain (fl_domain),
     .ev_mask   (ev_mask),
     .ent_valid (ent_valid),

@@ -294,9 +294,8 @@ module tb_kx_spec;
   logic [1:0]                  t2_kill_valid;
   logic [2*ENTRY_W-1:0]        t2_kill_entry;
   logic [1:0]                  t2_alloc_valid;
-  logic                        fl_valid;
-  logic [1:0]                  fl_kind;
-  logic                        fl_thread;
+  logic [1:0]                  fl_threads;
+  logic                        fl_dom_valid;
   logic [DOM_W-1:0]            fl_domain;
   logic [ENTRIES-1:0]          ent_gen;
   logic                        rewind_busy;
@@ -357,9 +356,8 @@ module tb_kx_spec;
       .t2_kill_valid   (t2_kill_valid),
       .t2_kill_entry   (t2_kill_entry),
       .t2_alloc_valid  (t2_alloc_valid),
-      .fl_valid        (fl_valid),
-      .fl_kind         (fl_kind),
-      .fl_thread       (fl_thread),
+      .fl_threads      (fl_threads),
+      .fl_dom_valid    (fl_dom_valid),
       .fl_domain       (fl_domain),
       .ent_gen         (ent_gen),
       .rewind_busy     (rewind_busy),
@@ -745,9 +743,11 @@ module tb_kx_spec;
     rdr_slot       = st_rdr_slot[0];
     rdr_mispredict = st_rdr_mis;
     rdr_taken      = st_rdr_taken;
-    fl_valid       = st_fl_valid;
-    fl_kind        = 2'(st_fl_kind);
-    fl_thread      = st_fl_thread[0];
+    // Decoded flush: kind 0 one thread, 1 one domain, 2 every thread
+    fl_threads     = !st_fl_valid ? 2'b00 :
+                     (st_fl_kind == 2) ? 2'b11 :
+                     (st_fl_kind == 0) ? (2'b01 << st_fl_thread[0]) : 2'b00;
+    fl_dom_valid   = st_fl_valid && (st_fl_kind == 1);
     fl_domain      = DOM_W'(st_fl_domain);
     for (int e = 0; e < ENTRIES; e++) ent_gen[e] = model.gen[e];
   endfunction
