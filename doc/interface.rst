@@ -320,10 +320,10 @@ recorded. Requests of the other thread are not affected.
 * while a debug read has waited longer than ``DBG_WAIT`` cycles, until it
   completes (section 11.4).
 
-Ready may depend combinationally on ``s_req_thread``. The last term never
+Ready may depend combinationally on ``s_req_thread``. The third term never
 holds for a thread with at most 47 blocks in flight, where a block is in
-flight from its acceptance until the cycle after its last commit, so one
-thread's full FTQ never stalls its sibling.
+flight from its acceptance until the cycle after its last commit or until
+it is squashed, so one thread's full FTQ never stalls its sibling.
 
 6 Speculative counts, log and rewind
 ====================================
@@ -544,8 +544,13 @@ effective quotas and the ``ACTIVE`` bits before and after it. It flushes
 every thread ``t`` for which either holds:
 
 * the write clears ``CTRL.ACTIVE[t]``,
-* the write lowers the effective quota of ``t``, because it sets the other
-  thread active or lowers ``QUOTA.Qt`` below the effective quota.
+* the effective quota of ``t`` after the write is below its value before
+  it, which happens when the write sets the other thread active or lowers
+  ``QUOTA.Qt``.
+
+The comparison alone decides. For example, setting thread 1 active while
+``QUOTA.Q0`` is 4 leaves the effective quota of thread 0 at 4 and flushes
+nothing.
 
 The flush of thread ``t`` is exactly a flush of kind thread for ``t``
 (section 8), and one write can flush both threads. It is applied after
@@ -717,10 +722,12 @@ fields. ``DBG_TRIP`` and ``DBG_COUNT`` read the same snapshot without wait
 states, until the next read of ``DBG_ENTRY``.
 
 A commit stream that fills lane 1 in every cycle would hold the read without
-limit. Once the read has waited ``DBG_WAIT`` cycles (16) in its access phase,
-``s_req_ready`` is held low until the read completes. The wait then ends at
-the first cycle without a lane 1 commit, which the blocks already in flight
-bound.
+limit. Counting the first cycle of the access phase as cycle 1,
+``s_req_ready`` is therefore held low from cycle ``DBG_WAIT + 1`` (``DBG_WAIT``
+is 16) until the read completes, the completing cycle included. P1 is then
+empty, and the wait ends at the first cycle without a lane 1 commit. The
+blocks already in flight bound it, so one read has at most
+``DBG_WAIT + 4 * FTQ_DEPTH + 2`` cycles with ``s_apb_pready`` low.
 
 The snapshot shows the state left by the transactions whose effects have
 landed, which at a quiet point (section 13.3) is the state that every
