@@ -724,7 +724,7 @@ states, until the next read of ``DBG_ENTRY``.
 A commit stream that fills lane 1 in every cycle would hold the read without
 limit. Counting the first cycle of the access phase as cycle 1,
 ``s_req_ready`` is therefore held low from cycle ``DBG_WAIT + 1`` (``DBG_WAIT``
-is 16) until the read completes, the completing cycle included. P1 is then
+is 16) up to and including the cycle in which the snapshot is taken. P1 is then
 empty, and the wait ends at the first cycle without a lane 1 commit. The
 blocks already in flight bound it, so one read has at most
 ``DBG_WAIT + 4 * FTQ_DEPTH + 2`` cycles with ``s_apb_pready`` low.
