@@ -317,8 +317,8 @@ recorded. Requests of the other thread are not affected.
   pending rewind have completed (section 6.5),
 * when the log of ``s_req_thread`` has fewer than two free records beyond
   those reserved by requests of that thread still in P1 and P2,
-* while a debug read has waited longer than ``DBG_WAIT`` cycles, until it
-  completes (section 11.4).
+* while a debug read that has waited ``DBG_WAIT`` cycles waits for its
+  snapshot (section 11.4).
 
 Ready may depend combinationally on ``s_req_thread``. The third term never
 holds for a thread with at most 47 blocks in flight, where a block is in
