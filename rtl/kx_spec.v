@@ -33,6 +33,11 @@ module kx_spec #(
     input  wire [                 `KX_SLOTS-1:0] pq_dead,
     output wire [                 `KX_SLOTS-1:0] pq_landed,
 
+    // P0 acceptance
+    input wire                           p0_fire,
+    input wire                           p0_thread,
+    input wire [$clog2(FTQ_DEPTH)+1-1:0] p0_ftq,
+
     // Commit, cycle C
     input wire [                      `KX_LANES-1:0] cmt_valid,
     input wire [                      `KX_LANES-1:0] cmt_thread,
@@ -59,6 +64,7 @@ module kx_spec #(
     output wire [                 `KX_LANES-1:0] t1_rec_confident,
     output wire [                 `KX_LANES-1:0] t1_rec_dead,
     output wire [       `KX_LANES*`KX_CNT_W-1:0] t1_commit_count,
+    input  wire [            $clog2(SETS)+2-1:0] dbg_entry,
 
     // T2 count writes and kills
     input wire [                 `KX_LANES-1:0] t2_ccnt_we,
@@ -132,19 +138,71 @@ module kx_spec #(
     end
   endfunction
 
-  function automatic entry_kill_hit;
+  // --------------------------------------------------------------------------
+  // Input qualification
+  // --------------------------------------------------------------------------
+  // Every input is ignored in the first cycle after reset.
+  reg in_ready_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_ready_reg <= 1'b0;
+    end else begin
+      in_ready_reg <= 1'b1;
+    end
+  end
+
+  wire [`KX_SLOTS-1:0] pq_valid_in = pq_valid & {`KX_SLOTS{in_ready_reg}};
+  wire [`KX_LANES-1:0] cmt_valid_in = cmt_valid & {`KX_LANES{in_ready_reg}};
+  wire rdr_valid_in = rdr_valid && in_ready_reg;
+  wire p0_fire_in = p0_fire && in_ready_reg;
+  wire [`KX_THREADS-1:0] fl_threads_in = fl_threads & {`KX_THREADS{in_ready_reg}};
+  wire fl_dom_valid_in = fl_dom_valid && in_ready_reg;
+
+  // --------------------------------------------------------------------------
+  // T2 inputs, registered on arrival
+  // --------------------------------------------------------------------------
+  // The T2 writes and kills arrive late in their cycle, so they are applied
+  // one cycle later. Every reader of the counts, the dead bits and the
+  // correction forwards them, which keeps the order of the architecture.
+  reg [`KX_LANES-1:0] ccnt_we_reg;
+  reg [`KX_LANES*ENTRY_W-1:0] ccnt_entry_reg;
+  reg [`KX_LANES*CNT_W-1:0] ccnt_value_reg;
+  reg [`KX_LANES-1:0] kill_valid_reg;
+  reg [`KX_LANES*ENTRY_W-1:0] kill_entry_reg;
+  reg [`KX_LANES-1:0] alloc_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ccnt_we_reg     <= {`KX_LANES{1'b0}};
+      kill_valid_reg  <= {`KX_LANES{1'b0}};
+      alloc_valid_reg <= {`KX_LANES{1'b0}};
+    end else begin
+      ccnt_we_reg     <= t2_ccnt_we & {`KX_LANES{in_ready_reg}};
+      kill_valid_reg  <= t2_kill_valid & {`KX_LANES{in_ready_reg}};
+      alloc_valid_reg <= t2_alloc_valid & {`KX_LANES{in_ready_reg}};
+    end
+  end
+
+  always @(posedge clk) begin
+    ccnt_entry_reg <= t2_ccnt_entry;
+    ccnt_value_reg <= t2_ccnt_value;
+    kill_entry_reg <= t2_kill_entry;
+  end
+
+  function automatic kill_hit;
     input [ENTRY_W-1:0] entry;
     begin
-      entry_kill_hit = (t2_kill_valid[0] && (t2_kill_entry[0+:ENTRY_W] == entry)) ||
-                       (t2_kill_valid[1] && (t2_kill_entry[ENTRY_W+:ENTRY_W] == entry));
+      kill_hit = (kill_valid_reg[0] && (kill_entry_reg[0+:ENTRY_W] == entry)) ||
+                 (kill_valid_reg[1] && (kill_entry_reg[ENTRY_W+:ENTRY_W] == entry));
     end
   endfunction
 
   function automatic alloc_hit;
     input [ENTRY_W-1:0] entry;
     begin
-      alloc_hit = (t2_alloc_valid[0] && (t2_kill_entry[0+:ENTRY_W] == entry)) ||
-                  (t2_alloc_valid[1] && (t2_kill_entry[ENTRY_W+:ENTRY_W] == entry));
+      alloc_hit = (alloc_valid_reg[0] && (kill_entry_reg[0+:ENTRY_W] == entry)) ||
+                  (alloc_valid_reg[1] && (kill_entry_reg[ENTRY_W+:ENTRY_W] == entry));
     end
   endfunction
 
@@ -154,6 +212,23 @@ module kx_spec #(
   // Counts are data. An allocation resets both before the entry is valid.
   reg [ENTRIES*CNT_W-1:0] spec_reg;
   reg [ENTRIES*CNT_W-1:0] commit_reg;
+
+  // Committed count with the registered T2 writes
+  function automatic [CNT_W-1:0] commit_read;
+    input [ENTRY_W-1:0] entry;
+    begin
+      commit_read = commit_reg[entry*CNT_W+:CNT_W];
+      if (ccnt_we_reg[0] && (ccnt_entry_reg[0+:ENTRY_W] == entry)) begin
+        commit_read = ccnt_value_reg[0+:CNT_W];
+      end
+      if (ccnt_we_reg[1] && (ccnt_entry_reg[ENTRY_W+:ENTRY_W] == entry)) begin
+        commit_read = ccnt_value_reg[CNT_W+:CNT_W];
+      end
+      if (alloc_hit(entry)) begin
+        commit_read = {CNT_W{1'b0}};
+      end
+    end
+  endfunction
 
   // --------------------------------------------------------------------------
   // Logs
@@ -174,7 +249,7 @@ module kx_spec #(
   genvar log_thread;
   generate
     for (log_thread = 0; log_thread < `KX_THREADS; log_thread = log_thread + 1) begin : gen_log
-      wire [`KX_SLOTS-1:0] app_valid = pq_valid & {`KX_SLOTS{pq_thread == log_thread}};
+      wire [`KX_SLOTS-1:0] app_valid = pq_valid_in & {`KX_SLOTS{pq_thread == log_thread}};
 
       kx_spec_log #(
           .THREAD   (log_thread),
@@ -197,10 +272,10 @@ module kx_spec #(
           .app_confident(pq_confident),
           .app_domain   (pq_domain),
           .app_dead     (pq_dead),
-          .kill_valid   (t2_kill_valid),
-          .kill_entry   (t2_kill_entry),
-          .fl_threads     (fl_threads),
-          .fl_dom_valid      (fl_dom_valid),
+          .kill_valid   (kill_valid_reg),
+          .kill_entry   (kill_entry_reg),
+          .fl_threads   (fl_threads_in),
+          .fl_dom_valid (fl_dom_valid_in),
           .fl_domain    (fl_domain),
           .ret_num      (log_ret[log_thread*2+:2]),
           .pop_mask     (pop_mask[log_thread*LOG_BANKS+:LOG_BANKS]),
@@ -235,7 +310,7 @@ module kx_spec #(
     input [FTQ_PTR_W-1:0] ftq;
     input slot;
     begin
-      rec_removed = (rdr_valid && (rdr_thread == thread) &&
+      rec_removed = (rdr_valid_in && (rdr_thread == thread) &&
                      point_younger(ftq, slot, rdr_ftq, rdr_slot)) ||
           (hold_valid[thread] &&
            point_younger(ftq, slot, hold_ftq[thread*FTQ_PTR_W+:FTQ_PTR_W], hold_slot[thread]));
@@ -263,10 +338,10 @@ module kx_spec #(
       cand_kept[cand] = (occ > {{(LOG_CNT_W - 1) {1'b0}}, cand[0]}) &&
           !rec_removed(cand / 2 == 1, rec[R_FTQ+:FTQ_PTR_W], rec[R_SLOT]);
       for (lane_index = 0; lane_index < `KX_LANES; lane_index = lane_index + 1) begin
-        cand_match[lane_index*CANDS+cand] = cmt_valid[lane_index] && cand_kept[cand] &&
+        cand_match[lane_index*CANDS+cand] = cmt_valid_in[lane_index] && cand_kept[cand] &&
             (rec[R_FTQ+:FTQ_PTR_W] == cmt_ftq[lane_index*FTQ_PTR_W+:FTQ_PTR_W]) &&
             (rec[R_SLOT] == cmt_slot[lane_index]);
-        cand_orphan[lane_index*CANDS+cand] = cmt_valid[lane_index] && cand_kept[cand] &&
+        cand_orphan[lane_index*CANDS+cand] = cmt_valid_in[lane_index] && cand_kept[cand] &&
             !cand_match[lane_index*CANDS+cand] && point_younger(
           cmt_ftq[lane_index*FTQ_PTR_W+:FTQ_PTR_W],
           cmt_slot[lane_index],
@@ -333,26 +408,13 @@ module kx_spec #(
     for (lane = 0; lane < `KX_LANES; lane = lane + 1) begin : gen_t1
       wire [  REC_W-1:0] rec = t1_rec_reg[lane*REC_W+:REC_W];
       wire [ENTRY_W-1:0] entry = rec[R_ENTRY+:ENTRY_W];
-      reg  [  CNT_W-1:0] count;
 
-      // Committed count with this cycle's T2 writes passed through
-      always @* begin
-        count = commit_reg[entry*CNT_W+:CNT_W];
-        if (t2_ccnt_we[0] && (t2_ccnt_entry[0+:ENTRY_W] == entry)) begin
-          count = t2_ccnt_value[0+:CNT_W];
-        end
-        if (t2_ccnt_we[1] && (t2_ccnt_entry[ENTRY_W+:ENTRY_W] == entry)) begin
-          count = t2_ccnt_value[CNT_W+:CNT_W];
-        end
-        if (alloc_hit(entry)) begin
-          count = {CNT_W{1'b0}};
-        end
-      end
+      // Lane 1 reads the debug entry when it retired nothing. A kill of the
+      // C cycle reaches the record through the T2 registers, and a kill or
+      // flush of the T1 cycle is left to kx_train.
+      wire [ENTRY_W-1:0] count_entry = ((lane == 1) && !t1_retire_reg[lane]) ? dbg_entry : entry;
 
-      // Flushes of the T1 cycle are younger than the commit and do not count
-      assign t1_rec_dead[lane] = t1_dead_reg[lane] ||
-                                 (t2_kill_valid[0] && (t2_kill_entry[0+:ENTRY_W] == entry)) ||
-                                 (t2_kill_valid[1] && (t2_kill_entry[ENTRY_W+:ENTRY_W] == entry));
+      assign t1_rec_dead[lane] = t1_dead_reg[lane] || kill_hit(entry);
       assign t1_rec_entry[lane*ENTRY_W+:ENTRY_W] = entry;
       assign t1_rec_gen[lane] = rec[R_GEN];
       assign t1_rec_old[lane*CNT_W+:CNT_W] = rec[R_OLD+:CNT_W];
@@ -360,7 +422,7 @@ module kx_spec #(
       assign t1_rec_main_dir[lane] = rec[R_MAIN];
       assign t1_rec_override[lane] = rec[R_OVR];
       assign t1_rec_confident[lane] = rec[R_CONF];
-      assign t1_commit_count[lane*CNT_W+:CNT_W] = count;
+      assign t1_commit_count[lane*CNT_W+:CNT_W] = commit_read(count_entry);
     end
   endgenerate
 
@@ -386,12 +448,15 @@ module kx_spec #(
   ) u_rewind (
       .clk           (clk),
       .rst_n         (rst_n),
-      .rdr_valid     (rdr_valid),
+      .rdr_valid     (rdr_valid_in),
       .rdr_thread    (rdr_thread),
       .rdr_ftq       (rdr_ftq),
       .rdr_slot      (rdr_slot),
       .rdr_mispredict(rdr_mispredict),
       .rdr_taken     (rdr_taken),
+      .p0_fire       (p0_fire_in),
+      .p0_thread     (p0_thread),
+      .p0_ftq        (p0_ftq),
       .grp_rec       (grp_rec),
       .grp_dead      (grp_dead),
       .bank_key      (bank_key),
@@ -408,10 +473,10 @@ module kx_spec #(
       .ho_old        ({lane1_rec[R_OLD+:CNT_W], lane0_rec[R_OLD+:CNT_W]}),
       .ho_domain     ({lane1_rec[R_DOM+:DOM_W], lane0_rec[R_DOM+:DOM_W]}),
       .ho_dead       ({lane1_dead, lane0_dead}),
-      .kill_valid    (t2_kill_valid),
-      .kill_entry    (t2_kill_entry),
-      .fl_threads      (fl_threads),
-      .fl_dom_valid       (fl_dom_valid),
+      .kill_valid    (kill_valid_reg),
+      .kill_entry    (kill_entry_reg),
+      .fl_threads    (fl_threads_in),
+      .fl_dom_valid  (fl_dom_valid_in),
       .fl_domain     (fl_domain),
       .ent_gen       (ent_gen),
       .hold_valid    (hold_valid),
@@ -434,8 +499,7 @@ module kx_spec #(
   // --------------------------------------------------------------------------
   // Bump qualification
   // --------------------------------------------------------------------------
-  // The T2 kills are applied at each count, and pq_valid only enters the way
-  // decode, because both arrive late.
+  // pq_valid only enters the way decode, because it arrives late.
   reg [`KX_SLOTS-1:0] bump_fwd;
   reg [`KX_SLOTS-1:0] bump_blocked;
   reg [`KX_SLOTS-1:0] bump_ready;
@@ -449,21 +513,27 @@ module kx_spec #(
   always @* begin
     for (slot = 0; slot < `KX_SLOTS; slot = slot + 1) begin
       bump_ready[slot] = !pq_dead[slot] &&
-          !kx_flush_hit(fl_threads, fl_dom_valid, fl_domain, pq_thread, pq_domain) &&
+          !kx_flush_hit(fl_threads_in, fl_dom_valid_in, fl_domain, pq_thread, pq_domain) &&
           (pq_gen[slot] == ent_gen[pq_entry[slot*ENTRY_W+:ENTRY_W]]);
       for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin
         bump_set_hot[slot*SETS+set_index] =
             (pq_entry[slot*ENTRY_W+`KX_WAY_W+:SET_W] == set_index[SET_W-1:0]);
       end
       for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
-        bump_way_hot[slot*WAYS+way_index] = pq_valid[slot] && bump_ready[slot] &&
+        bump_way_hot[slot*WAYS+way_index] = pq_valid_in[slot] && bump_ready[slot] &&
             (pq_entry[slot*ENTRY_W+:`KX_WAY_W] == way_index[`KX_WAY_W-1:0]);
       end
-      bump_fwd[slot] = pq_valid[slot] && !pq_dead[slot] &&
-          !entry_kill_hit(pq_entry[slot*ENTRY_W+:ENTRY_W]) &&
-          (pq_gen[slot] == ent_gen[pq_entry[slot*ENTRY_W+:ENTRY_W]]);
-      bump_blocked[slot] = alloc_hit(pq_entry[slot*ENTRY_W+:ENTRY_W]) ||
-          (corr_we && (corr_entry == pq_entry[slot*ENTRY_W+:ENTRY_W]));
+
+      // A T2 kill of this cycle is ordered after the prediction and kills
+      // its record. The bump still lands and is reset or left on an invalid
+      // entry one cycle later, but the next request must not see it.
+      bump_fwd[slot] = pq_valid_in[slot] && !pq_dead[slot] &&
+          (pq_gen[slot] == ent_gen[pq_entry[slot*ENTRY_W+:ENTRY_W]]) &&
+          !(in_ready_reg &&
+            ((t2_kill_valid[0] && (t2_kill_entry[0+:ENTRY_W] == pq_entry[slot*ENTRY_W+:ENTRY_W])) ||
+             (t2_kill_valid[1] &&
+              (t2_kill_entry[ENTRY_W+:ENTRY_W] == pq_entry[slot*ENTRY_W+:ENTRY_W]))));
+      bump_blocked[slot] = corr_we && (corr_entry == pq_entry[slot*ENTRY_W+:ENTRY_W]);
       for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
         if (undo_we[rec_index] &&
             (undo_entry[rec_index*ENTRY_W+:ENTRY_W] == pq_entry[slot*ENTRY_W+:ENTRY_W])) begin
@@ -482,16 +552,17 @@ module kx_spec #(
   // --------------------------------------------------------------------------
   // Count writes
   // --------------------------------------------------------------------------
-  // Speculative: allocation reset, correction, undo group, slot 1, slot 0.
-  // Committed: allocation reset, lane 1, lane 0. At most one undo record of
-  // a group writes an entry. The late T2 kill and allocation only gate the
-  // write and force the value at the end.
+  // Speculative: correction, undo group, slot 1, slot 0, registered
+  // allocation reset. The reset belongs to a commit that is older than the
+  // bumps of this cycle, so a bump wins, and it kills every record of its
+  // entry, so no undo or correction meets it. Committed: registered
+  // allocation reset, lane 1, lane 0. At most one undo record of a group
+  // writes an entry.
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : gen_count
       wire [ENTRY_W-1:0] entry_id = entry;
       wire alloc_here = alloc_hit(entry_id);
-      wire kill_here = entry_kill_hit(entry_id);
       wire corr_here = corr_we && (corr_entry == entry_id);
       wire bump0_here = bump_set_hot[entry/WAYS] && bump_way_hot[entry%WAYS];
       wire bump1_here = bump_set_hot[SETS+entry/WAYS] && bump_way_hot[WAYS+entry%WAYS];
@@ -502,14 +573,14 @@ module kx_spec #(
       wire [CNT_W-1:0] bump_value = bump1_here ? pq_new[CNT_W+:CNT_W] : pq_new[0+:CNT_W];
       wire spec_source = rewind_here || bump1_here || bump0_here;
       wire [CNT_W-1:0] spec_source_value = rewind_here ? rewind_value : bump_value;
-      wire spec_we = alloc_here || (spec_source && !kill_here);
-      wire [CNT_W-1:0] spec_value = alloc_here ? {CNT_W{1'b0}} : spec_source_value;
-      wire commit0_here = t2_ccnt_we[0] && (t2_ccnt_entry[0+:ENTRY_W] == entry_id);
-      wire commit1_here = t2_ccnt_we[1] && (t2_ccnt_entry[ENTRY_W+:ENTRY_W] == entry_id);
+      wire spec_we = alloc_here || spec_source;
+      wire [CNT_W-1:0] spec_value = spec_source ? spec_source_value : {CNT_W{1'b0}};
+      wire commit0_here = ccnt_we_reg[0] && (ccnt_entry_reg[0+:ENTRY_W] == entry_id);
+      wire commit1_here = ccnt_we_reg[1] && (ccnt_entry_reg[ENTRY_W+:ENTRY_W] == entry_id);
       wire commit_we = alloc_here || commit0_here || commit1_here;
       wire    [  CNT_W-1:0] commit_value = alloc_here ? {CNT_W{1'b0}} :
-                                           commit1_here ? t2_ccnt_value[CNT_W+:CNT_W] :
-                                           t2_ccnt_value[0+:CNT_W];
+                                           commit1_here ? ccnt_value_reg[CNT_W+:CNT_W] :
+                                           ccnt_value_reg[0+:CNT_W];
       integer group_index;
 
       always @* begin
@@ -531,12 +602,20 @@ module kx_spec #(
           commit_reg[entry*CNT_W+:CNT_W] <= commit_value;
         end
       end
+
+      // Current state for observation, with the registered T2 writes
+      assign ent_spec[entry*CNT_W+:CNT_W] = alloc_here ? {CNT_W{1'b0}} :
+                                            spec_reg[entry*CNT_W+:CNT_W];
+      assign ent_commit[entry*CNT_W+:CNT_W] = commit_we ? commit_value :
+                                              commit_reg[entry*CNT_W+:CNT_W];
     end
   endgenerate
 
   // --------------------------------------------------------------------------
   // P1 count read
   // --------------------------------------------------------------------------
+  // The registered allocation reset is forwarded, and no write of this
+  // cycle is.
   genvar read_slot;
   genvar way;
   generate
@@ -551,8 +630,5 @@ module kx_spec #(
       end
     end
   endgenerate
-
-  assign ent_spec   = spec_reg;
-  assign ent_commit = commit_reg;
 
 endmodule

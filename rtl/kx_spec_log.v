@@ -28,7 +28,7 @@ module kx_spec_log #(
     input wire [                 `KX_DOM_W-1:0] app_domain,
     input wire [                 `KX_SLOTS-1:0] app_dead,
 
-    // Kills
+    // Registered T2 kills of the previous cycle and flush
     input wire [                 `KX_LANES-1:0] kill_valid,
     input wire [`KX_LANES*($clog2(SETS)+2)-1:0] kill_entry,
     input wire                                  [`KX_THREADS-1:0] fl_threads,
@@ -153,7 +153,10 @@ module kx_spec_log #(
       app_rec[slot*REC_W+R_CONF] = app_confident[slot];
       app_rec[slot*REC_W+R_FDIR] = app_override[slot] ? app_loop_dir[slot] : app_main_dir[slot];
       app_rec[slot*REC_W+R_DOM+:DOM_W] = app_domain;
-      app_dead_now[slot] = app_dead[slot] || kill_hit(app_entry[slot*ENTRY_W+:ENTRY_W], app_domain);
+      // The registered kills are older than this prediction, which has seen
+      // their writes already, so only the flush applies.
+      app_dead_now[slot] = app_dead[slot] ||
+                           kx_flush_hit(fl_threads, fl_dom_valid, fl_domain, THREAD[0], app_domain);
     end
   end
 

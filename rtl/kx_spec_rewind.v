@@ -22,6 +22,11 @@ module kx_spec_rewind #(
     input wire                           rdr_mispredict,
     input wire                           rdr_taken,
 
+    // Youngest accepted pointer
+    input wire                           p0_fire,
+    input wire                           p0_thread,
+    input wire [$clog2(FTQ_DEPTH)+1-1:0] p0_ftq,
+
     // Log state of both threads
     input wire [                `KX_THREADS*LOG_BANKS*REC_W-1:0] grp_rec,
     input wire [                      `KX_THREADS*LOG_BANKS-1:0] grp_dead,
@@ -42,7 +47,7 @@ module kx_spec_rewind #(
     input wire [            `KX_LANES*`KX_DOM_W-1:0] ho_domain,
     input wire [                      `KX_LANES-1:0] ho_dead,
 
-    // Kills and generations
+    // Registered T2 kills of the previous cycle, flush and generations
     input wire [                 `KX_LANES-1:0] kill_valid,
     input wire [`KX_LANES*($clog2(SETS)+2)-1:0] kill_entry,
     input wire                                  [`KX_THREADS-1:0] fl_threads,
@@ -130,11 +135,32 @@ module kx_spec_rewind #(
     end
   endfunction
 
-  function automatic flush_hit;
-    input thread;
-    input [DOM_W-1:0] domain;
+  // Distance back from the youngest accepted pointer, 0 to 2 * FTQ_DEPTH - 1
+  function automatic [FTQ_PTR_W-1:0] ptr_back;
+    input [FTQ_PTR_W-1:0] young;
+    input [FTQ_PTR_W-1:0] ptr;
+    reg [FTQ_PTR_W:0] distance;
     begin
-      flush_hit = kx_flush_hit(fl_threads, fl_dom_valid, fl_domain, thread, domain);
+      distance = {1'b0, kx_ptr_lin(young)} + (2 * FTQ_DEPTH) - {1'b0, kx_ptr_lin(ptr)};
+      if (distance >= (2 * FTQ_DEPTH)) begin
+        distance = distance - (2 * FTQ_DEPTH);
+      end
+      ptr_back = distance[FTQ_PTR_W-1:0];
+    end
+  endfunction
+
+  // Two redirect points can lie up to FTQ_DEPTH apart in either direction,
+  // where the modulo order of kx_point_younger breaks down, so they are
+  // ordered by their distance back from the youngest pointer instead.
+  function automatic redirect_older;
+    input [FTQ_PTR_W-1:0] young;
+    input [FTQ_PTR_W-1:0] ptr_a;
+    input slot_a;
+    input [FTQ_PTR_W-1:0] ptr_b;
+    input slot_b;
+    begin
+      redirect_older = (ptr_back(young, ptr_a) > ptr_back(young, ptr_b)) ||
+                       ((ptr_a == ptr_b) && !slot_a && slot_b);
     end
   endfunction
 
@@ -184,7 +210,31 @@ module kx_spec_rewind #(
   reg  [      LOG_BANKS*DOM_W-1:0] grp_domain_reg;
   reg  [            LOG_BANKS-1:0] grp_dead_reg;
 
+  // Point found by the last walk read, as a record of the group registers
+  reg                              found_reg;
+  reg  [            LOG_BANKS-1:0] found_hot_reg;
+  reg  [                POS_W-1:0] found_pos_reg;
+
+  reg  [`KX_THREADS*FTQ_PTR_W-1:0] young_reg;
+
   wire                             run_thread = run_thread_reg;
+
+  // --------------------------------------------------------------------------
+  // Youngest accepted pointer per thread
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin : young_update
+    integer thread;
+
+    if (!rst_n) begin
+      young_reg <= {(`KX_THREADS * FTQ_PTR_W) {1'b0}};
+    end else begin
+      for (thread = 0; thread < `KX_THREADS; thread = thread + 1) begin
+        if (p0_fire && (p0_thread == thread[0])) begin
+          young_reg[thread*FTQ_PTR_W+:FTQ_PTR_W] <= p0_ftq;
+        end
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Incoming redirect
@@ -210,8 +260,12 @@ module kx_spec_rewind #(
         end else if ((rdr_ftq == rdr_ftq_reg[thread*FTQ_PTR_W+:FTQ_PTR_W]) &&
                      (rdr_slot == rdr_slot_reg[thread])) begin
           take_equal[thread] = 1'b1;
-        end else if (!point_younger(
-                rdr_ftq, rdr_slot, rdr_ftq_reg[thread*FTQ_PTR_W+:FTQ_PTR_W], rdr_slot_reg[thread]
+        end else if (redirect_older(
+                young_reg[thread*FTQ_PTR_W+:FTQ_PTR_W],
+                rdr_ftq,
+                rdr_slot,
+                rdr_ftq_reg[thread*FTQ_PTR_W+:FTQ_PTR_W],
+                rdr_slot_reg[thread]
             )) begin
           take_new[thread] = 1'b1;
         end
@@ -288,8 +342,6 @@ module kx_spec_rewind #(
   reg [LOG_BANKS-1:0] stop_at;
   reg [3*LOG_BANKS-1:0] stop_kept;
   reg walk_chain;
-  reg [REC_W-1:0] stop_rec;
-  reg stop_dead;
   reg [POS_W-1:0] stop_pos;
 
   always @* begin : walk_compare
@@ -297,8 +349,6 @@ module kx_spec_rewind #(
     integer retired;
 
     walk_chain = 1'b1;
-    stop_rec   = {REC_W{1'b0}};
-    stop_dead  = 1'b0;
     stop_pos   = {POS_W{1'b0}};
     for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
       walk_pop[rec_index] = walk_chain && (rec_index < walk_occ) && rec_younger[rec_index];
@@ -307,9 +357,7 @@ module kx_spec_rewind #(
         stop_kept[retired*LOG_BANKS+rec_index] = (rec_index + retired < walk_occ);
       end
       if (stop_at[rec_index]) begin
-        stop_rec  = walk_rec[rec_index*REC_W+:REC_W];
-        stop_dead = walk_dead[rec_index];
-        stop_pos  = pos_step(walk_top, -rec_index);
+        stop_pos = pos_step(walk_top, -rec_index);
       end
       walk_chain = walk_pop[rec_index];
     end
@@ -333,11 +381,52 @@ module kx_spec_rewind #(
   wire walk_full = walk_pop[LOG_BANKS-1];
   wire walk_done = !walk_full || last_by_ret[walk_ret];
   wire walk_point = walk_active && !take_new[run_thread] && point_by_ret[walk_ret];
-  wire [POS_W-1:0] walk_point_pos = stop_pos;
 
   assign pop_mask = walk_active ?
       (run_thread ? {walk_pop, {LOG_BANKS{1'b0}}} : {{LOG_BANKS{1'b0}}, walk_pop}) :
       {(`KX_THREADS * LOG_BANKS) {1'b0}};
+
+  // --------------------------------------------------------------------------
+  // Point record of the running thread
+  // --------------------------------------------------------------------------
+  // The walk registers only where it found the point, and the record is
+  // taken from the group registers one cycle later. Loading the point
+  // registers straight from the compare did not meet the clock.
+  reg [ENTRY_W-1:0] found_entry;
+  reg               found_gen;
+  reg [  CNT_W-1:0] found_old;
+  reg [  DOM_W-1:0] found_domain;
+  reg               found_dead;
+
+  always @* begin : found_select
+    integer rec_index;
+
+    found_entry  = {ENTRY_W{1'b0}};
+    found_gen    = 1'b0;
+    found_old    = {CNT_W{1'b0}};
+    found_domain = {DOM_W{1'b0}};
+    found_dead   = 1'b0;
+    for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
+      if (found_hot_reg[rec_index]) begin
+        found_entry  = found_entry | grp_entry_reg[rec_index*ENTRY_W+:ENTRY_W];
+        found_gen    = found_gen | grp_gen_reg[rec_index];
+        found_old    = found_old | grp_old_reg[rec_index*CNT_W+:CNT_W];
+        found_domain = found_domain | grp_domain_reg[rec_index*DOM_W+:DOM_W];
+        found_dead   = found_dead | grp_dead_reg[rec_index];
+      end
+    end
+  end
+
+  wire cur_has = found_reg || point_has_reg[run_thread];
+  wire cur_inlog = found_reg || point_inlog_reg[run_thread];
+  wire [ENTRY_W-1:0] cur_entry = found_reg ? found_entry :
+                                 point_entry_reg[run_thread*ENTRY_W+:ENTRY_W];
+  wire cur_gen = found_reg ? found_gen : point_gen_reg[run_thread];
+  wire [CNT_W-1:0] cur_old = found_reg ? found_old : point_old_reg[run_thread*CNT_W+:CNT_W];
+  wire [DOM_W-1:0] cur_domain = found_reg ? found_domain :
+                                point_domain_reg[run_thread*DOM_W+:DOM_W];
+  wire cur_dead = found_reg ? found_dead : point_dead_reg[run_thread];
+  wire [POS_W-1:0] cur_pos = found_reg ? found_pos_reg : point_pos_reg[run_thread*POS_W+:POS_W];
 
   // --------------------------------------------------------------------------
   // Finish
@@ -345,26 +434,20 @@ module kx_spec_rewind #(
   // A merge in the finishing cycle sends the walk back to reading, and the
   // correction waits for the merged flags.
   wire finish_now = run_reg && !read_reg && !merge_now;
-  wire [ENTRY_W-1:0] fin_entry = point_entry_reg[run_thread*ENTRY_W+:ENTRY_W];
-  wire [CNT_W-1:0] fin_old = point_old_reg[run_thread*CNT_W+:CNT_W];
-  // The T2 kills of this cycle are left out of the correction and undo
-  // enables, because they arrive late. kx_spec drops every count write to a
-  // killed entry at the count itself.
-  wire fin_live = point_has_reg[run_thread] && !point_dead_reg[run_thread] && !flush_hit(
-      run_thread, point_domain_reg[run_thread*DOM_W+:DOM_W]
-  ) && (point_gen_reg[run_thread] == ent_gen[fin_entry]);
+  wire fin_live = cur_has && !cur_dead && !kill_hit(cur_entry, run_thread, cur_domain) &&
+                  (cur_gen == ent_gen[cur_entry]);
   wire fin_correct = finish_now && rdr_misp_reg[run_thread];
 
   // Gate the direction write with the has bit, because the in-log flag and
   // position are kept from an earlier point.
-  wire fin_inlog = point_has_reg[run_thread] && point_inlog_reg[run_thread];
+  wire fin_inlog = cur_has && cur_inlog;
 
   assign corr_we = fin_correct && fin_live;
-  assign corr_entry = fin_entry;
-  assign corr_value = kx_adv(fin_old, rdr_taken_reg[run_thread]);
+  assign corr_entry = cur_entry;
+  assign corr_value = kx_adv(cur_old, rdr_taken_reg[run_thread]);
   assign fdir_we[0] = fin_correct && fin_inlog && !run_thread;
   assign fdir_we[1] = fin_correct && fin_inlog && run_thread;
-  assign fdir_pos = point_pos_reg[run_thread*POS_W+:POS_W];
+  assign fdir_pos = cur_pos;
   assign fdir_value = rdr_taken_reg[run_thread];
 
   // --------------------------------------------------------------------------
@@ -382,11 +465,11 @@ module kx_spec_rewind #(
     end else begin
       rdr_valid_reg <= valid_next;
       for (thread = 0; thread < `KX_THREADS; thread = thread + 1) begin
+        if (found_reg && (run_thread == thread[0])) begin
+          point_has_reg[thread] <= 1'b1;
+        end
         if (take_new[thread]) begin
           point_has_reg[thread] <= 1'b0;
-        end
-        if (walk_point && (run_thread == thread[0])) begin
-          point_has_reg[thread] <= 1'b1;
         end
         for (lane = 0; lane < `KX_LANES; lane = lane + 1) begin
           if (ho_valid[lane] && (ho_thread[lane] == thread[0]) && eff_valid[thread] &&
@@ -425,22 +508,20 @@ module kx_spec_rewind #(
         end
       end
 
-      if (kill_hit(
+      if (found_reg && (run_thread == thread[0])) begin
+        point_inlog_reg[thread] <= 1'b1;
+        point_entry_reg[thread*ENTRY_W+:ENTRY_W] <= found_entry;
+        point_gen_reg[thread] <= found_gen;
+        point_old_reg[thread*CNT_W+:CNT_W] <= found_old;
+        point_domain_reg[thread*DOM_W+:DOM_W] <= found_domain;
+        point_dead_reg[thread] <= found_dead || kill_hit(found_entry, thread[0], found_domain);
+        point_pos_reg[thread*POS_W+:POS_W] <= found_pos_reg;
+      end else if (kill_hit(
               point_entry_reg[thread*ENTRY_W+:ENTRY_W],
               thread[0],
               point_domain_reg[thread*DOM_W+:DOM_W]
           )) begin
         point_dead_reg[thread] <= 1'b1;
-      end
-
-      if (walk_point && (run_thread == thread[0])) begin
-        point_inlog_reg[thread] <= 1'b1;
-        point_entry_reg[thread*ENTRY_W+:ENTRY_W] <= stop_rec[R_ENTRY+:ENTRY_W];
-        point_gen_reg[thread] <= stop_rec[R_GEN];
-        point_old_reg[thread*CNT_W+:CNT_W] <= stop_rec[R_OLD+:CNT_W];
-        point_domain_reg[thread*DOM_W+:DOM_W] <= stop_rec[R_DOM+:DOM_W];
-        point_dead_reg[thread] <= stop_dead;
-        point_pos_reg[thread*POS_W+:POS_W] <= walk_point_pos;
       end
 
       for (lane = 0; lane < `KX_LANES; lane = lane + 1) begin
@@ -470,6 +551,7 @@ module kx_spec_rewind #(
       read_reg       <= 1'b0;
       busy_reg       <= 1'b0;
       grp_valid_reg  <= {LOG_BANKS{1'b0}};
+      found_reg      <= 1'b0;
     end else begin
       if (run_keep) begin
         read_reg <= (read_reg && !walk_done) || merge_now;
@@ -483,12 +565,16 @@ module kx_spec_rewind #(
       end
       busy_reg      <= |valid_next;
       grp_valid_reg <= walk_active ? walk_pop : {LOG_BANKS{1'b0}};
+      found_reg     <= walk_point;
     end
   end
 
-  // Group data is qualified by grp_valid_reg
+  // Group data is qualified by grp_valid_reg and found_reg
   always @(posedge clk) begin : group_capture
     integer rec_index;
+
+    found_hot_reg <= stop_at;
+    found_pos_reg <= stop_pos;
 
     for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
       grp_entry_reg[rec_index*ENTRY_W+:ENTRY_W] <= walk_rec[rec_index*REC_W+R_ENTRY+:ENTRY_W];
@@ -503,8 +589,7 @@ module kx_spec_rewind #(
   // Undo writes
   // --------------------------------------------------------------------------
   // Among the live records of one entry in a group, the oldest (highest
-  // index) writes. A T2 kill hits every record of its entry, so it never
-  // changes which record of another entry writes.
+  // index) writes.
   reg [LOG_BANKS-1:0] grp_live;
   reg [LOG_BANKS-1:0] grp_win;
 
@@ -514,7 +599,8 @@ module kx_spec_rewind #(
 
     for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
       grp_live[rec_index] = grp_valid_reg[rec_index] && !grp_dead_reg[rec_index] &&
-          !flush_hit(run_thread, grp_domain_reg[rec_index*DOM_W+:DOM_W]) &&
+          !kill_hit(grp_entry_reg[rec_index*ENTRY_W+:ENTRY_W], run_thread,
+                    grp_domain_reg[rec_index*DOM_W+:DOM_W]) &&
           (grp_gen_reg[rec_index] == ent_gen[grp_entry_reg[rec_index*ENTRY_W+:ENTRY_W]]);
     end
     for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
