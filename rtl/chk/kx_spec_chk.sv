@@ -17,8 +17,8 @@ module kx_spec_chk #(
     // Entry state
     input logic [SETS*`KX_WAYS-1:0] ent_valid,
     input logic [SETS*`KX_WAYS-1:0] ent_gen,
-    input logic [SETS*`KX_WAYS*`KX_CNT_W-1:0] spec_reg,
-    input logic [SETS*`KX_WAYS*`KX_CNT_W-1:0] commit_reg,
+    input logic [SETS*`KX_WAYS*`KX_CNT_W-1:0] ent_spec,
+    input logic [SETS*`KX_WAYS*`KX_CNT_W-1:0] ent_commit,
 
     // Log state, thread 0 and thread 1
     input logic [LOG_DEPTH-1:0] head_hot0,
@@ -67,7 +67,14 @@ module kx_spec_chk #(
     input logic [`KX_LANES*`KX_CNT_W-1:0] t2_ccnt_value,
     input logic [`KX_LANES-1:0] t2_kill_valid,
     input logic [`KX_LANES-1:0] t2_alloc_valid,
-    input logic fl_valid
+    input logic fl_valid,
+
+    // Registered T2 kills, applied in this cycle
+    input logic [`KX_LANES-1:0] kill_valid_reg,
+    input logic [`KX_LANES*($clog2(SETS)+2)-1:0] kill_entry_reg,
+
+    // First cycle after reset
+    input logic in_ready
 );
 
   localparam ENTRIES = SETS * `KX_WAYS;
@@ -109,6 +116,13 @@ module kx_spec_chk #(
     if (sum >= LOG_DEPTH) sum = sum - LOG_DEPTH;
     return sum[POS_W-1:0];
   endfunction
+
+  // --------------------------------------------------------------------------
+  // First cycle after reset
+  // --------------------------------------------------------------------------
+  assert_first_cycle_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !in_ready |=> (!rewind_busy && (occ0 == '0) && (occ1 == '0) && (t1_retire == '0)));
 
   // --------------------------------------------------------------------------
   // Log as a FIFO
@@ -292,14 +306,20 @@ module kx_spec_chk #(
   // --------------------------------------------------------------------------
   // Count invariant after a rewind
   // --------------------------------------------------------------------------
-  // Checked in the cycle after the finish, on register state, when no other
-  // rewind starts. A waiting rewind may still owe a correction, and a T1
-  // record, a kill or a flush leaves an entry between the log and the
-  // committed count, so those cycles are skipped.
+  // Checked in the cycle after the finish, on the current state, when no
+  // other rewind starts. A waiting rewind may still owe a correction, and a
+  // T1 record, a kill or a flush leaves an entry between the log and the
+  // committed count, so those cycles are skipped. The registered T2 kills
+  // are not yet in the dead bits and are applied here.
   logic                     finish_seen;
   logic [ENTRIES*CNT_W-1:0] expect_count;
   logic                     count_ok;
   int                       bad_entry;
+
+  function automatic logic kill_reg_hit(input logic [ENTRY_W-1:0] entry);
+    return (kill_valid_reg[0] && (kill_entry_reg[0+:ENTRY_W] == entry)) ||
+           (kill_valid_reg[1] && (kill_entry_reg[ENTRY_W+:ENTRY_W] == entry));
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -318,7 +338,7 @@ module kx_spec_chk #(
     entry = '0;
     count_ok = 1'b1;
     bad_entry = 0;
-    expect_count = commit_reg;
+    expect_count = ent_commit;
     for (int lane = 0; lane < `KX_LANES; lane++) begin
       if (t2_ccnt_we[lane]) begin
         expect_count[t2_ccnt_entry[lane*ENTRY_W+:ENTRY_W]*CNT_W+:CNT_W] =
@@ -331,7 +351,7 @@ module kx_spec_chk #(
       if (index < int'(occ0)) begin
         rec   = rec0[pos*REC_W+:REC_W];
         entry = rec[R_ENTRY+:ENTRY_W];
-        if (!dead0[pos] && (rec[R_GEN] == ent_gen[entry])) begin
+        if (!dead0[pos] && !kill_reg_hit(entry) && (rec[R_GEN] == ent_gen[entry])) begin
           expect_count[entry*CNT_W+:CNT_W] = adv(expect_count[entry*CNT_W+:CNT_W], rec[R_FDIR]);
         end
       end
@@ -343,7 +363,7 @@ module kx_spec_chk #(
       if (index < int'(occ1)) begin
         rec   = rec1[pos*REC_W+:REC_W];
         entry = rec[R_ENTRY+:ENTRY_W];
-        if (!dead1[pos] && (rec[R_GEN] == ent_gen[entry])) begin
+        if (!dead1[pos] && !kill_reg_hit(entry) && (rec[R_GEN] == ent_gen[entry])) begin
           expect_count[entry*CNT_W+:CNT_W] = adv(expect_count[entry*CNT_W+:CNT_W], rec[R_FDIR]);
         end
       end
@@ -354,7 +374,7 @@ module kx_spec_chk #(
     bad_entry = 0;
     for (int index = 0; index < ENTRIES; index++) begin
       if (ent_valid[index] &&
-          (spec_reg[index*CNT_W+:CNT_W] != expect_count[index*CNT_W+:CNT_W])) begin
+          (ent_spec[index*CNT_W+:CNT_W] != expect_count[index*CNT_W+:CNT_W])) begin
         count_ok  = 1'b0;
         bad_entry = index;
       end
@@ -369,7 +389,7 @@ module kx_spec_chk #(
     $error(
         "entry %0d spec %0d, commit and log give %0d",
         bad_entry,
-        spec_reg[bad_entry*CNT_W+:CNT_W],
+        ent_spec[bad_entry*CNT_W+:CNT_W],
         expect_count[bad_entry*CNT_W+:CNT_W]
     );
 
@@ -385,8 +405,8 @@ bind kx_top kx_spec_chk #(
     .rst_n         (rst_n),
     .ent_valid     (u_table.ent_valid),
     .ent_gen       (u_spec.ent_gen),
-    .spec_reg      (u_spec.spec_reg),
-    .commit_reg    (u_spec.commit_reg),
+    .ent_spec      (u_spec.ent_spec),
+    .ent_commit    (u_spec.ent_commit),
     .head_hot0     (u_spec.gen_log[0].u_log.head_hot_reg),
     .tail0         (u_spec.gen_log[0].u_log.tail_reg),
     .occ0          (u_spec.gen_log[0].u_log.occ_reg),
@@ -409,11 +429,11 @@ bind kx_top kx_spec_chk #(
     .window1       (u_spec.gen_log[1].u_log.window_reg),
     .top_bank1     (u_spec.gen_log[1].u_log.top_bank_reg),
     .pop_mask1     (u_spec.gen_log[1].u_log.pop_mask),
-    .rdr_valid     (u_spec.rdr_valid),
+    .rdr_valid     (u_spec.rdr_valid_in),
     .rdr_ftq       (u_spec.rdr_ftq),
-    .cmt_valid     (u_spec.cmt_valid),
+    .cmt_valid     (u_spec.cmt_valid_in),
     .cmt_ftq       (u_spec.cmt_ftq),
-    .pq_valid      (u_spec.pq_valid),
+    .pq_valid      (u_spec.pq_valid_in),
     .pq_ftq        (u_spec.pq_ftq),
     .rewind_busy   (u_spec.rewind_busy),
     .run           (u_spec.u_rewind.run_reg),
@@ -429,5 +449,8 @@ bind kx_top kx_spec_chk #(
     .t2_ccnt_value (u_spec.t2_ccnt_value),
     .t2_kill_valid (u_spec.t2_kill_valid),
     .t2_alloc_valid(u_spec.t2_alloc_valid),
-    .fl_valid      ((u_spec.fl_threads != '0) || u_spec.fl_dom_valid)
+    .fl_valid      ((u_spec.fl_threads != '0) || u_spec.fl_dom_valid),
+    .kill_valid_reg(u_spec.kill_valid_reg),
+    .kill_entry_reg(u_spec.kill_entry_reg),
+    .in_ready      (u_spec.in_ready_reg)
 );
