@@ -42,7 +42,7 @@ class spec_model;
 
   spec_record log[2][$];
   int         corrections;
-  // retired records, still open to T2 kills until their T1 check
+  // records retired in the last cycle, which the T2 stand-in still kills
   spec_record retired[$];
 
   function new(int entries, int ftq_depth, int log_depth, int ptr_width);
@@ -267,6 +267,9 @@ module tb_kx_spec;
   logic [DOM_W-1:0]            pq_domain;
   logic [1:0]                  pq_dead;
   logic [1:0]                  pq_landed;
+  logic                        p0_fire;
+  logic                        p0_thread;
+  logic [FTQ_PTR_W-1:0]        p0_ftq;
   logic [1:0]                  cmt_valid;
   logic [1:0]                  cmt_thread;
   logic [2*FTQ_PTR_W-1:0]      cmt_ftq;
@@ -288,6 +291,7 @@ module tb_kx_spec;
   logic [1:0]                  t1_rec_confident;
   logic [1:0]                  t1_rec_dead;
   logic [2*CNT_W-1:0]          t1_commit_count;
+  logic [ENTRY_W-1:0]          dbg_entry;
   logic [1:0]                  t2_ccnt_we;
   logic [2*ENTRY_W-1:0]        t2_ccnt_entry;
   logic [2*CNT_W-1:0]          t2_ccnt_value;
@@ -329,6 +333,9 @@ module tb_kx_spec;
       .pq_domain       (pq_domain),
       .pq_dead         (pq_dead),
       .pq_landed       (pq_landed),
+      .p0_fire         (p0_fire),
+      .p0_thread       (p0_thread),
+      .p0_ftq          (p0_ftq),
       .cmt_valid       (cmt_valid),
       .cmt_thread      (cmt_thread),
       .cmt_ftq         (cmt_ftq),
@@ -350,6 +357,7 @@ module tb_kx_spec;
       .t1_rec_confident(t1_rec_confident),
       .t1_rec_dead     (t1_rec_dead),
       .t1_commit_count (t1_commit_count),
+      .dbg_entry       (dbg_entry),
       .t2_ccnt_we      (t2_ccnt_we),
       .t2_ccnt_entry   (t2_ccnt_entry),
       .t2_ccnt_value   (t2_ccnt_value),
@@ -423,6 +431,11 @@ module tb_kx_spec;
   int st_alloc_domain[2];
 
   int st_cr_set[2];
+  int st_dbg_entry;
+
+  bit st_p0_fire;
+  int st_p0_thread;
+  int st_p0_ftq;
 
   // T2 lanes of this cycle
   bit t2_we[2];
@@ -446,6 +459,7 @@ module tb_kx_spec;
 
   // expected T1 outputs of the commits of the previous cycle
   bit         t1_exp_valid;
+  bit         t1_exp_commit[2];
   bit         t1_exp_retire[2];
   bit         t1_exp_orphan[2];
   spec_record t1_exp_record[2];
@@ -473,6 +487,7 @@ module tb_kx_spec;
   int quiet_run;
   bit invariant_on;
   int invariant_checks;
+  int debug_checks;
 
   // random traffic
   bit       random_on;
@@ -560,6 +575,10 @@ module tb_kx_spec;
       st_alloc_domain[i] = 0;
       st_cr_set[i]    = $urandom_range(SETS - 1);
     end
+    st_dbg_entry  = $urandom_range(ENTRIES - 1);
+    st_p0_fire    = 0;
+    st_p0_thread  = 0;
+    st_p0_ftq     = 0;
     st_pq_thread  = 0;
     st_pq_ftq     = 0;
     st_pq_domain  = 0;
@@ -597,10 +616,15 @@ module tb_kx_spec;
 
   // Prediction in P2 of this cycle; an entry of -1 is a miss. Slot 1 may hit
   // only when slot 0 is not taken.
+  // The directed tests report the acceptance in the P2 cycle, which is enough
+  // for the youngest pointer that orders two redirect points.
   function automatic void pred(int t, int ptr, int e0, int e1, bit f0, bit f1);
     int old1;
     st_pq_thread = t;
     st_pq_ftq    = ptr;
+    st_p0_fire   = 1;
+    st_p0_thread = t;
+    st_p0_ftq    = ptr;
     if (e0 >= 0) begin
       pred_slot(0, e0, model.spec[e0], f0);
       st_pq_domain = model.domain[e0];
@@ -734,6 +758,10 @@ module tb_kx_spec;
       t2_kill_entry[s*ENTRY_W+:ENTRY_W] = ENTRY_W'(t2_kentry[s]);
       t2_alloc_valid[s]              = t2_alloc[s];
     end
+    p0_fire        = st_p0_fire;
+    p0_thread      = st_p0_thread[0];
+    p0_ftq         = FTQ_PTR_W'(st_p0_ftq);
+    dbg_entry      = ENTRY_W'(st_dbg_entry);
     pq_thread      = st_pq_thread[0];
     pq_ftq         = FTQ_PTR_W'(st_pq_ftq);
     pq_domain      = DOM_W'(st_pq_domain);
@@ -832,34 +860,17 @@ module tb_kx_spec;
   // ==========================================================================
   // Count read ports (P1)
   // ==========================================================================
+  // The reads return the state left by every earlier cycle, without the
+  // writes, kills or allocations of this cycle.
   function automatic void check_count_read();
     for (int s = 0; s < 2; s++) begin
       for (int w = 0; w < WAYS; w++) begin
         int e;
         int seen;
-        bit reset_now;
-        bit killed_now;
-        bit landing;
         e = st_cr_set[s] * WAYS + w;
         seen = int'(cr_spec[(s*WAYS+w)*CNT_W+:CNT_W]);
-        reset_now = 0;
-        killed_now = 0;
-        for (int lane = 0; lane < 2; lane++) begin
-          if (t2_kill[lane] && (t2_kentry[lane] == e)) begin
-            if (t2_alloc[lane]) reset_now = 1;
-            else killed_now = 1;
-          end
-        end
-        if (reset_now) begin
-          if (seen != 0) fail($sformatf("cr_spec of entry %0d=%0d under an allocation reset", e, seen));
-          continue;
-        end
-        if (killed_now || !model.valid[e] || rewind_mask[model.owner[e]]) continue;
-        landing = 0;
-        for (int p = 0; p < 2; p++) begin
-          if (st_pq_valid[p] && (st_pq_entry[p] == e) && (seen == st_pq_new[p])) landing = 1;
-        end
-        if ((seen != model.spec[e]) && !landing) begin
+        if (!model.valid[e] || rewind_mask[model.owner[e]]) continue;
+        if (seen != model.spec[e]) begin
           fail($sformatf("cr_spec slot %0d entry %0d=%0d, model %0d", s, e, seen, model.spec[e]));
         end
       end
@@ -898,18 +909,23 @@ module tb_kx_spec;
       if (t1_rec_main_dir[lane] !== record.main_dir) fail($sformatf("t1_rec_main_dir[%0d] differs", lane));
       if (t1_rec_override[lane] !== record.overrode) fail($sformatf("t1_rec_override[%0d] differs", lane));
       if (t1_rec_confident[lane] !== record.confident) fail($sformatf("t1_rec_confident[%0d] differs", lane));
-      // A flush in the T1 cycle belongs to kx_train, so the dead bit is left
-      // unchecked when one matches the record.
-      if (!(st_fl_valid && model.flush_match(st_fl_kind, st_fl_thread, st_fl_domain,
-                                             t1_exp_thread[lane], record.domain))) begin
-        if (t1_rec_dead[lane] !== record.dead) begin
-          fail($sformatf("t1_rec_dead[%0d]=%b, model %b (entry %0d)", lane, t1_rec_dead[lane],
-                         record.dead, record.entry));
-        end
+      // Kills and flushes up to the C cycle, none of the T1 cycle
+      if (t1_rec_dead[lane] !== record.dead) begin
+        fail($sformatf("t1_rec_dead[%0d]=%b, model %b (entry %0d)", lane, t1_rec_dead[lane],
+                       record.dead, record.entry));
       end
       if (int'(t1_commit_count[lane*CNT_W+:CNT_W]) != model.commit[record.entry]) begin
         fail($sformatf("t1_commit_count[%0d]=%0d, model %0d (entry %0d)", lane,
                        t1_commit_count[lane*CNT_W+:CNT_W], model.commit[record.entry], record.entry));
+      end
+    end
+
+    // Debug read on lane 1 while its T1 holds no commit
+    if (!(t1_exp_valid && t1_exp_commit[1]) && model.valid[st_dbg_entry]) begin
+      debug_checks++;
+      if (int'(t1_commit_count[CNT_W+:CNT_W]) != model.commit[st_dbg_entry]) begin
+        fail($sformatf("debug read of entry %0d: t1_commit_count[1]=%0d, model %0d", st_dbg_entry,
+                       t1_commit_count[CNT_W+:CNT_W], model.commit[st_dbg_entry]));
       end
     end
   endfunction
@@ -1010,6 +1026,9 @@ module tb_kx_spec;
       if (live) model.spec[st_pq_entry[s]] = st_pq_new[s];
     end
 
+    // T1 outputs, on the state before this cycle's T2
+    check_t1();
+
     // T2 count writes, kills and resets
     for (int lane = 0; lane < 2; lane++) begin
       if (t2_we[lane]) model.commit[t2_entry[lane]] = t2_value[lane];
@@ -1021,7 +1040,6 @@ module tb_kx_spec;
         model.commit[t2_kentry[lane]] = 0;
       end
     end
-    check_t1();
     model.retired.delete();
 
     // redirect
@@ -1057,6 +1075,7 @@ module tb_kx_spec;
       spec_record record;
       bit orphan;
       t2_plan_t plan;
+      t1_exp_commit[lane] = st_cmt_valid[lane];
       t1_exp_retire[lane] = 0;
       t1_exp_orphan[lane] = 0;
       t1_exp_record[lane] = null;
@@ -1140,7 +1159,11 @@ module tb_kx_spec;
     idle(6);
   endtask
 
-  task automatic reset_unit();
+  // With first_cycle_inputs set, every input is driven in the first cycle
+  // after reset, and the unit must ignore all of it.
+  task automatic reset_unit(bit first_cycle_inputs = 0);
+    int spec_before[6];
+    int commit_before[6];
     run_active = 0;
     rst_n = 0;
     clear_stimulus();
@@ -1167,10 +1190,66 @@ module tb_kx_spec;
     next_ptr[1] = 0;
     p1_block = null;
     p2_block = null;
+    if (first_cycle_inputs) begin
+      for (int e = 0; e < 6; e++) begin
+        spec_before[e]   = ent_spec_of(e);
+        commit_before[e] = ent_commit_of(e);
+      end
+      drive_every_input();
+      #1;
+      if (pq_landed !== 2'b00) fail($sformatf("pq_landed=%b in the first cycle after reset", pq_landed));
+    end
     @(posedge clk);
-    #2;
+    #1;
+    if (first_cycle_inputs) begin
+      clear_stimulus();
+      for (int lane = 0; lane < 2; lane++) begin
+        t2_we[lane]    = 0;
+        t2_kill[lane]  = 0;
+        t2_alloc[lane] = 0;
+      end
+      drive();
+      for (int k = 0; k < 3; k++) begin
+        if ((t1_retire !== 2'b00) || (t1_orphan !== 2'b00))
+          fail("a commit of the first cycle after reset reached T1");
+        if ((rewind_busy !== 1'b0) || (pending !== 2'b00))
+          fail("a redirect of the first cycle after reset started a rewind");
+        if ((log_occ_of(0) != 0) || (log_occ_of(1) != 0))
+          fail("a record of the first cycle after reset was appended");
+        for (int e = 0; e < 6; e++) begin
+          if ((ent_spec_of(e) != spec_before[e]) || (ent_commit_of(e) != commit_before[e]))
+            fail($sformatf("counts of entry %0d changed by the first cycle after reset", e));
+        end
+        @(posedge clk);
+        #1;
+      end
+      figure("every input driven in the first cycle after reset, none taken");
+    end
+    #1;
     run_active = 1;
   endtask
+
+  // Prediction, commits, redirect, flush, T2 writes, kills and allocations
+  // and an acceptance, all at once
+  function automatic void drive_every_input();
+    clear_stimulus();
+    pred(0, 0, 0, 1, 0, 1);
+    cmt(0, 0, 0, 0);
+    cmt(1, 1, 0, 1);
+    rdr(0, 0, 0, 1, 1);
+    flush(2, 0, 0);
+    for (int lane = 0; lane < 2; lane++) begin
+      t2_we[lane]      = 1;
+      t2_entry[lane]   = 2 + lane;
+      t2_value[lane]   = 100 + lane;
+      t2_kill[lane]    = 1;
+      t2_kentry[lane]  = 4 + lane;
+      t2_alloc[lane]   = 1;
+      t2_athread[lane] = lane;
+      t2_adomain[lane] = 0;
+    end
+    drive();
+  endfunction
 
   // ==========================================================================
   // Directed building blocks
@@ -1388,6 +1467,11 @@ module tb_kx_spec;
         next_ptr[t] = model.ptr_step(next_ptr[t], 1);
         ftq_queue[t].push_back(b);
         p0_block = b;
+        // Acceptance is decided after the checks of the cycle, ahead of the
+        // clock edge, so the P0 port is driven here.
+        p0_fire   = 1'b1;
+        p0_thread = t[0];
+        p0_ftq    = FTQ_PTR_W'(b.ptr);
       end
     end
 
@@ -1415,6 +1499,8 @@ module tb_kx_spec;
                      redirects_merged, redirects_pending, model.corrections));
     figure($sformatf("random during rewinds: commits %0d, kills %0d, flushes %0d",
                      commits_in_rewind, kills_in_rewind, flushes_in_rewind));
+    figure($sformatf("random debug reads checked %0d", debug_checks));
+    if (debug_checks == 0) fail("no debug read was checked");
   endtask
 
   // ==========================================================================
@@ -1467,6 +1553,11 @@ module tb_kx_spec;
     end
     idle(2);
     drain_logs();
+  endtask
+
+  task automatic test_reset_inputs();
+    reset_unit(1);
+    test_append_retire();
   endtask
 
   task automatic test_orphan();
@@ -1618,6 +1709,58 @@ module tb_kx_spec;
     two_points(LOG_DEPTH / 2 + 1, LOG_DEPTH / 2 + 1, 0, 0, 1, 1, 1, "equal, mispredict second");
     two_points(LOG_DEPTH / 2 + 1, LOG_DEPTH / 2 + 1, 1, 1, 1, 0, 0, "equal, both mispredict");
     two_points(LOG_DEPTH / 2 + 2, LOG_DEPTH / 2 + 2, 1, 0, 0, 0, 0, "equal slot 1, mispredict first");
+  endtask
+
+  // Block 0 has committed and blocks 1 to FTQ_DEPTH fill the log. A
+  // mispredict at the youngest slot is followed by an exception of block 1,
+  // named as (0, 1). Pointer 0 lies FTQ_DEPTH positions after the first
+  // point in the modulo order, so only the distance from the youngest
+  // pointer finds it older. With behind_other set, a full rewind of thread 1
+  // runs first, so both points of thread 0 meet in the waiting register.
+  task automatic wrap_case(int gap, bit behind_other, string label);
+    int list0[$];
+    int list1[$];
+    int young;
+    int ptr;
+    int slot;
+    reset_unit();
+    entry_range(0, min_int(ENTRIES / 2, 8), list0);
+    entry_range(ENTRIES / 2, min_int(ENTRIES / 2, 8), list1);
+    setup_entries(list0[0], list0.size(), 0, 0);
+    setup_entries(list1[0], list1.size(), 1, 0);
+    pred(0, 0, list0[0], list0[1], 0, 1);
+    tick();
+    idle(2);
+    cmt(0, 0, 0, 0);
+    cmt(1, 0, 0, 1);
+    tick();
+    fill(0, 1, FTQ_DEPTH, list0);
+    if (behind_other) fill(1, 5, FTQ_DEPTH, list1);
+    idle(2);
+    if (log_occ_of(0) != LOG_DEPTH) fail($sformatf("log_occ %0d before the redirects", log_occ_of(0)));
+    if (behind_other) begin
+      point_keeping(5, 0, ptr, slot);
+      rdr(1, ptr, slot, 0, 0);
+      tick();
+    end
+    young = model.ptr_step(0, FTQ_DEPTH);
+    rdr(0, young, 1, 1, 1);
+    tick();
+    idle(gap);
+    if (behind_other && (pending[0] !== 1'b1)) fail($sformatf("%s: thread 0 is not waiting", label));
+    rdr(0, 0, 1, 0, 0);
+    tick();
+    settle();
+    figure($sformatf("%s: ready low %0d cycles for %0d records in %0d redirects", label,
+                     last_low_cycles, last_removed, last_redirects));
+    if (log_occ_of(0) != 0) fail($sformatf("%s: log_occ %0d after the rewind", label, log_occ_of(0)));
+    if (rewind_busy) fail($sformatf("%s: rewind still busy", label));
+  endtask
+
+  task automatic test_wrap_merge();
+    wrap_case(0, 0, "exception during the walk");
+    wrap_case(1, 0, "exception in the finishing cycle");
+    wrap_case(0, 1, "exception while waiting");
   endtask
 
   task automatic test_pending_other();
@@ -1839,6 +1982,7 @@ module tb_kx_spec;
     max_cycles = 200000;
     invariant_on = 1;
     invariant_checks = 0;
+    debug_checks = 0;
     rewinds_checked = 0;
     redirects_merged = 0;
     redirects_pending = 0;
@@ -1862,6 +2006,8 @@ module tb_kx_spec;
       "younger_ignored": test_younger_ignored();
       "equal_point":     test_equal_point();
       "pending_other":   test_pending_other();
+      "wrap_merge":      test_wrap_merge();
+      "reset_inputs":    test_reset_inputs();
       "correction":      test_correction();
       "kill_walk":       test_kill_walk();
       "flush_walk":      test_flush_walk();

@@ -12,9 +12,9 @@ SPEC_RTL       ?= $(shell grep -E '^rtl/kx_spec[a-z_]*\.v' rtl/kx.f)
 SPEC_CHK       := $(shell grep -lE '^[[:space:]]*bind[[:space:]]+kx_spec[[:space:]]' rtl/chk/kx_spec_chk.sv 2>/dev/null)
 SPEC_SRCS      := $(SPEC_RTL) $(SPEC_CHK) $(SPEC_DIR)/tb_kx_spec.sv
 
-SPEC_TESTS     := append_retire orphan both_slots rewind_full rewind_n merge_older \
-                  younger_ignored equal_point pending_other correction kill_walk \
-                  flush_walk random random_quiet
+SPEC_TESTS     := reset_inputs append_retire orphan both_slots rewind_full rewind_n \
+                  merge_older younger_ignored equal_point wrap_merge pending_other \
+                  correction kill_walk flush_walk random random_quiet
 SPEC_SEEDS     := 1 2 3
 SPEC_TIMEOUT   := 300
 
@@ -22,7 +22,7 @@ SPEC_TIMEOUT   := 300
 # mixes int and bit freely. Low C++ optimisation keeps the build within a few
 # minutes, since the flattened per-entry arrays make very large sources.
 SPEC_VFLAGS    := --binary --assert --x-initial unique --x-assign unique -Irtl \
-                  --top-module tb_kx_spec -Wno-fatal -j 4 \
+                  --top-module tb_kx_spec -Wno-fatal -j 2 \
                   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 SPEC_SMALL     := -GSETS=2 -GFTQ_DEPTH=3 -GLOG_DEPTH=6 -GLOG_BANKS=2
 
