@@ -55,26 +55,36 @@ T2     Learning, usefulness, allocation, ageing, tokens; row writes to
 ----------
 
 The rewind engine of kx_spec walks one log in two stages. The redirect of
-cycle ``r`` is registered, and ``rewind_busy`` is high from ``r + 1``.
+cycle ``r`` is registered, and ``rewind_busy`` is high from ``r + 1``. The
+stages are listed below.
 
 =========  ==================================================================
 Cycle      Work
 =========  ==================================================================
 r + 1      Stage A reads the ``LOG_BANKS`` records below the tail (including
            the records that P2 appended in ``r``), compares them with the
-           point and finds the first record that is not younger
+           point, registers the group and marks the first record that is not
+           younger
 r + 2 ...  Stage A reads the next group while stage B writes the undo counts
-           of the previous group; the walk ends at the first record that is
+           of the previous group. The walk ends at the first record that is
            not younger or at the head
 last       The correction is written with the last undo group or in the cycle
-           after it; ``rewind_busy`` falls so that ready is high at most
+           after it, and ``rewind_busy`` falls so that ready is high at most
            ``ceil(n / LOG_BANKS) + 2`` cycles after ``r``
 =========  ==================================================================
 
 The correction register of each thread holds the point record's entry,
-generation and old count with a dead bit. It is loaded by the walk or by a
-commit lane that retires the point record while the redirect runs or waits,
-and it takes the same kills as a log record.
+generation, old count, domain and log position with a dead bit, and it takes
+the same kills as a log record. It is loaded in stage B from the group
+register that stage A marked, or by a commit lane that retires the point
+record while the redirect runs or waits. A finish in the cycle of that load
+takes the point from the group registers directly, so the load adds no
+cycle to the rewind.
+
+A second redirect of the running or waiting thread is compared with the
+held point in the order of section 4.2. An older point replaces it and sends
+the walk back to reading, an equal point adds its mispredict, and a younger
+point is dropped.
 
 2.4 Visibility rules between the pipelines
 ------------------------------------------
@@ -307,6 +317,26 @@ and on an equal pointer slot 0 is older. This order decides whether a
 redirect merges into the running walk or into the waiting register. The
 plain pointer order of ``kx_func.vh`` stays correct between a record and a
 point, because both lie within ``FTQ_DEPTH`` positions.
+
+kx_spec keeps the pointer of the last ``p0_fire`` of each thread as that
+youngest pointer. Ready is low while a redirect runs or waits, so the pointer
+moves during a held point only in the redirect's own cycle, which shifts
+both distances alike.
+
+The T2 count writes, kills and allocations arrive late in their cycle, so
+kx_spec registers them on arrival and applies them one cycle later. Until
+then every consumer forwards the registered copies: both count read ports,
+``ent_spec`` and ``ent_commit``, the dead bits of the log, the walk group,
+the correction register and the T1 record. The result at the ports is that
+of applying each T2 input in its own cycle. A bump of the next cycle wins
+over a registered count reset, because that prediction is ordered after the
+allocating commit. A count write to an entry that a T2 input of the same
+cycle kills still lands, and the registered reset or the invalid entry then
+hides it. Only ``pq_landed`` reads the T2 kills of its own cycle.
+
+Lane 1's committed count read switches to ``dbg_entry`` in every cycle in
+which lane 1 retired no record in the previous cycle, which includes every
+cycle without a lane 1 commit in T1.
 
 4.3 kx_pred
 -----------
