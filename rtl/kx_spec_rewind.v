@@ -341,25 +341,33 @@ module kx_spec_rewind #(
   reg [LOG_BANKS-1:0] walk_pop;
   reg [LOG_BANKS-1:0] stop_at;
   reg [3*LOG_BANKS-1:0] stop_kept;
-  reg walk_chain;
+  reg [LOG_BANKS-1:0] pop_ok;
   reg [POS_W-1:0] stop_pos;
 
+  // Each pop is the AND of every compare up to it, written flat so that no
+  // ripple chain sits between the group read and the tail pointers.
   always @* begin : walk_compare
     integer rec_index;
+    integer older;
     integer retired;
 
-    walk_chain = 1'b1;
-    stop_pos   = {POS_W{1'b0}};
     for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
-      walk_pop[rec_index] = walk_chain && (rec_index < walk_occ) && rec_younger[rec_index];
-      stop_at[rec_index]  = walk_chain && !walk_pop[rec_index];
+      pop_ok[rec_index] = (rec_index < walk_occ) && rec_younger[rec_index];
+    end
+    stop_pos = {POS_W{1'b0}};
+    for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
+      walk_pop[rec_index] = pop_ok[rec_index];
+      stop_at[rec_index]  = !pop_ok[rec_index];
+      for (older = 0; older < rec_index; older = older + 1) begin
+        walk_pop[rec_index] = walk_pop[rec_index] && pop_ok[older];
+        stop_at[rec_index]  = stop_at[rec_index] && pop_ok[older];
+      end
       for (retired = 0; retired < 3; retired = retired + 1) begin
         stop_kept[retired*LOG_BANKS+rec_index] = (rec_index + retired < walk_occ);
       end
       if (stop_at[rec_index]) begin
         stop_pos = pos_step(walk_top, -rec_index);
       end
-      walk_chain = walk_pop[rec_index];
     end
   end
 
