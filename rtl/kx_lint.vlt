@@ -27,3 +27,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/kx_regs.v" -match "*'s_apb_pprot'*"
 // and testbench monitors.
 lint_off -rule UNUSEDSIGNAL -file "*/kx_top.v" -match "*'obs_*"
 lint_off -rule UNUSEDSIGNAL -file "*/kx_top.v" -match "*'tokens'*"
+// Readers of the written rows register their own set match, so the
+// registered write sets are read by the bound table checker only. The lane
+// busy bits are for the debug read of kx_regs.
+lint_off -rule UNUSEDSIGNAL -file "*/kx_top.v" -match "*'wq_set'*"
+lint_off -rule UNUSEDSIGNAL -file "*/kx_top.v" -match "*'tr_commit'*"

@@ -56,6 +56,18 @@ module kx_pred #(
     input wire fl_dom_valid,
     input wire [`KX_DOM_W-1:0] fl_domain,
 
+    // Training writes, set match in P1 and rows substituted in P2
+    input wire [                    `KX_LANES-1:0] tw_valid,
+    input wire [       `KX_LANES*$clog2(SETS)-1:0] tw_set,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_valid,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_thread,
+    input wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] wq_row_domain,
+    input wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] wq_row_tag,
+    input wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] wq_row_trip,
+    input wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] wq_row_conf,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_gen,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] wq_alloc,
+
     // Lookup read
     output wire [       `KX_SLOTS*$clog2(SETS)-1:0] lk_set,
     input  wire [           `KX_SLOTS*`KX_WAYS-1:0] lk_valid,
@@ -105,6 +117,7 @@ module kx_pred #(
   localparam CONF_W = `KX_CONF_W;
   localparam MCONF_W = `KX_MCONF_W;
   localparam OFF_W = `KX_OFF_W;
+  localparam LANES = `KX_LANES;
   localparam [LOG_CNT_W-1:0] BLOCK_RECORDS = 2;
 
   `include "kx_func.vh"
@@ -136,10 +149,14 @@ module kx_pred #(
   reg [  SLOTS*CNT_W-1:0] p2_trip_reg;
   reg [  SLOTS*CNT_W-1:0] p2_count_reg;
   reg [        SLOTS-1:0] p2_confident_reg;
-  reg                     p2_same_entry_reg;
+  reg                     p2_en_reg;
   reg                     p2_ovr_ok_reg;
   reg [       CONF_W-1:0] p2_conf_limit_reg;
   reg                     p2_dead_reg;
+  reg [  SLOTS*TAG_W-1:0] p2_tag_reg;
+  reg [SLOTS*WAYS*CNT_W-1:0] p2_row_count_reg;
+  reg [SLOTS*LANES-1:0] p2_row_hit_reg;
+  reg                     p2_same_set_reg;
 
   reg [        SLOTS-1:0] fwd_valid_reg;
   reg [SLOTS*ENTRY_W-1:0] fwd_entry_reg;
@@ -271,9 +288,20 @@ module kx_pred #(
     end
   endgenerate
 
-  wire p1_same_entry = p1_hit[0] && p1_hit[1] &&
-                       (p1_entry[0+:ENTRY_W] == p1_entry[ENTRY_W+:ENTRY_W]);
   wire p1_useful_ok = !useful_next[p1_thread_reg*`KX_USE_W+`KX_USE_W-1];
+
+  // Slot sets written by this cycle's T2, substituted in P2
+  wire [SLOTS*LANES-1:0] p1_row_hit;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_row_hit
+      genvar writer;
+      for (writer = 0; writer < LANES; writer = writer + 1) begin : g_writer
+        assign p1_row_hit[slot*LANES+writer] =
+            tw_valid[writer] && (tw_set[writer*SET_W+:SET_W] == p1_set_reg[slot*SET_W+:SET_W]);
+      end
+    end
+  endgenerate
 
   // A flush in this cycle comes after the request in order, so the request
   // still sees the entries and only its records are marked dead.
@@ -300,12 +328,95 @@ module kx_pred #(
       p2_trip_reg       <= p1_trip;
       p2_count_reg      <= p1_count;
       p2_confident_reg  <= p1_confident;
-      p2_same_entry_reg <= p1_same_entry;
+      p2_en_reg         <= p1_en_reg;
       p2_ovr_ok_reg     <= p1_ovr_en_reg && p1_useful_ok;
       p2_conf_limit_reg <= p1_conf_limit_reg;
       p2_dead_reg       <= p1_dead;
+      p2_tag_reg        <= p1_tag_reg;
+      p2_row_count_reg  <= cr_spec;
+      p2_row_hit_reg    <= p1_row_hit;
+      p2_same_set_reg   <= (p1_set_reg[0+:SET_W] == p1_set_reg[SET_W+:SET_W]);
     end
   end
+
+  // --------------------------------------------------------------------------
+  // P2 row substitution
+  // --------------------------------------------------------------------------
+  // A set that the T2 of the P1 cycle wrote is looked up again in P2 on the
+  // written row, lane 1's over lane 0's. A way that the write allocated
+  // reads a speculative count of 0.
+  wire [        SLOTS-1:0] sub_hit;
+  wire [SLOTS*ENTRY_W-1:0] sub_entry;
+  wire [        SLOTS-1:0] sub_gen;
+  wire [  SLOTS*CNT_W-1:0] sub_trip;
+  wire [  SLOTS*CNT_W-1:0] sub_count;
+  wire [        SLOTS-1:0] sub_confident;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_sub
+      wire use_1 = p2_row_hit_reg[slot*LANES+1];
+      wire use_0 = p2_row_hit_reg[slot*LANES+0] && !use_1;
+      wire [SET_W-1:0] set = p2_entry_reg[slot*ENTRY_W+WAY_W+:SET_W];
+
+      wire [ LANES-1:0] lane_hit;
+      wire [LANES*WAY_W-1:0] lane_way;
+      wire [ LANES-1:0] lane_gen;
+      wire [LANES*CNT_W-1:0] lane_trip;
+      wire [LANES*CNT_W-1:0] lane_count;
+      wire [ LANES-1:0] lane_confident;
+
+      genvar writer;
+      for (writer = 0; writer < LANES; writer = writer + 1) begin : g_writer
+        wire [ WAYS-1:0] match;
+        wire [WAY_W-1:0] way;
+
+        for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin : g_way
+          localparam FIELD = writer * WAYS + way_index;
+
+          assign match[way_index] = wq_row_valid[FIELD] &&
+                                    (wq_row_thread[FIELD] == p2_thread_reg) &&
+                                    (wq_row_domain[FIELD*DOM_W+:DOM_W] == p2_domain_reg) &&
+                                    (wq_row_tag[FIELD*TAG_W+:TAG_W] == p2_tag_reg[slot*TAG_W+:TAG_W]);
+        end
+
+        assign way = match[0] ? 2'd0 : match[1] ? 2'd1 : match[2] ? 2'd2 : 2'd3;
+
+        wire [       WAYS-1:0] row_gen = wq_row_gen[writer*WAYS+:WAYS];
+        wire [       WAYS-1:0] row_alloc = wq_alloc[writer*WAYS+:WAYS];
+        wire [ WAYS*CNT_W-1:0] row_trip = wq_row_trip[writer*WAYS*CNT_W+:WAYS*CNT_W];
+        wire [WAYS*CONF_W-1:0] row_conf = wq_row_conf[writer*WAYS*CONF_W+:WAYS*CONF_W];
+        wire [ WAYS*CNT_W-1:0] row_count = p2_row_count_reg[slot*WAYS*CNT_W+:WAYS*CNT_W];
+
+        assign lane_hit[writer] = p2_present_reg[slot] && (|match);
+        assign lane_way[writer*WAY_W+:WAY_W] = way;
+        assign lane_gen[writer] = row_gen[way];
+        assign lane_trip[writer*CNT_W+:CNT_W] = row_trip[way*CNT_W+:CNT_W];
+        assign lane_count[writer*CNT_W+:CNT_W] = row_alloc[way] ? {CNT_W{1'b0}} :
+                                                                  row_count[way*CNT_W+:CNT_W];
+        assign lane_confident[writer] = (row_conf[way*CONF_W+:CONF_W] == `KX_CONF_MAX);
+      end
+
+      assign sub_hit[slot] = use_1 ? (p2_en_reg && lane_hit[1]) :
+                             use_0 ? (p2_en_reg && lane_hit[0]) : p2_hit_reg[slot];
+      assign sub_entry[slot*ENTRY_W+:ENTRY_W] = {
+        set,
+        use_1 ? lane_way[WAY_W+:WAY_W] : use_0 ? lane_way[0+:WAY_W] :
+                p2_entry_reg[slot*ENTRY_W+:WAY_W]
+      };
+      assign sub_gen[slot] = use_1 ? lane_gen[1] : use_0 ? lane_gen[0] : p2_gen_reg[slot];
+      assign sub_trip[slot*CNT_W+:CNT_W] = use_1 ? lane_trip[CNT_W+:CNT_W] :
+                                           use_0 ? lane_trip[0+:CNT_W] :
+                                                   p2_trip_reg[slot*CNT_W+:CNT_W];
+      assign sub_count[slot*CNT_W+:CNT_W] = use_1 ? lane_count[CNT_W+:CNT_W] :
+                                            use_0 ? lane_count[0+:CNT_W] :
+                                                    p2_count_reg[slot*CNT_W+:CNT_W];
+      assign sub_confident[slot] = use_1 ? lane_confident[1] :
+                                   use_0 ? lane_confident[0] : p2_confident_reg[slot];
+    end
+  endgenerate
+
+  wire sub_same_entry = sub_hit[0] && sub_hit[1] && p2_same_set_reg &&
+                        (sub_entry[0+:WAY_W] == sub_entry[ENTRY_W+:WAY_W]);
 
   // --------------------------------------------------------------------------
   // P2 count select
@@ -318,16 +429,16 @@ module kx_pred #(
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_count
-      wire [ENTRY_W-1:0] entry = p2_entry_reg[slot*ENTRY_W+:ENTRY_W];
-      wire [CNT_W-1:0] trip = p2_trip_reg[slot*CNT_W+:CNT_W];
-      wire [CNT_W-1:0] stored = p2_count_reg[slot*CNT_W+:CNT_W];
+      wire [ENTRY_W-1:0] entry = sub_entry[slot*ENTRY_W+:ENTRY_W];
+      wire [CNT_W-1:0] trip = sub_trip[slot*CNT_W+:CNT_W];
+      wire [CNT_W-1:0] stored = sub_count[slot*CNT_W+:CNT_W];
       wire [CNT_W-1:0] bump_0 = fwd_count_reg[0+:CNT_W];
       wire [CNT_W-1:0] bump_1 = fwd_count_reg[CNT_W+:CNT_W];
 
       wire forward_0 = fwd_valid_reg[0] && (fwd_entry_reg[0+:ENTRY_W] == entry) &&
-                       (fwd_gen_reg[0] == p2_gen_reg[slot]);
+                       (fwd_gen_reg[0] == sub_gen[slot]);
       wire forward_1 = fwd_valid_reg[1] && (fwd_entry_reg[ENTRY_W+:ENTRY_W] == entry) &&
-                       (fwd_gen_reg[1] == p2_gen_reg[slot]);
+                       (fwd_gen_reg[1] == sub_gen[slot]);
 
       // Slot 1 on the entry of slot 0 is live only after a not-taken slot 0,
       // which leaves the count at 0.
@@ -335,7 +446,7 @@ module kx_pred #(
       if (slot == 0) begin : g_first
         assign chain = 1'b0;
       end else begin : g_second
-        assign chain = p2_same_entry_reg;
+        assign chain = sub_same_entry;
       end
 
       wire [CNT_W-1:0] stored_inc = kx_adv(stored, 1'b1);
@@ -371,7 +482,7 @@ module kx_pred #(
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_override
       wire [MCONF_W-1:0] main_conf = s_main_conf[slot*MCONF_W+:MCONF_W];
       wire               main_low = ({1'b0, main_conf} < p2_conf_limit_reg);
-      wire               eligible = p2_hit_reg[slot] && p2_confident_reg[slot] && p2_ovr_ok_reg;
+      wire               eligible = sub_hit[slot] && sub_confident[slot] && p2_ovr_ok_reg;
 
       assign override_raw[slot] = eligible && main_low;
       assign final_raw[slot] = override_raw[slot] ? loop_dir[slot] : s_main_dir[slot];
@@ -382,7 +493,7 @@ module kx_pred #(
   assign live[0] = p2_present_reg[0];
   assign live[1] = p2_present_reg[1] && (!p2_present_reg[0] || !final_raw[0]);
 
-  wire [SLOTS-1:0] live_hit = live & p2_hit_reg;
+  wire [SLOTS-1:0] live_hit = live & sub_hit;
   wire [SLOTS-1:0] live_override = live & override_raw;
 
   // --------------------------------------------------------------------------
@@ -406,13 +517,13 @@ module kx_pred #(
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_rsp_eligible
-      assign rsp_eligible[slot] = p2_valid_reg && p2_hit_reg[slot] && p2_confident_reg[slot] &&
+      assign rsp_eligible[slot] = p2_valid_reg && sub_hit[slot] && sub_confident[slot] &&
                                   p2_ovr_ok_reg;
     end
   endgenerate
 
   wire slot0_absent = !p2_present_reg[0];
-  wire hit1_base = p2_valid_reg && p2_present_reg[1] && p2_hit_reg[1];
+  wire hit1_base = p2_valid_reg && p2_present_reg[1] && sub_hit[1];
   wire ovr1_base = rsp_eligible[1] && p2_present_reg[1];
 
   always @* begin : rsp_tables
@@ -438,7 +549,7 @@ module kx_pred #(
   wire [MCONF_W-1:0] conf0 = s_main_conf[0+:MCONF_W];
   wire [MCONF_W-1:0] conf1 = s_main_conf[MCONF_W+:MCONF_W];
   wire               dir0 = s_main_dir[0];
-  wire               rsp_hit0 = p2_valid_reg && p2_present_reg[0] && p2_hit_reg[0];
+  wire               rsp_hit0 = p2_valid_reg && p2_present_reg[0] && sub_hit[0];
 
   // Fields are held at 0 between responses so that no unreset state shows.
   assign m_rsp_valid = p2_valid_reg;
@@ -467,14 +578,14 @@ module kx_pred #(
   assign pq_valid     = {SLOTS{p2_valid_reg}} & live_hit;
   assign pq_thread    = p2_thread_reg;
   assign pq_ftq       = p2_ftq_reg;
-  assign pq_entry     = p2_entry_reg;
-  assign pq_gen       = p2_gen_reg;
+  assign pq_entry     = sub_entry;
+  assign pq_gen       = sub_gen;
   assign pq_old       = count;
   assign pq_new       = count_new;
   assign pq_loop_dir  = loop_dir;
   assign pq_main_dir  = s_main_dir;
   assign pq_override  = live_override;
-  assign pq_confident = p2_confident_reg;
+  assign pq_confident = sub_confident;
   assign pq_domain    = p2_domain_reg;
   assign pq_dead      = {SLOTS{p2_dead_reg}};
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// kx_share.v : Quotas, evictions, candidate ways, token buckets
+// kx_share.v : Quotas, candidate ways, token buckets
 // ============================================================================
 
 `include "kx_params.vh"
@@ -21,24 +21,6 @@ module kx_share #(
     input wire [SETS*`KX_WAYS-1:0] ent_valid,
     input wire [SETS*`KX_WAYS-1:0] ent_thread,
 
-    // Quota eviction of the table, on the state after this cycle's writes
-    input  wire [          SETS*`KX_WAYS-1:0] ev_valid,
-    input  wire [          SETS*`KX_WAYS-1:0] ev_thread,
-    input  wire [SETS*`KX_WAYS*`KX_AGE_W-1:0] ev_age,
-    input  wire [              `KX_LANES-1:0] tr_commit,
-    input  wire [ `KX_LANES*$clog2(SETS)-1:0] tr_set,
-    output wire [          SETS*`KX_WAYS-1:0] ev_mask,
-
-    // Quota eviction of the T2 rows
-    input  wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er0_valid,
-    input  wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er0_thread,
-    input  wire [(`KX_WAYS+2)*`KX_WAYS*`KX_AGE_W-1:0] er0_age,
-    output wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er0_mask,
-    input  wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er1_valid,
-    input  wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er1_thread,
-    input  wire [(`KX_WAYS+2)*`KX_WAYS*`KX_AGE_W-1:0] er1_age,
-    output wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er1_mask,
-
     // Candidate query (T2)
     input  wire [         `KX_LANES-1:0] cd_thread,
     input  wire [`KX_LANES*`KX_WAYS-1:0] cd_valid,
@@ -57,6 +39,7 @@ module kx_share #(
     input  wire [  `KX_LANES-1:0] tk_attempt,
     output reg  [  `KX_LANES-1:0] tk_grant,
     output reg  [`KX_LANES*4-1:0] tk_level,
+    output wire [            1:0] tk_ready1,
 
     // Status
     output wire [`KX_THREADS*4-1:0] tokens,
@@ -70,11 +53,7 @@ module kx_share #(
   localparam REFILL_W = 8;
   localparam OCC_W = 9;
   localparam COUNT_W = 3;
-  localparam SET_W = $clog2(SETS);
-  localparam AGE_W = `KX_AGE_W;
-  localparam RANK_W = 4;
   localparam LIMIT_W = `KX_THREADS * QUOTA_W;
-  localparam [QUOTA_W-1:0] NO_LIMIT = WAYS;
 
   localparam [31:0] CTRL_RESET = `KX_CTRL_RESET;
   localparam [31:0] QUOTA_RESET = `KX_QUOTA_RESET;
@@ -139,121 +118,6 @@ module kx_share #(
   end
 
   assign cd_quota = quota_eff;
-
-  // --------------------------------------------------------------------------
-  // Quota drops
-  // --------------------------------------------------------------------------
-  // The register copies of this cycle hold a write that completed in the last
-  // cycle, and the T1 copies the values before it. A thread set idle is
-  // evicted down to 0 ways, which is its thread flush.
-  reg [LIMIT_W-1:0] limit_now;
-  reg [LIMIT_W-1:0] limit_t1_reg;
-  reg [QUOTA_W-1:0] quota_new;
-  reg [QUOTA_W-1:0] quota_old;
-  integer drop_thread;
-
-  always @* begin
-    for (drop_thread = 0; drop_thread < `KX_THREADS; drop_thread = drop_thread + 1) begin
-      quota_new = quota[drop_thread*QUOTA_W+:QUOTA_W];
-      if (!ctrl_active[1-drop_thread] || (quota_new > NO_LIMIT)) begin
-        quota_new = NO_LIMIT;
-      end
-      quota_old = quota_t1_reg[drop_thread*QUOTA_W+:QUOTA_W];
-      if (!active_t1_reg[1-drop_thread] || (quota_old > NO_LIMIT)) begin
-        quota_old = NO_LIMIT;
-      end
-
-      if (active_t1_reg[drop_thread] && !ctrl_active[drop_thread]) begin
-        limit_now[drop_thread*QUOTA_W+:QUOTA_W] = {QUOTA_W{1'b0}};
-      end else if (quota_new < quota_old) begin
-        limit_now[drop_thread*QUOTA_W+:QUOTA_W] = quota_new;
-      end else begin
-        limit_now[drop_thread*QUOTA_W+:QUOTA_W] = NO_LIMIT;
-      end
-    end
-  end
-
-  // Commits in T1 now are older than the drop and reapply it in T2
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      limit_t1_reg <= {`KX_THREADS{NO_LIMIT}};
-    end else begin
-      limit_t1_reg <= limit_now;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Eviction
-  // --------------------------------------------------------------------------
-  // A way is evicted when fewer than (held - limit) ways of its thread rank
-  // below it, ordered by age and then by way number.
-  function [WAYS-1:0] evict_row;
-    input [WAYS-1:0] row_valid;
-    input [WAYS-1:0] row_thread;
-    input [WAYS*AGE_W-1:0] row_age;
-    input [LIMIT_W-1:0] limit;
-    integer way_a;
-    integer way_b;
-    reg [RANK_W-1:0] held;
-    reg [RANK_W-1:0] rank;
-    reg [AGE_W-1:0] age_a;
-    reg [AGE_W-1:0] age_b;
-    reg [QUOTA_W-1:0] way_limit;
-    begin
-      evict_row = {WAYS{1'b0}};
-      for (way_a = 0; way_a < WAYS; way_a = way_a + 1) begin
-        held  = {RANK_W{1'b0}};
-        rank  = {RANK_W{1'b0}};
-        age_a = row_age[way_a*AGE_W+:AGE_W];
-        for (way_b = 0; way_b < WAYS; way_b = way_b + 1) begin
-          age_b = row_age[way_b*AGE_W+:AGE_W];
-          if (row_valid[way_b] && (row_thread[way_b] == row_thread[way_a])) begin
-            held = held + 1'b1;
-            if ((age_b < age_a) || ((age_b == age_a) && (way_b < way_a))) begin
-              rank = rank + 1'b1;
-            end
-          end
-        end
-        way_limit = limit[row_thread[way_a]*QUOTA_W+:QUOTA_W];
-        evict_row[way_a] = row_valid[way_a] && ((rank + {1'b0, way_limit}) < held);
-      end
-    end
-  endfunction
-
-  // Sets that a commit in T1 will write next cycle are left to its T2 row
-  genvar set_index;
-  generate
-    for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin : g_evict
-      wire held_by_t1 = (tr_commit[0] && (tr_set[0+:SET_W] == set_index)) ||
-                        (tr_commit[1] && (tr_set[SET_W+:SET_W] == set_index));
-
-      assign ev_mask[set_index*WAYS+:WAYS] = held_by_t1 ? {WAYS{1'b0}} : evict_row(
-          ev_valid[set_index*WAYS+:WAYS],
-          ev_thread[set_index*WAYS+:WAYS],
-          ev_age[set_index*WAYS*AGE_W+:WAYS*AGE_W],
-          limit_now
-      );
-    end
-  endgenerate
-
-  // One row per lane 0 outcome, for lane 0 and for lane 1
-  genvar row_outcome;
-  generate
-    for (row_outcome = 0; row_outcome < WAYS + 2; row_outcome = row_outcome + 1) begin : g_evict_row
-      assign er0_mask[row_outcome*WAYS+:WAYS] = evict_row(
-          er0_valid[row_outcome*WAYS+:WAYS],
-          er0_thread[row_outcome*WAYS+:WAYS],
-          er0_age[row_outcome*WAYS*AGE_W+:WAYS*AGE_W],
-          limit_t1_reg
-      );
-      assign er1_mask[row_outcome*WAYS+:WAYS] = evict_row(
-          er1_valid[row_outcome*WAYS+:WAYS],
-          er1_thread[row_outcome*WAYS+:WAYS],
-          er1_age[row_outcome*WAYS*AGE_W+:WAYS*AGE_W],
-          limit_t1_reg
-      );
-    end
-  endgenerate
 
   // --------------------------------------------------------------------------
   // Candidate ways
@@ -373,6 +237,25 @@ module kx_share #(
   end
 
   assign tokens = level_reg;
+
+  // Lane 1's attempt is evaluated for every lane 0 outcome in parallel, and
+  // each outcome fixes whether lane 0 took a token, so the two readiness bits
+  // below replace lane 1's grant on the critical path.
+  wire [LEVEL_W-1:0] level_lane0 = level_reg[tk_thread[0]*LEVEL_W+:LEVEL_W];
+  wire [LEVEL_W-1:0] level_lane1 = level_reg[tk_thread[1]*LEVEL_W+:LEVEL_W];
+  wire [REFILL_W:0] count_lane0 = {1'b0, refill_count_reg[tk_thread[0]*REFILL_W+:REFILL_W]} + 1'b1;
+  wire refill_lane0 = tk_commit[0] && (count_lane0 >= {1'b0, refill_limit});
+  wire shared_bucket = tk_commit[0] && (tk_thread[0] == tk_thread[1]);
+
+  wire [LEVEL_W-1:0] level_kept = level_lane0 +
+      {{LEVEL_W - 1{1'b0}}, refill_lane0 && (level_lane0 < depth_t2_reg)};
+  wire [LEVEL_W-1:0] level_taken = level_lane0 - 1'b1 +
+      {{LEVEL_W - 1{1'b0}}, refill_lane0 && ((level_lane0 - 1'b1) < depth_t2_reg)};
+
+  assign tk_ready1[0] = tk_commit[1] && (shared_bucket ? (level_kept != {LEVEL_W{1'b0}}) :
+                                                         (level_lane1 != {LEVEL_W{1'b0}}));
+  assign tk_ready1[1] = tk_commit[1] && (shared_bucket ? (level_taken != {LEVEL_W{1'b0}}) :
+                                                         (level_lane1 != {LEVEL_W{1'b0}}));
 
   // --------------------------------------------------------------------------
   // Occupancy

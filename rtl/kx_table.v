@@ -42,17 +42,25 @@ module kx_table #(
     input wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] tw_row_conf,
     input wire [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] tw_row_age,
     input wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_gen,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] tw_alloc,
+
+    // Training writes of the last cycle, before its flush
+    output reg  [                    `KX_LANES-1:0] wq_valid,
+    output reg  [       `KX_LANES*$clog2(SETS)-1:0] wq_set,
+    output reg  [           `KX_LANES*`KX_WAYS-1:0] wq_row_valid,
+    output reg  [           `KX_LANES*`KX_WAYS-1:0] wq_row_thread,
+    output reg  [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] wq_row_domain,
+    output reg  [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] wq_row_tag,
+    output reg  [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] wq_row_trip,
+    output reg  [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] wq_row_conf,
+    output reg  [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] wq_row_age,
+    output reg  [           `KX_LANES*`KX_WAYS-1:0] wq_row_gen,
+    output reg  [           `KX_LANES*`KX_WAYS-1:0] wq_alloc,
 
     // Decoded flush
     input wire                 [`KX_THREADS-1:0] fl_threads,
     input wire fl_dom_valid,
     input wire [`KX_DOM_W-1:0] fl_domain,
-
-    // Quota eviction, applied to the written state ahead of the flush
-    output wire [          SETS*`KX_WAYS-1:0] ev_valid,
-    output wire [          SETS*`KX_WAYS-1:0] ev_thread,
-    output wire [SETS*`KX_WAYS*`KX_AGE_W-1:0] ev_age,
-    input  wire [          SETS*`KX_WAYS-1:0] ev_mask,
 
     // Current entry state
     output wire [           SETS*`KX_WAYS-1:0] ent_valid,
@@ -117,8 +125,7 @@ module kx_table #(
   // Read ports
   // --------------------------------------------------------------------------
   // Ports 0 and 1 are the lookup slots, 2 and 3 the training lanes. Every
-  // port forwards the training rows of this cycle, lane 1 over lane 0, but
-  // not the flush, which the readers apply themselves.
+  // port returns the registered rows only.
   wire [     READ_PORTS*SET_W-1:0] read_set = {tr_set, lk_set};
   wire [      READ_PORTS*WAYS-1:0] read_valid;
   wire [      READ_PORTS*WAYS-1:0] read_thread;
@@ -133,29 +140,18 @@ module kx_table #(
   generate
     for (port = 0; port < READ_PORTS; port = port + 1) begin : g_read
       wire [SET_W-1:0] set = read_set[port*SET_W+:SET_W];
-      wire bypass_0 = tw_valid[0] && (write_set_0 == set);
-      wire bypass_1 = tw_valid[1] && (write_set_1 == set);
 
-      assign read_valid[port*WAYS+:WAYS] = bypass_1 ? write_valid_1 :
-                                           bypass_0 ? write_valid_0 : valid_reg[set];
-      assign read_thread[port*WAYS+:WAYS] = bypass_1 ? write_thread_1 :
-                                            bypass_0 ? write_thread_0 : thread_reg[set];
-      assign read_gen[port*WAYS+:WAYS] = bypass_1 ? write_gen_1 :
-                                         bypass_0 ? write_gen_0 : gen_reg[set];
-      assign read_domain[port*DOM_ROW_W+:DOM_ROW_W] = bypass_1 ? write_domain_1 :
-                                                      bypass_0 ? write_domain_0 : domain_reg[set];
-      assign read_tag[port*TAG_ROW_W+:TAG_ROW_W] = bypass_1 ? write_tag_1 :
-                                                   bypass_0 ? write_tag_0 : tag_reg[set];
-      assign read_trip[port*CNT_ROW_W+:CNT_ROW_W] = bypass_1 ? write_trip_1 :
-                                                    bypass_0 ? write_trip_0 : trip_reg[set];
-      assign read_conf[port*CONF_ROW_W+:CONF_ROW_W] = bypass_1 ? write_conf_1 :
-                                                      bypass_0 ? write_conf_0 : conf_reg[set];
+      assign read_valid[port*WAYS+:WAYS]             = valid_reg[set];
+      assign read_thread[port*WAYS+:WAYS]            = thread_reg[set];
+      assign read_gen[port*WAYS+:WAYS]               = gen_reg[set];
+      assign read_domain[port*DOM_ROW_W+:DOM_ROW_W]  = domain_reg[set];
+      assign read_tag[port*TAG_ROW_W+:TAG_ROW_W]     = tag_reg[set];
+      assign read_trip[port*CNT_ROW_W+:CNT_ROW_W]    = trip_reg[set];
+      assign read_conf[port*CONF_ROW_W+:CONF_ROW_W]  = conf_reg[set];
 
       // Age is read by the training lanes only
       if (port >= `KX_SLOTS) begin : g_age
-        assign read_age[(port-`KX_SLOTS)*AGE_ROW_W+:AGE_ROW_W] = bypass_1 ? write_age_1 :
-                                                                 bypass_0 ? write_age_0 :
-                                                                 age_reg[set];
+        assign read_age[(port-`KX_SLOTS)*AGE_ROW_W+:AGE_ROW_W] = age_reg[set];
       end
     end
   endgenerate
@@ -198,17 +194,11 @@ module kx_table #(
                                             write_0 ? write_domain_0 : domain_reg[set_index];
       wire [AGE_ROW_W-1:0] age_written = write_1 ? write_age_1 :
                                          write_0 ? write_age_0 : age_reg[set_index];
-      wire [WAYS-1:0] evicted = ev_mask[set_index*WAYS+:WAYS];
-      wire [WAYS-1:0] valid_kept = valid_written & ~evicted;
       wire [WAYS-1:0] flushed;
 
-      assign ev_valid[set_index*WAYS+:WAYS] = valid_written;
-      assign ev_thread[set_index*WAYS+:WAYS] = thread_written;
-      assign ev_age[set_index*AGE_ROW_W+:AGE_ROW_W] = age_written;
-
-      // Eviction, then flush, after the write
+      // Flush after the write
       for (way = 0; way < WAYS; way = way + 1) begin : g_way
-        assign flushed[way] = valid_kept[way] && kx_flush_hit(fl_threads, fl_dom_valid, fl_domain,
+        assign flushed[way] = valid_written[way] && kx_flush_hit(fl_threads, fl_dom_valid, fl_domain,
             thread_written[way],
             domain_written[way*`KX_DOM_W+:`KX_DOM_W]
         );
@@ -219,8 +209,8 @@ module kx_table #(
           valid_reg[set_index] <= {WAYS{1'b0}};
           gen_reg[set_index]   <= {WAYS{1'b0}};
         end else begin
-          valid_reg[set_index] <= valid_kept & ~flushed;
-          gen_reg[set_index]   <= gen_written ^ evicted ^ flushed;
+          valid_reg[set_index] <= valid_written & ~flushed;
+          gen_reg[set_index]   <= gen_written ^ flushed;
         end
       end
 
@@ -247,5 +237,29 @@ module kx_table #(
       assign ent_age[set_index*AGE_ROW_W+:AGE_ROW_W] = age_reg[set_index];
     end
   endgenerate
+
+  // --------------------------------------------------------------------------
+  // Written rows of the last cycle
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wq_valid <= {`KX_LANES{1'b0}};
+    end else begin
+      wq_valid <= tw_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    wq_set        <= tw_set;
+    wq_row_valid  <= tw_row_valid;
+    wq_row_thread <= tw_row_thread;
+    wq_row_domain <= tw_row_domain;
+    wq_row_tag    <= tw_row_tag;
+    wq_row_trip   <= tw_row_trip;
+    wq_row_conf   <= tw_row_conf;
+    wq_row_age    <= tw_row_age;
+    wq_row_gen    <= tw_row_gen;
+    wq_alloc      <= tw_alloc;
+  end
 
 endmodule

@@ -110,6 +110,9 @@ module kx_top #(
 
   // Mode-change flushes are not raised yet
   assign mode_flush = {`KX_THREADS{1'b0}};
+
+  // Debug read set, driven by kx_regs once its debug read is in
+  wire [                    SET_W-1:0] dbg_set = {SET_W{1'b0}};
   wire [                `KX_DOM_W-1:0] fl_domain;
 
   // --------------------------------------------------------------------------
@@ -184,6 +187,19 @@ module kx_top #(
   wire [`KX_LANES*WAYS*`KX_CONF_W-1:0] tw_row_conf;
   wire [ `KX_LANES*WAYS*`KX_AGE_W-1:0] tw_row_age;
   wire [           `KX_LANES*WAYS-1:0] tw_row_gen;
+  wire [           `KX_LANES*WAYS-1:0] tw_alloc;
+
+  wire [                `KX_LANES-1:0] wq_valid;
+  wire [          `KX_LANES*SET_W-1:0] wq_set;
+  wire [           `KX_LANES*WAYS-1:0] wq_row_valid;
+  wire [           `KX_LANES*WAYS-1:0] wq_row_thread;
+  wire [ `KX_LANES*WAYS*`KX_DOM_W-1:0] wq_row_domain;
+  wire [ `KX_LANES*WAYS*`KX_TAG_W-1:0] wq_row_tag;
+  wire [ `KX_LANES*WAYS*`KX_CNT_W-1:0] wq_row_trip;
+  wire [`KX_LANES*WAYS*`KX_CONF_W-1:0] wq_row_conf;
+  wire [ `KX_LANES*WAYS*`KX_AGE_W-1:0] wq_row_age;
+  wire [           `KX_LANES*WAYS-1:0] wq_row_gen;
+  wire [           `KX_LANES*WAYS-1:0] wq_alloc;
 
   wire [                `KX_LANES-1:0] t2_ccnt_we;
   wire [        `KX_LANES*ENTRY_W-1:0] t2_ccnt_entry;
@@ -208,20 +224,9 @@ module kx_top #(
   wire [                `KX_LANES-1:0] tk_attempt;
   wire [                `KX_LANES-1:0] tk_grant;
   wire [        `KX_LANES*TOKEN_W-1:0] tk_level;
+  wire [                          1:0] tk_ready1;
   wire [      `KX_THREADS*TOKEN_W-1:0] tokens;
   wire [        `KX_THREADS*OCC_W-1:0] occupancy;
-  wire [                  ENTRIES-1:0] ev_valid;
-  wire [                  ENTRIES-1:0] ev_thread;
-  wire [        ENTRIES*`KX_AGE_W-1:0] ev_age;
-  wire [                  ENTRIES-1:0] ev_mask;
-  wire [            (WAYS+2)*WAYS-1:0] er0_valid;
-  wire [            (WAYS+2)*WAYS-1:0] er0_thread;
-  wire [  (WAYS+2)*WAYS*`KX_AGE_W-1:0] er0_age;
-  wire [            (WAYS+2)*WAYS-1:0] er0_mask;
-  wire [            (WAYS+2)*WAYS-1:0] er1_valid;
-  wire [            (WAYS+2)*WAYS-1:0] er1_thread;
-  wire [  (WAYS+2)*WAYS*`KX_AGE_W-1:0] er1_age;
-  wire [            (WAYS+2)*WAYS-1:0] er1_mask;
 
   // --------------------------------------------------------------------------
   // Status and usefulness
@@ -323,13 +328,21 @@ module kx_top #(
       .tw_row_conf  (tw_row_conf),
       .tw_row_age   (tw_row_age),
       .tw_row_gen   (tw_row_gen),
+      .tw_alloc     (tw_alloc),
+      .wq_valid     (wq_valid),
+      .wq_set       (wq_set),
+      .wq_row_valid (wq_row_valid),
+      .wq_row_thread(wq_row_thread),
+      .wq_row_domain(wq_row_domain),
+      .wq_row_tag   (wq_row_tag),
+      .wq_row_trip  (wq_row_trip),
+      .wq_row_conf  (wq_row_conf),
+      .wq_row_age   (wq_row_age),
+      .wq_row_gen   (wq_row_gen),
+      .wq_alloc     (wq_alloc),
       .fl_threads     (fl_threads),
       .fl_dom_valid      (fl_dom_valid),
       .fl_domain    (fl_domain),
-      .ev_valid     (ev_valid),
-      .ev_thread    (ev_thread),
-      .ev_age       (ev_age),
-      .ev_mask      (ev_mask),
       .ent_valid    (ent_valid),
       .ent_thread   (ent_thread),
       .ent_gen      (ent_gen),
@@ -443,6 +456,16 @@ module kx_top #(
       .fl_threads        (fl_threads),
       .fl_dom_valid         (fl_dom_valid),
       .fl_domain       (fl_domain),
+      .tw_valid        (tw_valid),
+      .tw_set          (tw_set),
+      .wq_row_valid    (wq_row_valid),
+      .wq_row_thread   (wq_row_thread),
+      .wq_row_domain   (wq_row_domain),
+      .wq_row_tag      (wq_row_tag),
+      .wq_row_trip     (wq_row_trip),
+      .wq_row_conf     (wq_row_conf),
+      .wq_row_gen      (wq_row_gen),
+      .wq_alloc        (wq_alloc),
       .lk_set          (lk_set),
       .lk_valid        (lk_valid),
       .lk_thread       (lk_thread),
@@ -523,6 +546,17 @@ module kx_top #(
       .tw_row_conf        (tw_row_conf),
       .tw_row_age         (tw_row_age),
       .tw_row_gen         (tw_row_gen),
+      .tw_alloc           (tw_alloc),
+      .wq_valid           (wq_valid),
+      .wq_row_valid       (wq_row_valid),
+      .wq_row_thread      (wq_row_thread),
+      .wq_row_domain      (wq_row_domain),
+      .wq_row_tag         (wq_row_tag),
+      .wq_row_trip        (wq_row_trip),
+      .wq_row_conf        (wq_row_conf),
+      .wq_row_age         (wq_row_age),
+      .wq_row_gen         (wq_row_gen),
+      .wq_alloc           (wq_alloc),
       .t2_ccnt_we         (t2_ccnt_we),
       .t2_ccnt_entry      (t2_ccnt_entry),
       .t2_ccnt_value      (t2_ccnt_value),
@@ -532,6 +566,7 @@ module kx_top #(
       .fl_threads           (fl_threads),
       .fl_dom_valid            (fl_dom_valid),
       .fl_domain          (fl_domain),
+      .dbg_set            (dbg_set),
       .cd_thread          (cd_thread),
       .cd_valid           (cd_valid),
       .cd_owner           (cd_owner),
@@ -545,14 +580,7 @@ module kx_top #(
       .tk_attempt         (tk_attempt),
       .tk_grant           (tk_grant),
       .tk_level           (tk_level),
-      .er0_valid          (er0_valid),
-      .er1_valid          (er1_valid),
-      .er0_thread         (er0_thread),
-      .er1_thread         (er1_thread),
-      .er0_age            (er0_age),
-      .er1_age            (er1_age),
-      .er0_mask           (er0_mask),
-      .er1_mask           (er1_mask),
+      .tk_ready1          (tk_ready1),
       .useful_next        (useful_next),
       .useful             (useful),
       .ovr_inc            (ovr_inc),
@@ -584,20 +612,6 @@ module kx_top #(
       .tok_wr     (tok_wr),
       .ent_valid  (ent_valid),
       .ent_thread (ent_thread),
-      .ev_valid   (ev_valid),
-      .ev_thread  (ev_thread),
-      .ev_age     (ev_age),
-      .tr_commit  (tr_commit),
-      .tr_set     (tr_set),
-      .ev_mask    (ev_mask),
-      .er0_valid  (er0_valid),
-      .er1_valid  (er1_valid),
-      .er0_thread (er0_thread),
-      .er1_thread (er1_thread),
-      .er0_age    (er0_age),
-      .er1_age    (er1_age),
-      .er0_mask   (er0_mask),
-      .er1_mask   (er1_mask),
       .cd_thread  (cd_thread),
       .cd_valid   (cd_valid),
       .cd_owner   (cd_owner),
@@ -611,6 +625,7 @@ module kx_top #(
       .tk_attempt (tk_attempt),
       .tk_grant   (tk_grant),
       .tk_level   (tk_level),
+      .tk_ready1  (tk_ready1),
       .tokens     (tokens),
       .occupancy  (occupancy)
   );

@@ -60,6 +60,19 @@ module kx_train #(
     output wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] tw_row_conf,
     output wire [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] tw_row_age,
     output wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_gen,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] tw_alloc,
+
+    // Training writes of the T1 cycle, substituted in T2
+    input wire [                    `KX_LANES-1:0] wq_valid,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_valid,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_thread,
+    input wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] wq_row_domain,
+    input wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] wq_row_tag,
+    input wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] wq_row_trip,
+    input wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] wq_row_conf,
+    input wire [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] wq_row_age,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_gen,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] wq_alloc,
 
     // Count writes and kills (T2)
     output wire [                 `KX_LANES-1:0] t2_ccnt_we,
@@ -73,6 +86,9 @@ module kx_train #(
     input wire                 [`KX_THREADS-1:0] fl_threads,
     input wire fl_dom_valid,
     input wire [`KX_DOM_W-1:0] fl_domain,
+
+    // Debug read set for lane 1
+    input wire [$clog2(SETS)-1:0] dbg_set,
 
     // Sharing (T2)
     output wire [            `KX_LANES-1:0] cd_thread,
@@ -88,16 +104,7 @@ module kx_train #(
     output wire [            `KX_LANES-1:0] tk_attempt,
     input  wire [            `KX_LANES-1:0] tk_grant,
     input  wire [          `KX_LANES*4-1:0] tk_level,
-
-    // Quota eviction of the T2 rows
-    output wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er0_valid,
-    output wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er0_thread,
-    output wire [(`KX_WAYS+2)*`KX_WAYS*`KX_AGE_W-1:0] er0_age,
-    input  wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er0_mask,
-    output wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er1_valid,
-    output wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er1_thread,
-    output wire [(`KX_WAYS+2)*`KX_WAYS*`KX_AGE_W-1:0] er1_age,
-    input  wire [          (`KX_WAYS+2)*`KX_WAYS-1:0] er1_mask,
+    input  wire [                      1:0] tk_ready1,
 
     // Usefulness and override counts
     output wire [`KX_THREADS*`KX_USE_W-1:0] useful_next,
@@ -140,11 +147,11 @@ module kx_train #(
   // --------------------------------------------------------------------------
   // Unused inputs
   // --------------------------------------------------------------------------
-  // Pointer, slot and old count are consumed by kx_spec, the quota copy, lane
-  // 0's level and lane 1's direct candidate mask only by the bound checker,
-  // and LOG_DEPTH is kept for a uniform parameter list.
+  // Pointer, slot and old count are consumed by kx_spec, the quota copy, the
+  // bucket levels and lane 1's direct candidate mask only by the bound
+  // checker, and LOG_DEPTH is kept for a uniform parameter list.
   wire unused_inputs = ^{
-    s_cmt_ftq, s_cmt_slot, t1_rec_old, cd_quota, tk_level[0+:4], cd_mask[WAYS+:WAYS], LOG_DEPTH[0]
+    s_cmt_ftq, s_cmt_slot, t1_rec_old, cd_quota, tk_level, cd_mask[WAYS+:WAYS], LOG_DEPTH[0]
   };
 
   // --------------------------------------------------------------------------
@@ -190,12 +197,65 @@ module kx_train #(
   endgenerate
 
   // --------------------------------------------------------------------------
+  // T2 registers
+  // --------------------------------------------------------------------------
+  reg [LANES-1:0] t2_valid_reg;
+  reg [LANES-1:0] t2_retire_reg;
+  reg [LANES-1:0] t2_orphan_reg;
+  reg [LANES-1:0] t2_rec_ok_reg;
+  reg [LANES-1:0] t2_gen_ok_reg;
+  reg [LANES-1:0] t2_rec_gen_reg;
+  reg [LANES-1:0] t2_useful_up_reg;
+  reg [LANES-1:0] t2_useful_down_reg;
+  reg [LANES-1:0] t2_ovr_reg;
+  reg [LANES-1:0] t2_ovr_ok_reg;
+  reg [LANES-1:0] t2_thread_reg;
+  reg [LANES-1:0] t2_taken_reg;
+  reg [LANES-1:0] t2_age_rise_reg;
+  reg [LANES-1:0] t2_attempt_enable_reg;
+  reg [LANES*SET_W-1:0] t2_set_reg;
+  reg [LANES*TAG_W-1:0] t2_tag_reg;
+  reg [LANES*DOM_W-1:0] t2_domain_reg;
+  reg [LANES*ENTRY_W-1:0] t2_rec_entry_reg;
+  reg [LANES*CNT_W-1:0] t2_count_reg;
+  reg [LANES-1:0] t2_count_full_reg;
+  reg t2_count_almost_reg;
+  reg [LANES*WAYS-1:0] t2_way_match_reg;
+  reg [LANES*LANES-1:0] t2_row_hit_reg;
+  reg [LANES*LANES-1:0] t2_count_hit_reg;
+  reg t2_same_set_reg;
+  reg t2_same_entry_reg;
+  reg t2_same_triple_reg;
+
+  reg [LANES*WAYS-1:0] t2_row_valid_reg;
+  reg [LANES*WAYS-1:0] t2_row_thread_reg;
+  reg [LANES*WAYS*DOM_W-1:0] t2_row_domain_reg;
+  reg [LANES*WAYS*TAG_W-1:0] t2_row_tag_reg;
+  reg [LANES*WAYS*CNT_W-1:0] t2_row_trip_reg;
+  reg [LANES*WAYS*CONF_W-1:0] t2_row_conf_reg;
+  reg [LANES*WAYS*AGE_W-1:0] t2_row_age_reg;
+  reg [LANES*WAYS-1:0] t2_row_gen_reg;
+
+  reg [`KX_THREADS-1:0] t2_fl_threads_reg;
+  reg t2_fl_dom_valid_reg;
+  reg [DOM_W-1:0] t2_fl_domain_reg;
+
+  // Committed count writes of the last T2
+  reg [LANES-1:0] t2_last_we_reg;
+  reg [LANES*CNT_W-1:0] t2_last_count_reg;
+  reg [LANES-1:0] t2_last_full_reg;
+  reg [LANES-1:0] t2_last_almost_reg;
+
+  // --------------------------------------------------------------------------
   // T1 stage
   // --------------------------------------------------------------------------
+  // Lane 1's read port serves the debug read in every cycle without a lane 1
+  // commit in T1.
   assign tr_commit = c_valid_reg;
-  assign tr_set    = c_set_reg;
+  assign tr_set = {c_valid_reg[1] ? c_set_reg[SET_W+:SET_W] : dbg_set, c_set_reg[0+:SET_W]};
 
-  wire [     LANES-1:0] t1_live;
+  wire [     LANES-1:0] t1_rec_ok;
+  wire [     LANES-1:0] t1_gen_ok;
   wire [     LANES-1:0] t1_useful_up;
   wire [     LANES-1:0] t1_useful_down;
   wire [     LANES-1:0] t1_ovr;
@@ -203,6 +263,8 @@ module kx_train #(
   wire [     LANES-1:0] t1_age_rise;
   wire [     LANES-1:0] t1_attempt_enable;
   wire [LANES*WAYS-1:0] t1_way_match;
+  wire [LANES*LANES-1:0] t1_row_hit;
+  wire [LANES*LANES-1:0] t1_count_hit;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_t1
@@ -210,15 +272,16 @@ module kx_train #(
       wire [  SET_W-1:0] rec_set = rec_entry[ENTRY_W-1:WAY_W];
       wire [  WAY_W-1:0] rec_way = rec_entry[WAY_W-1:0];
       wire [   WAYS-1:0] row_gen = tr_gen[lane*WAYS+:WAYS];
+      wire [  SET_W-1:0] cmt_set = c_set_reg[lane*SET_W+:SET_W];
       wire               retire = c_valid_reg[lane] && t1_retire[lane];
       wire               loop_right = (t1_rec_loop_dir[lane] == c_taken_reg[lane]);
       wire               main_right = (t1_rec_main_dir[lane] == c_taken_reg[lane]);
       wire               disagree = (t1_rec_loop_dir[lane] != t1_rec_main_dir[lane]);
 
-      // Record entry outside the commit's set is treated as dead
-      assign t1_live[lane] = retire && !t1_rec_dead[lane] &&
-                             (rec_set == c_set_reg[lane*SET_W+:SET_W]) &&
-                             (row_gen[rec_way] == t1_rec_gen[lane]);
+      // Record entry outside the commit's set is treated as dead. The
+      // generation test on the read row is used only without a substitution.
+      assign t1_rec_ok[lane] = retire && !t1_rec_dead[lane] && (rec_set == cmt_set);
+      assign t1_gen_ok[lane] = (row_gen[rec_way] == t1_rec_gen[lane]);
 
       assign t1_useful_up[lane] = retire && t1_rec_confident[lane] && disagree && loop_right;
       assign t1_useful_down[lane] = retire && t1_rec_confident[lane] && disagree && !loop_right;
@@ -237,6 +300,14 @@ module kx_train #(
             (tr_domain[(lane*WAYS+way)*DOM_W+:DOM_W] == t1_domain[lane*DOM_W+:DOM_W]) &&
             (tr_tag[(lane*WAYS+way)*TAG_W+:TAG_W] == c_tag_reg[lane*TAG_W+:TAG_W]);
       end
+
+      // Set and entry matches against this cycle's T2 writes
+      genvar writer;
+      for (writer = 0; writer < LANES; writer = writer + 1) begin : g_hit
+        assign t1_row_hit[lane*LANES+writer] = (t2_set_reg[writer*SET_W+:SET_W] == cmt_set);
+        assign t1_count_hit[lane*LANES+writer] =
+            (t2_rec_entry_reg[writer*ENTRY_W+:ENTRY_W] == rec_entry);
+      end
     end
   endgenerate
 
@@ -254,69 +325,47 @@ module kx_train #(
                         (t1_domain[0+:DOM_W] == t1_domain[DOM_W+:DOM_W]) &&
                         (c_tag_reg[0+:TAG_W] == c_tag_reg[TAG_W+:TAG_W]);
 
+  // Limit compares of the written counts, registered with them
+  wire [LANES-1:0] last_full;
+  wire [LANES-1:0] last_almost;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_last
+      assign last_full[lane]   = (t2_ccnt_value[lane*CNT_W+:CNT_W] == `KX_CNT_MAX);
+      assign last_almost[lane] = (t2_ccnt_value[lane*CNT_W+:CNT_W] == `KX_CNT_MAX - 1'b1);
+    end
+  endgenerate
+
   // --------------------------------------------------------------------------
   // T1 to T2 registers
   // --------------------------------------------------------------------------
-  reg [LANES-1:0] t2_valid_reg;
-  reg [LANES-1:0] t2_retire_reg;
-  reg [LANES-1:0] t2_orphan_reg;
-  reg [LANES-1:0] t2_live_reg;
-  reg [LANES-1:0] t2_useful_up_reg;
-  reg [LANES-1:0] t2_useful_down_reg;
-  reg [LANES-1:0] t2_ovr_reg;
-  reg [LANES-1:0] t2_ovr_ok_reg;
-  reg [LANES-1:0] t2_thread_reg;
-  reg [LANES-1:0] t2_taken_reg;
-  reg [LANES-1:0] t2_age_rise_reg;
-  reg [LANES-1:0] t2_attempt_enable_reg;
-  reg [LANES*SET_W-1:0] t2_set_reg;
-  reg [LANES*TAG_W-1:0] t2_tag_reg;
-  reg [LANES*DOM_W-1:0] t2_domain_reg;
-  reg [LANES*ENTRY_W-1:0] t2_rec_entry_reg;
-  reg [LANES*CNT_W-1:0] t2_count_reg;
-  reg [LANES-1:0] t2_count_full_reg;
-  reg t2_count_almost_reg;
-  reg [LANES*WAYS-1:0] t2_way_match_reg;
-  reg t2_same_set_reg;
-  reg t2_same_entry_reg;
-  reg t2_same_triple_reg;
-
-  reg [LANES*WAYS-1:0] t2_row_valid_reg;
-  reg [LANES*WAYS-1:0] t2_row_thread_reg;
-  reg [LANES*WAYS*DOM_W-1:0] t2_row_domain_reg;
-  reg [LANES*WAYS*TAG_W-1:0] t2_row_tag_reg;
-  reg [LANES*WAYS*CNT_W-1:0] t2_row_trip_reg;
-  reg [LANES*WAYS*CONF_W-1:0] t2_row_conf_reg;
-  reg [LANES*WAYS*AGE_W-1:0] t2_row_age_reg;
-  reg [LANES*WAYS-1:0] t2_row_gen_reg;
-
-  reg [`KX_THREADS-1:0] t2_fl_threads_reg;
-  reg t2_fl_dom_valid_reg;
-  reg [DOM_W-1:0] t2_fl_domain_reg;
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      t2_valid_reg    <= {LANES{1'b0}};
-      t2_retire_reg   <= {LANES{1'b0}};
-      t2_orphan_reg   <= {LANES{1'b0}};
-      t2_live_reg     <= {LANES{1'b0}};
-      t2_ovr_reg      <= {LANES{1'b0}};
-      t2_ovr_ok_reg   <= {LANES{1'b0}};
+      t2_valid_reg        <= {LANES{1'b0}};
+      t2_retire_reg       <= {LANES{1'b0}};
+      t2_orphan_reg       <= {LANES{1'b0}};
+      t2_rec_ok_reg       <= {LANES{1'b0}};
+      t2_ovr_reg          <= {LANES{1'b0}};
+      t2_ovr_ok_reg       <= {LANES{1'b0}};
       t2_fl_threads_reg   <= {`KX_THREADS{1'b0}};
       t2_fl_dom_valid_reg <= 1'b0;
+      t2_last_we_reg      <= {LANES{1'b0}};
     end else begin
-      t2_valid_reg    <= c_valid_reg;
-      t2_retire_reg   <= c_valid_reg & t1_retire;
-      t2_orphan_reg   <= c_valid_reg & t1_orphan;
-      t2_live_reg     <= t1_live;
-      t2_ovr_reg      <= t1_ovr;
-      t2_ovr_ok_reg   <= t1_ovr_ok;
+      t2_valid_reg        <= c_valid_reg;
+      t2_retire_reg       <= c_valid_reg & t1_retire;
+      t2_orphan_reg       <= c_valid_reg & t1_orphan;
+      t2_rec_ok_reg       <= t1_rec_ok;
+      t2_ovr_reg          <= t1_ovr;
+      t2_ovr_ok_reg       <= t1_ovr_ok;
       t2_fl_threads_reg   <= fl_threads;
       t2_fl_dom_valid_reg <= fl_dom_valid;
+      t2_last_we_reg      <= t2_ccnt_we;
     end
   end
 
   always @(posedge clk) begin
+    t2_gen_ok_reg         <= t1_gen_ok;
+    t2_rec_gen_reg        <= t1_rec_gen;
     t2_useful_up_reg      <= t1_useful_up;
     t2_useful_down_reg    <= t1_useful_down;
     t2_thread_reg         <= c_thread_reg;
@@ -331,6 +380,8 @@ module kx_train #(
     t2_count_full_reg     <= t1_count_full;
     t2_count_almost_reg   <= t1_count_almost;
     t2_way_match_reg      <= t1_way_match;
+    t2_row_hit_reg        <= t1_row_hit;
+    t2_count_hit_reg      <= t1_count_hit;
     t2_same_set_reg       <= t1_same_set;
     t2_same_entry_reg     <= t1_same_entry;
     t2_same_triple_reg    <= t1_same_triple;
@@ -343,7 +394,111 @@ module kx_train #(
     t2_row_age_reg        <= tr_age;
     t2_row_gen_reg        <= tr_gen;
     t2_fl_domain_reg      <= fl_domain;
+    t2_last_count_reg     <= t2_ccnt_value;
+    t2_last_full_reg      <= last_full;
+    t2_last_almost_reg    <= last_almost;
   end
+
+  // --------------------------------------------------------------------------
+  // T2 substitution of the T1 cycle's writes
+  // --------------------------------------------------------------------------
+  // A row written in the T1 cycle replaces the row read then, lane 1's write
+  // over lane 0's. Matches, generation and counts of the written rows are
+  // evaluated from the registered copies alongside the read row's, so the
+  // substitution costs one select.
+  wire [LANES*WAYS-1:0] in_row_valid;
+  wire [LANES*WAYS-1:0] in_row_thread;
+  wire [LANES*WAYS*DOM_W-1:0] in_row_domain;
+  wire [LANES*WAYS*TAG_W-1:0] in_row_tag;
+  wire [LANES*WAYS*CNT_W-1:0] in_row_trip;
+  wire [LANES*WAYS*CONF_W-1:0] in_row_conf;
+  wire [LANES*WAYS*AGE_W-1:0] in_row_age;
+  wire [LANES*WAYS-1:0] in_row_gen;
+  wire [LANES*WAYS-1:0] in_way_match;
+  wire [LANES-1:0] in_live;
+  wire [LANES*CNT_W-1:0] in_count;
+  wire [LANES-1:0] in_count_full;
+  wire in_count_almost;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_sub
+      wire [WAY_W-1:0] rec_way = t2_rec_entry_reg[lane*ENTRY_W+:WAY_W];
+      wire use_1 = wq_valid[1] && t2_row_hit_reg[lane*LANES+1];
+      wire use_0 = wq_valid[0] && t2_row_hit_reg[lane*LANES+0] && !use_1;
+      wire count_1 = t2_last_we_reg[1] && t2_count_hit_reg[lane*LANES+1];
+      wire count_0 = t2_last_we_reg[0] && t2_count_hit_reg[lane*LANES+0] && !count_1;
+
+      wire [WAYS-1:0] match_1;
+      wire [WAYS-1:0] match_0;
+      genvar way;
+      for (way = 0; way < WAYS; way = way + 1) begin : g_match
+        assign match_1[way] =
+            (wq_row_thread[WAYS+way] == t2_thread_reg[lane]) &&
+            (wq_row_domain[(WAYS+way)*DOM_W+:DOM_W] == t2_domain_reg[lane*DOM_W+:DOM_W]) &&
+            (wq_row_tag[(WAYS+way)*TAG_W+:TAG_W] == t2_tag_reg[lane*TAG_W+:TAG_W]);
+        assign match_0[way] =
+            (wq_row_thread[way] == t2_thread_reg[lane]) &&
+            (wq_row_domain[way*DOM_W+:DOM_W] == t2_domain_reg[lane*DOM_W+:DOM_W]) &&
+            (wq_row_tag[way*TAG_W+:TAG_W] == t2_tag_reg[lane*TAG_W+:TAG_W]);
+      end
+
+      // A record whose way the write allocated, or whose generation the write
+      // changed, was killed in the T1 cycle.
+      wire [WAYS-1:0] gen_1 = wq_row_gen[WAYS+:WAYS];
+      wire [WAYS-1:0] gen_0 = wq_row_gen[0+:WAYS];
+      wire [WAYS-1:0] alloc_1 = wq_alloc[WAYS+:WAYS];
+      wire [WAYS-1:0] alloc_0 = wq_alloc[0+:WAYS];
+      wire gen_ok_1 = (gen_1[rec_way] == t2_rec_gen_reg[lane]) && !alloc_1[rec_way];
+      wire gen_ok_0 = (gen_0[rec_way] == t2_rec_gen_reg[lane]) && !alloc_0[rec_way];
+
+      wire [CNT_W-1:0] last_1 = t2_last_count_reg[CNT_W+:CNT_W];
+      wire [CNT_W-1:0] last_0 = t2_last_count_reg[0+:CNT_W];
+
+      assign in_row_valid[lane*WAYS+:WAYS] = use_1 ? wq_row_valid[WAYS+:WAYS] :
+                                             use_0 ? wq_row_valid[0+:WAYS] :
+                                                     t2_row_valid_reg[lane*WAYS+:WAYS];
+      assign in_row_thread[lane*WAYS+:WAYS] = use_1 ? wq_row_thread[WAYS+:WAYS] :
+                                              use_0 ? wq_row_thread[0+:WAYS] :
+                                                      t2_row_thread_reg[lane*WAYS+:WAYS];
+      assign in_row_domain[lane*WAYS*DOM_W+:WAYS*DOM_W] =
+          use_1 ? wq_row_domain[WAYS*DOM_W+:WAYS*DOM_W] :
+          use_0 ? wq_row_domain[0+:WAYS*DOM_W] :
+                  t2_row_domain_reg[lane*WAYS*DOM_W+:WAYS*DOM_W];
+      assign in_row_tag[lane*WAYS*TAG_W+:WAYS*TAG_W] =
+          use_1 ? wq_row_tag[WAYS*TAG_W+:WAYS*TAG_W] :
+          use_0 ? wq_row_tag[0+:WAYS*TAG_W] :
+                  t2_row_tag_reg[lane*WAYS*TAG_W+:WAYS*TAG_W];
+      assign in_row_trip[lane*WAYS*CNT_W+:WAYS*CNT_W] =
+          use_1 ? wq_row_trip[WAYS*CNT_W+:WAYS*CNT_W] :
+          use_0 ? wq_row_trip[0+:WAYS*CNT_W] :
+                  t2_row_trip_reg[lane*WAYS*CNT_W+:WAYS*CNT_W];
+      assign in_row_conf[lane*WAYS*CONF_W+:WAYS*CONF_W] =
+          use_1 ? wq_row_conf[WAYS*CONF_W+:WAYS*CONF_W] :
+          use_0 ? wq_row_conf[0+:WAYS*CONF_W] :
+                  t2_row_conf_reg[lane*WAYS*CONF_W+:WAYS*CONF_W];
+      assign in_row_age[lane*WAYS*AGE_W+:WAYS*AGE_W] =
+          use_1 ? wq_row_age[WAYS*AGE_W+:WAYS*AGE_W] :
+          use_0 ? wq_row_age[0+:WAYS*AGE_W] :
+                  t2_row_age_reg[lane*WAYS*AGE_W+:WAYS*AGE_W];
+      assign in_row_gen[lane*WAYS+:WAYS] = use_1 ? gen_1 : use_0 ? gen_0 :
+                                                           t2_row_gen_reg[lane*WAYS+:WAYS];
+      assign in_way_match[lane*WAYS+:WAYS] = use_1 ? match_1 : use_0 ? match_0 :
+                                                               t2_way_match_reg[lane*WAYS+:WAYS];
+      assign in_live[lane] = t2_rec_ok_reg[lane] &&
+                             (use_1 ? gen_ok_1 : use_0 ? gen_ok_0 : t2_gen_ok_reg[lane]);
+
+      // Committed count written by the last T2 to the record's entry
+      assign in_count[lane*CNT_W+:CNT_W] = count_1 ? last_1 : count_0 ? last_0 :
+                                                              t2_count_reg[lane*CNT_W+:CNT_W];
+      assign in_count_full[lane] = count_1 ? t2_last_full_reg[1] :
+                                   count_0 ? t2_last_full_reg[0] : t2_count_full_reg[lane];
+
+      if (lane == 0) begin : g_almost
+        assign in_count_almost = count_1 ? t2_last_almost_reg[1] :
+                                 count_0 ? t2_last_almost_reg[0] : t2_count_almost_reg;
+      end
+    end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // T2 lane 0
@@ -384,25 +539,25 @@ module kx_train #(
   wire [         LANES*WAY_W-1:0] lane_kill_way;
 
   kx_train_lane u_lane0 (
-      .row_valid_in  (t2_row_valid_reg[0+:WAYS]),
-      .row_thread_in (t2_row_thread_reg[0+:WAYS]),
-      .row_domain_in (t2_row_domain_reg[0+:WAYS*DOM_W]),
-      .row_tag_in    (t2_row_tag_reg[0+:WAYS*TAG_W]),
-      .row_trip_in   (t2_row_trip_reg[0+:WAYS*CNT_W]),
-      .row_conf_in   (t2_row_conf_reg[0+:WAYS*CONF_W]),
-      .row_age_in    (t2_row_age_reg[0+:WAYS*AGE_W]),
-      .row_gen_in    (t2_row_gen_reg[0+:WAYS]),
-      .way_match     (t2_way_match_reg[0+:WAYS]),
+      .row_valid_in  (in_row_valid[0+:WAYS]),
+      .row_thread_in (in_row_thread[0+:WAYS]),
+      .row_domain_in (in_row_domain[0+:WAYS*DOM_W]),
+      .row_tag_in    (in_row_tag[0+:WAYS*TAG_W]),
+      .row_trip_in   (in_row_trip[0+:WAYS*CNT_W]),
+      .row_conf_in   (in_row_conf[0+:WAYS*CONF_W]),
+      .row_age_in    (in_row_age[0+:WAYS*AGE_W]),
+      .row_gen_in    (in_row_gen[0+:WAYS]),
+      .way_match     (in_way_match[0+:WAYS]),
       .cmt_valid     (t2_valid_reg[0]),
       .cmt_thread    (t2_thread_reg[0]),
       .cmt_domain    (t2_domain_reg[0+:DOM_W]),
       .cmt_tag       (t2_tag_reg[0+:TAG_W]),
       .cmt_taken     (t2_taken_reg[0]),
       .attempt_enable(t2_attempt_enable_reg[0]),
-      .rec_live      (t2_live_reg[0]),
+      .rec_live      (in_live[0]),
       .rec_way       (t2_rec_entry_reg[0+:WAY_W]),
-      .rec_count     (t2_count_reg[0+:CNT_W]),
-      .rec_count_full(t2_count_full_reg[0]),
+      .rec_count     (in_count[0+:CNT_W]),
+      .rec_count_full(in_count_full[0]),
       .rec_age_rise  (t2_age_rise_reg[0]),
       .share_valid   (cd_valid[0+:WAYS]),
       .share_owner   (cd_owner[0+:WAYS]),
@@ -446,16 +601,14 @@ module kx_train #(
   wire rec1_in_set0 = (rec1_set == t2_set_reg[0+:SET_W]);
 
   wire lane1_chained = lane_learn_we[0] && t2_same_entry_reg;
-  wire [CNT_W-1:0] lane1_count = lane1_chained ? lane_learn_count[0+:CNT_W] : t2_count_reg[CNT_W+:CNT_W];
+  wire [CNT_W-1:0] lane1_count = lane1_chained ? lane_learn_count[0+:CNT_W] : in_count[CNT_W+:CNT_W];
 
   // Lane 0 leaves the count full only by a taken step from one below
-  wire             lane1_count_full = lane1_chained ? (t2_taken_reg[0] && t2_count_almost_reg)
-                                                    : t2_count_full_reg[1];
+  wire             lane1_count_full = lane1_chained ? (t2_taken_reg[0] && in_count_almost)
+                                                    : in_count_full[1];
 
   wire share_row = t2_same_set_reg && t2_valid_reg[0];
 
-  // Lane 1's token is granted after lane 0's take
-  wire lane1_token_ready = tk_commit[1] && (tk_level[4+:4] != 4'd0);
 
   wire [OUTCOMES*WAYS-1:0] try_valid;
   wire [OUTCOMES*WAYS-1:0] try_thread;
@@ -494,7 +647,7 @@ module kx_train #(
       integer way_index;
 
       always @* begin
-        match_after = t2_way_match_reg[WAYS+:WAYS];
+        match_after = in_way_match[WAYS+:WAYS];
         for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
           if (way_index == try) begin
             match_after[way_index] = t2_same_triple_reg;
@@ -503,21 +656,21 @@ module kx_train #(
       end
 
       wire [WAYS-1:0] in_valid = share_row ? lane0_alt_valid[try*WAYS+:WAYS]
-                                           : t2_row_valid_reg[WAYS+:WAYS];
+                                           : in_row_valid[WAYS+:WAYS];
       wire [WAYS-1:0] in_thread = share_row ? lane0_alt_thread[try*WAYS+:WAYS]
-                                            : t2_row_thread_reg[WAYS+:WAYS];
+                                            : in_row_thread[WAYS+:WAYS];
       wire [WAYS*DOM_W-1:0] in_domain = share_row ? lane0_alt_domain[try*WAYS*DOM_W+:WAYS*DOM_W]
-                                                  : t2_row_domain_reg[WAYS*DOM_W+:WAYS*DOM_W];
+                                                  : in_row_domain[WAYS*DOM_W+:WAYS*DOM_W];
       wire [WAYS*TAG_W-1:0] in_tag = share_row ? lane0_alt_tag[try*WAYS*TAG_W+:WAYS*TAG_W]
-                                               : t2_row_tag_reg[WAYS*TAG_W+:WAYS*TAG_W];
+                                               : in_row_tag[WAYS*TAG_W+:WAYS*TAG_W];
       wire [WAYS*CNT_W-1:0] in_trip = share_row ? lane0_alt_trip[try*WAYS*CNT_W+:WAYS*CNT_W]
-                                                : t2_row_trip_reg[WAYS*CNT_W+:WAYS*CNT_W];
+                                                : in_row_trip[WAYS*CNT_W+:WAYS*CNT_W];
       wire [WAYS*CONF_W-1:0] in_conf = share_row ? lane0_alt_conf[try*WAYS*CONF_W+:WAYS*CONF_W]
-                                                 : t2_row_conf_reg[WAYS*CONF_W+:WAYS*CONF_W];
+                                                 : in_row_conf[WAYS*CONF_W+:WAYS*CONF_W];
       wire [WAYS*AGE_W-1:0] in_age = share_row ? lane0_alt_age[try*WAYS*AGE_W+:WAYS*AGE_W]
-                                               : t2_row_age_reg[WAYS*AGE_W+:WAYS*AGE_W];
-      wire [WAYS-1:0] in_gen = share_row ? lane0_alt_gen[try*WAYS+:WAYS] : t2_row_gen_reg[WAYS+:WAYS];
-      wire [WAYS-1:0] in_match = share_row ? match_after : t2_way_match_reg[WAYS+:WAYS];
+                                               : in_row_age[WAYS*AGE_W+:WAYS*AGE_W];
+      wire [WAYS-1:0] in_gen = share_row ? lane0_alt_gen[try*WAYS+:WAYS] : in_row_gen[WAYS+:WAYS];
+      wire [WAYS-1:0] in_match = share_row ? match_after : in_way_match[WAYS+:WAYS];
 
       wire [OUTCOMES*WAYS-1:0] alt_valid;
       wire [OUTCOMES*WAYS-1:0] alt_thread;
@@ -529,7 +682,7 @@ module kx_train #(
       wire [OUTCOMES*WAYS-1:0] alt_gen;
       wire [OUTCOME_W-1:0] outcome;
 
-      assign try_live[try] = t2_live_reg[1] && !killed;
+      assign try_live[try] = in_live[1] && !killed;
       assign try_unused[try] = ^{
         alt_valid, alt_thread, alt_domain, alt_tag, alt_trip, alt_conf, alt_age, alt_gen, outcome
       };
@@ -558,7 +711,7 @@ module kx_train #(
           .share_valid   (try_share_valid[try*WAYS+:WAYS]),
           .share_owner   (try_share_owner[try*WAYS+:WAYS]),
           .share_attempt (try_attempt[try]),
-          .share_grant   (try_attempt[try] && lane1_token_ready),
+          .share_grant   (try_attempt[try] && tk_ready1[(try == WAYS) ? 0 : 1]),
           .share_mask    (ca_mask[CHOICE*WAYS+:WAYS]),
           .alt_valid     (alt_valid),
           .alt_thread    (alt_thread),
@@ -620,23 +773,12 @@ module kx_train #(
   assign tk_thread                      = t2_thread_reg;
 
   // --------------------------------------------------------------------------
-  // Row writes with the T1 eviction and flush
+  // Row writes with the T1 flush
   // --------------------------------------------------------------------------
-  // The T1 snapshot predates a quota drop and a flush of the T1 cycle, which
-  // are younger than these commits, so both are applied again, in that
-  // order, to every way written here. They run on every outcome row, ahead
-  // of the select by lane 0's outcome.
-  wire [LANES*WAYS-1:0] lane_row_thread = {lane1_thread, lane0_thread};
-  wire [LANES*WAYS*DOM_W-1:0] lane_row_domain = {lane1_domain, lane0_domain};
-  wire [LANES*WAYS*AGE_W-1:0] lane_row_age = {lane1_age, lane0_age};
-
-  assign er0_valid  = lane0_alt_valid;
-  assign er0_thread = lane0_alt_thread;
-  assign er0_age    = lane0_alt_age;
-  assign er1_valid  = try_valid;
-  assign er1_thread = try_thread;
-  assign er1_age    = try_age;
-
+  // The T1 snapshot and a substituted row predate a flush of the T1 cycle,
+  // which is younger than these commits, so the flush is applied again to
+  // every way written here. It runs on every outcome row, ahead of the
+  // select by lane 0's outcome.
   wire [LANES*WAYS-1:0] write_valid;
   wire [LANES*WAYS-1:0] write_gen;
 
@@ -646,19 +788,16 @@ module kx_train #(
       wire [OUTCOMES*WAYS-1:0] row_thread = (lane == 0) ? lane0_alt_thread : try_thread;
       wire [OUTCOMES*WAYS*DOM_W-1:0] row_domain = (lane == 0) ? lane0_alt_domain : try_domain;
       wire [OUTCOMES*WAYS-1:0] row_gen = (lane == 0) ? lane0_alt_gen : try_gen;
-      wire [OUTCOMES*WAYS-1:0] row_evict = (lane == 0) ? er0_mask : er1_mask;
 
-      wire [OUTCOMES*WAYS-1:0] kept_valid = row_valid & ~row_evict;
-      wire [OUTCOMES*WAYS-1:0] kept_gen = row_gen ^ row_evict;
       reg [OUTCOMES*WAYS-1:0] flushed_valid;
       reg [OUTCOMES*WAYS-1:0] flushed_gen;
       integer row_way;
 
       always @* begin
-        flushed_valid = kept_valid;
-        flushed_gen   = kept_gen;
+        flushed_valid = row_valid;
+        flushed_gen   = row_gen;
         for (row_way = 0; row_way < OUTCOMES * WAYS; row_way = row_way + 1) begin
-          if (kept_valid[row_way] && kx_flush_hit(
+          if (row_valid[row_way] && kx_flush_hit(
                   t2_fl_threads_reg,
                   t2_fl_dom_valid_reg,
                   t2_fl_domain_reg,
@@ -666,7 +805,7 @@ module kx_train #(
                   row_domain[row_way*DOM_W+:DOM_W]
               )) begin
             flushed_valid[row_way] = 1'b0;
-            flushed_gen[row_way]   = ~kept_gen[row_way];
+            flushed_gen[row_way]   = ~row_gen[row_way];
           end
         end
       end
@@ -676,24 +815,35 @@ module kx_train #(
     end
   endgenerate
 
-  // Rows before eviction and flush are read by the bound checker only
+  // Ways allocated in each written row. Lane 1's row carries lane 0's
+  // allocation too when both lanes write one set.
+  localparam [WAYS-1:0] WAY_ONE = 1;
+
+  wire [WAYS-1:0] lane0_alloc_ways = lane_alloc[0] ? (WAY_ONE << lane_alloc_way[0+:WAY_W])
+                                                   : {WAYS{1'b0}};
+  wire [WAYS-1:0] lane1_alloc_ways = lane_alloc[1] ? (WAY_ONE << lane_alloc_way[WAY_W+:WAY_W])
+                                                   : {WAYS{1'b0}};
+
+  assign tw_alloc = {lane1_alloc_ways | (share_row ? lane0_alloc_ways : {WAYS{1'b0}}), lane0_alloc_ways};
+
+  // Rows before the flush are read by the bound checker only
   wire unused_rows = ^{lane0_valid, lane1_valid, lane0_gen};
 
   assign tw_valid      = t2_valid_reg;
   assign tw_set        = t2_set_reg;
   assign tw_row_valid  = write_valid;
-  assign tw_row_thread = lane_row_thread;
-  assign tw_row_domain = lane_row_domain;
+  assign tw_row_thread = {lane1_thread, lane0_thread};
+  assign tw_row_domain = {lane1_domain, lane0_domain};
   assign tw_row_tag    = {lane1_tag, lane0_tag};
   assign tw_row_trip   = {lane1_trip, lane0_trip};
   assign tw_row_conf   = {lane1_conf, lane0_conf};
-  assign tw_row_age    = lane_row_age;
+  assign tw_row_age    = {lane1_age, lane0_age};
   assign tw_row_gen    = write_gen;
 
   // --------------------------------------------------------------------------
   // Count writes and kills
   // --------------------------------------------------------------------------
-  wire [LANES-1:0] lane_live = {lane1_live, t2_live_reg[0]};
+  wire [LANES-1:0] lane_live = {lane1_live, in_live[0]};
 
   assign t2_ccnt_we = lane_learn_we;
   assign t2_ccnt_entry = t2_rec_entry_reg;

@@ -19,15 +19,27 @@ module kx_table_chk #(
     input logic                   fl_dom_valid,
     input logic [`KX_DOM_W-1:0] fl_domain,
 
-    // Quota eviction
-    input logic [SETS*`KX_WAYS-1:0] ev_mask,
+    // Written rows of the last cycle
+    input logic [                    `KX_LANES-1:0] wq_valid,
+    input logic [       `KX_LANES*$clog2(SETS)-1:0] wq_set,
+    input logic [           `KX_LANES*`KX_WAYS-1:0] wq_row_valid,
+    input logic [           `KX_LANES*`KX_WAYS-1:0] wq_row_thread,
+    input logic [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] wq_row_domain,
+    input logic [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] wq_row_tag,
+    input logic [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] wq_row_trip,
+    input logic [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] wq_row_conf,
+    input logic [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] wq_row_age,
+    input logic [           `KX_LANES*`KX_WAYS-1:0] wq_row_gen,
 
     // Entry state
     input logic [          SETS*`KX_WAYS-1:0] ent_valid,
     input logic [          SETS*`KX_WAYS-1:0] ent_thread,
     input logic [          SETS*`KX_WAYS-1:0] ent_gen,
     input logic [SETS*`KX_WAYS*`KX_DOM_W-1:0] ent_domain,
-    input logic [SETS*`KX_WAYS*`KX_TAG_W-1:0] ent_tag
+    input logic [SETS*`KX_WAYS*`KX_TAG_W-1:0] ent_tag,
+    input logic [SETS*`KX_WAYS*`KX_CNT_W-1:0] ent_trip,
+    input logic [SETS*`KX_WAYS*`KX_CONF_W-1:0] ent_conf,
+    input logic [SETS*`KX_WAYS*`KX_AGE_W-1:0] ent_age
 );
 
   localparam SET_W = $clog2(SETS);
@@ -36,6 +48,9 @@ module kx_table_chk #(
   localparam WAYS = `KX_WAYS;
   localparam DOM_W = `KX_DOM_W;
   localparam TAG_W = `KX_TAG_W;
+  localparam CNT_W = `KX_CNT_W;
+  localparam CONF_W = `KX_CONF_W;
+  localparam AGE_W = `KX_AGE_W;
 
   `include "kx_func.vh"
 
@@ -87,17 +102,14 @@ module kx_table_chk #(
   logic [          DOM_W-1:0] flush_domain;
   logic [      `KX_LANES-1:0] write_seen;
   logic [`KX_LANES*SET_W-1:0] write_set;
-  logic [  SETS*`KX_WAYS-1:0] evict_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flush_seen <= 1'b0;
       write_seen <= '0;
-      evict_seen <= '0;
     end else begin
       flush_seen <= (fl_threads != '0) || fl_dom_valid;
       write_seen <= tw_valid;
-      evict_seen <= ev_mask;
     end
   end
 
@@ -131,23 +143,11 @@ module kx_table_chk #(
         assert_flush_clears :
         assert property (@(posedge clk) disable iff (!rst_n) !(ent_valid[ENTRY] && owner_flushed));
 
-        // An evicted way is left invalid, and without a write its generation
-        // is inverted
-        assert_evict_clears :
-        assert property (@(posedge clk) disable iff (!rst_n) evict_seen[ENTRY] |-> !ent_valid[ENTRY]);
-
-        assert_evict_generation :
-        assert property (@(posedge clk) disable iff (!rst_n) ($past(
-            rst_n
-        ) && !written && evict_seen[ENTRY]) |-> $changed(
-            ent_gen[ENTRY]
-        ));
-
-        // Without a write, an eviction or a flush, valid and generation hold
+        // Without a write or a flush, valid and generation hold
         assert_entry_holds :
         assert property (@(posedge clk) disable iff (!rst_n) ($past(
             rst_n
-        ) && !written && !evict_seen[ENTRY] && !flush_seen) |-> ($stable(
+        ) && !written && !flush_seen) |-> ($stable(
             ent_valid[ENTRY]
         ) && $stable(
             ent_gen[ENTRY]
@@ -166,6 +166,48 @@ module kx_table_chk #(
     end
   endgenerate
 
+  // --------------------------------------------------------------------------
+  // Substituted rows
+  // --------------------------------------------------------------------------
+  // The registered copy of a write, with the flush of its own cycle applied,
+  // is the table's row of that set. Lane 0's copy is the row only when lane 1
+  // wrote another set.
+  for (genvar lane_q = 0; lane_q < `KX_LANES; lane_q++) begin : g_copy
+    wire [SET_W-1:0] set = wq_set[lane_q*SET_W+:SET_W];
+    wire current = wq_valid[lane_q] &&
+                   ((lane_q == 1) || !(wq_valid[1] && (wq_set[SET_W+:SET_W] == set)));
+
+    for (genvar way_q = 0; way_q < WAYS; way_q++) begin : g_way
+      localparam FIELD = lane_q * WAYS + way_q;
+
+      localparam [1:0] WAY_BITS = way_q;
+
+      wire [SET_W+1:0] entry = {set, WAY_BITS};
+      wire hit = wq_row_valid[FIELD] && kx_flush_hit(
+          flush_threads,
+          flush_dom_valid,
+          flush_domain,
+          wq_row_thread[FIELD],
+          wq_row_domain[FIELD*DOM_W+:DOM_W]
+      );
+      wire same_state = (ent_valid[entry] == (wq_row_valid[FIELD] && !hit)) &&
+                        (ent_gen[entry] == (wq_row_gen[FIELD] ^ hit));
+      wire same_fields = (ent_thread[entry] == wq_row_thread[FIELD]) &&
+                         (ent_domain[entry*DOM_W+:DOM_W] == wq_row_domain[FIELD*DOM_W+:DOM_W]) &&
+                         (ent_tag[entry*TAG_W+:TAG_W] == wq_row_tag[FIELD*TAG_W+:TAG_W]) &&
+                         (ent_trip[entry*CNT_W+:CNT_W] == wq_row_trip[FIELD*CNT_W+:CNT_W]) &&
+                         (ent_conf[entry*CONF_W+:CONF_W] == wq_row_conf[FIELD*CONF_W+:CONF_W]) &&
+                         (ent_age[entry*AGE_W+:AGE_W] == wq_row_age[FIELD*AGE_W+:AGE_W]);
+
+      assert_copy_state :
+      assert property (@(posedge clk) disable iff (!rst_n) current |-> same_state);
+
+      assert_copy_fields :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          current && ent_valid[entry] |-> same_fields);
+    end
+  end
+
 endmodule
 
 bind kx_table kx_table_chk #(
@@ -178,10 +220,22 @@ bind kx_table kx_table_chk #(
     .fl_threads  (fl_threads),
     .fl_dom_valid(fl_dom_valid),
     .fl_domain (fl_domain),
-    .ev_mask   (ev_mask),
+    .wq_valid     (wq_valid),
+    .wq_set       (wq_set),
+    .wq_row_valid (wq_row_valid),
+    .wq_row_thread(wq_row_thread),
+    .wq_row_domain(wq_row_domain),
+    .wq_row_tag   (wq_row_tag),
+    .wq_row_trip  (wq_row_trip),
+    .wq_row_conf  (wq_row_conf),
+    .wq_row_age   (wq_row_age),
+    .wq_row_gen   (wq_row_gen),
     .ent_valid (ent_valid),
     .ent_thread(ent_thread),
     .ent_gen   (ent_gen),
     .ent_domain(ent_domain),
-    .ent_tag   (ent_tag)
+    .ent_tag   (ent_tag),
+    .ent_trip  (ent_trip),
+    .ent_conf  (ent_conf),
+    .ent_age   (ent_age)
 );

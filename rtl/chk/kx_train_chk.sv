@@ -4,7 +4,10 @@
 
 `include "kx_params.vh"
 
-module kx_train_chk (
+module kx_train_chk #(
+    parameter SETS  = `KX_SETS,
+    parameter ROW_W = 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -32,13 +35,31 @@ module kx_train_chk (
     input logic [          `KX_WAYS-1:0] lane1_valid,
     input logic [          `KX_WAYS-1:0] lane1_thread,
     input logic [`KX_WAYS*`KX_DOM_W-1:0] lane1_domain,
-    input logic [`KX_WAYS*`KX_TAG_W-1:0] lane1_tag
+    input logic [`KX_WAYS*`KX_TAG_W-1:0] lane1_tag,
+
+    // Row writes and their registered copies
+    input logic [             `KX_LANES-1:0] tw_valid,
+    input logic [`KX_LANES*$clog2(SETS)-1:0] tw_set,
+    input logic [    `KX_LANES*`KX_WAYS-1:0] tw_row_valid,
+    input logic [    `KX_LANES*ROW_W-1:0] tw_row,
+    input logic [             `KX_LANES-1:0] wq_valid,
+    input logic [    `KX_LANES*`KX_WAYS-1:0] wq_row_valid,
+    input logic [    `KX_LANES*ROW_W-1:0] wq_row,
+
+    // T2 rows before and after the substitution
+    input logic [             `KX_LANES-1:0] t2_valid,
+    input logic [`KX_LANES*$clog2(SETS)-1:0] t2_set,
+    input logic [    `KX_LANES*`KX_WAYS-1:0] read_valid,
+    input logic [    `KX_LANES*ROW_W-1:0] read_row,
+    input logic [    `KX_LANES*`KX_WAYS-1:0] in_valid,
+    input logic [    `KX_LANES*ROW_W-1:0] in_row
 );
 
   localparam int WAYS = `KX_WAYS;
   localparam int WAY_W = `KX_WAY_W;
   localparam int DOM_W = `KX_DOM_W;
   localparam int TAG_W = `KX_TAG_W;
+  localparam int SET_W = $clog2(SETS);
 
   // --------------------------------------------------------------------------
   // Reset history
@@ -83,6 +104,44 @@ module kx_train_chk (
     end
     return found;
   endfunction
+
+  // --------------------------------------------------------------------------
+  // Last cycle's writes
+  // --------------------------------------------------------------------------
+  localparam int LANES_C = `KX_LANES;
+
+  logic [LANES_C-1:0] last_valid;
+  logic [LANES_C*SET_W-1:0] last_set;
+  logic [LANES_C*WAYS-1:0] last_row_valid;
+  logic [LANES_C*ROW_W-1:0] last_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_valid <= '0;
+    end else begin
+      last_valid <= tw_valid;
+    end
+    last_set       <= tw_set;
+    last_row_valid <= tw_row_valid;
+    last_row       <= tw_row;
+  end
+
+  // Thread, domain and tag fields of the written rows
+  logic [LANES_C*WAYS-1:0] tw_row_thread;
+  logic [LANES_C*WAYS*DOM_W-1:0] tw_row_domain;
+  logic [LANES_C*WAYS*TAG_W-1:0] tw_row_tag;
+
+  for (genvar row_lane = 0; row_lane < LANES_C; row_lane++) begin : g_fields
+    for (genvar row_way = 0; row_way < WAYS; row_way++) begin : g_way
+      localparam int BASE = row_lane * ROW_W;
+
+      assign tw_row_thread[row_lane*WAYS+row_way] = tw_row[BASE+row_way];
+      assign tw_row_domain[(row_lane*WAYS+row_way)*DOM_W+:DOM_W] =
+          tw_row[BASE+WAYS+row_way*DOM_W+:DOM_W];
+      assign tw_row_tag[(row_lane*WAYS+row_way)*TAG_W+:TAG_W] =
+          tw_row[BASE+WAYS+WAYS*DOM_W+row_way*TAG_W+:TAG_W];
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Per-lane properties
@@ -149,6 +208,60 @@ module kx_train_chk (
                      cmt_accept[lane] |-> ##2 obs_cmt_valid[lane])
     else $error("kx_train_chk: lane %0d commit without observation", lane);
 
+    // Written rows hold no duplicate triple
+    logic duplicate_row;
+
+    always_comb begin
+      duplicate_row = 1'b0;
+      for (int way_a = 0; way_a < WAYS; way_a++) begin
+        if (tw_row_valid[lane*WAYS+way_a] &&
+            duplicate_of(tw_row_valid[lane*WAYS+:WAYS], tw_row_thread[lane*WAYS+:WAYS],
+                         tw_row_domain[lane*WAYS*DOM_W+:WAYS*DOM_W],
+                         tw_row_tag[lane*WAYS*TAG_W+:WAYS*TAG_W], WAY_W'(way_a))) begin
+          duplicate_row = 1'b1;
+        end
+      end
+    end
+
+    a_row_unique :
+    assert property (@(posedge clk) disable iff (!rst_n) tw_valid[lane] |-> !duplicate_row)
+    else $error("kx_train_chk: lane %0d writes a row with a duplicate triple", lane);
+
+    // The registered copy is the row written in the last cycle
+    a_copy_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     run_history[0] |-> (wq_valid[lane] == $past(tw_valid[lane])))
+    else $error("kx_train_chk: lane %0d write copy valid differs from the write", lane);
+
+    a_copy_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     wq_valid[lane] |-> (wq_row_valid[lane*WAYS+:WAYS] ==
+                                         $past(tw_row_valid[lane*WAYS+:WAYS])) &&
+                                        (wq_row[lane*ROW_W+:ROW_W] == $past(tw_row[lane*ROW_W+:ROW_W])))
+    else $error("kx_train_chk: lane %0d write copy differs from the written row", lane);
+
+    // T2 works on the last cycle's write of its set, lane 1's over lane 0's,
+    // and otherwise on its T1 read
+    logic [LANES_C-1:0] last_hit;
+
+    for (genvar writer = 0; writer < LANES_C; writer++) begin : g_writer
+      assign last_hit[writer] = last_valid[writer] &&
+                                (last_set[writer*SET_W+:SET_W] == t2_set[lane*SET_W+:SET_W]);
+    end
+
+    wire [WAYS-1:0] expect_valid = last_hit[1] ? last_row_valid[WAYS+:WAYS] :
+                                   last_hit[0] ? last_row_valid[0+:WAYS] :
+                                                 read_valid[lane*WAYS+:WAYS];
+    wire [ROW_W-1:0] expect_row = last_hit[1] ? last_row[ROW_W+:ROW_W] :
+                                  last_hit[0] ? last_row[0+:ROW_W] : read_row[lane*ROW_W+:ROW_W];
+
+    a_substitution :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     run_history[1] && t2_valid[lane] |->
+                     (in_valid[lane*WAYS+:WAYS] == expect_valid) &&
+                     (in_row[lane*ROW_W+:ROW_W] == expect_row))
+    else $error("kx_train_chk: lane %0d T2 row is not the latest write of its set", lane);
+
     a_obs_preceded :
     assert property (@(posedge clk) disable iff (!rst_n)
                      run_history[1] && obs_cmt_valid[lane] |-> $past(
@@ -159,7 +272,10 @@ module kx_train_chk (
 
 endmodule
 
-bind kx_train kx_train_chk u_train_chk (
+bind kx_train kx_train_chk #(
+    .SETS (SETS),
+    .ROW_W(WAYS * (2 + DOM_W + TAG_W + CNT_W + CONF_W + AGE_W))
+) u_train_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .cmt_accept    (cmt_accept),
@@ -182,5 +298,78 @@ bind kx_train kx_train_chk u_train_chk (
     .lane1_valid   (lane1_valid),
     .lane1_thread  (lane1_thread),
     .lane1_domain  (lane1_domain),
-    .lane1_tag     (lane1_tag)
+    .lane1_tag     (lane1_tag),
+    .tw_valid      (tw_valid),
+    .tw_set        (tw_set),
+    .tw_row_valid  (tw_row_valid),
+    .tw_row        ({
+        tw_row_gen[WAYS+:WAYS],
+        tw_row_age[WAYS*AGE_W+:WAYS*AGE_W],
+        tw_row_conf[WAYS*CONF_W+:WAYS*CONF_W],
+        tw_row_trip[WAYS*CNT_W+:WAYS*CNT_W],
+        tw_row_tag[WAYS*TAG_W+:WAYS*TAG_W],
+        tw_row_domain[WAYS*DOM_W+:WAYS*DOM_W],
+        tw_row_thread[WAYS+:WAYS],
+        tw_row_gen[0+:WAYS],
+        tw_row_age[0+:WAYS*AGE_W],
+        tw_row_conf[0+:WAYS*CONF_W],
+        tw_row_trip[0+:WAYS*CNT_W],
+        tw_row_tag[0+:WAYS*TAG_W],
+        tw_row_domain[0+:WAYS*DOM_W],
+        tw_row_thread[0+:WAYS]
+    }),
+    .wq_valid      (wq_valid),
+    .wq_row_valid  (wq_row_valid),
+    .wq_row        ({
+        wq_row_gen[WAYS+:WAYS],
+        wq_row_age[WAYS*AGE_W+:WAYS*AGE_W],
+        wq_row_conf[WAYS*CONF_W+:WAYS*CONF_W],
+        wq_row_trip[WAYS*CNT_W+:WAYS*CNT_W],
+        wq_row_tag[WAYS*TAG_W+:WAYS*TAG_W],
+        wq_row_domain[WAYS*DOM_W+:WAYS*DOM_W],
+        wq_row_thread[WAYS+:WAYS],
+        wq_row_gen[0+:WAYS],
+        wq_row_age[0+:WAYS*AGE_W],
+        wq_row_conf[0+:WAYS*CONF_W],
+        wq_row_trip[0+:WAYS*CNT_W],
+        wq_row_tag[0+:WAYS*TAG_W],
+        wq_row_domain[0+:WAYS*DOM_W],
+        wq_row_thread[0+:WAYS]
+    }),
+    .t2_valid      (t2_valid_reg),
+    .t2_set        (t2_set_reg),
+    .read_valid    (t2_row_valid_reg),
+    .read_row      ({
+        t2_row_gen_reg[WAYS+:WAYS],
+        t2_row_age_reg[WAYS*AGE_W+:WAYS*AGE_W],
+        t2_row_conf_reg[WAYS*CONF_W+:WAYS*CONF_W],
+        t2_row_trip_reg[WAYS*CNT_W+:WAYS*CNT_W],
+        t2_row_tag_reg[WAYS*TAG_W+:WAYS*TAG_W],
+        t2_row_domain_reg[WAYS*DOM_W+:WAYS*DOM_W],
+        t2_row_thread_reg[WAYS+:WAYS],
+        t2_row_gen_reg[0+:WAYS],
+        t2_row_age_reg[0+:WAYS*AGE_W],
+        t2_row_conf_reg[0+:WAYS*CONF_W],
+        t2_row_trip_reg[0+:WAYS*CNT_W],
+        t2_row_tag_reg[0+:WAYS*TAG_W],
+        t2_row_domain_reg[0+:WAYS*DOM_W],
+        t2_row_thread_reg[0+:WAYS]
+    }),
+    .in_valid      (in_row_valid),
+    .in_row        ({
+        in_row_gen[WAYS+:WAYS],
+        in_row_age[WAYS*AGE_W+:WAYS*AGE_W],
+        in_row_conf[WAYS*CONF_W+:WAYS*CONF_W],
+        in_row_trip[WAYS*CNT_W+:WAYS*CNT_W],
+        in_row_tag[WAYS*TAG_W+:WAYS*TAG_W],
+        in_row_domain[WAYS*DOM_W+:WAYS*DOM_W],
+        in_row_thread[WAYS+:WAYS],
+        in_row_gen[0+:WAYS],
+        in_row_age[0+:WAYS*AGE_W],
+        in_row_conf[0+:WAYS*CONF_W],
+        in_row_trip[0+:WAYS*CNT_W],
+        in_row_tag[0+:WAYS*TAG_W],
+        in_row_domain[0+:WAYS*DOM_W],
+        in_row_thread[0+:WAYS]
+    })
 );
