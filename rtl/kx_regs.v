@@ -32,6 +32,7 @@ module kx_regs #(
     output wire [              3:0] tok_depth,
     output wire [              7:0] tok_refill,
     output wire                     tok_wr,
+    output wire [  `KX_THREADS-1:0] mode_flush,
 
     // Domain registers in kx_iso
     output wire [          `KX_THREADS-1:0] dom_we,
@@ -94,6 +95,14 @@ module kx_regs #(
   localparam ORPHAN_W = 8;
   localparam [ORPHAN_W-1:0] ORPHAN_MAX = {ORPHAN_W{1'b1}};
   localparam COUNT_HOLD = 2'd2;
+  localparam [QUOTA_W-1:0] QUOTA_FULL = `KX_WAYS;
+
+  function [QUOTA_W-1:0] kx_quota_cap;
+    input [QUOTA_W-1:0] value;
+    begin
+      kx_quota_cap = (value > QUOTA_FULL) ? QUOTA_FULL : value;
+    end
+  endfunction
 
   // --------------------------------------------------------------------------
   // Reset release
@@ -139,13 +148,15 @@ module kx_regs #(
   // --------------------------------------------------------------------------
   // CTRL
   // --------------------------------------------------------------------------
-  reg [CTRL_W-1:0] ctrl_reg;
+  reg  [CTRL_W-1:0] ctrl_reg;
+  wire [CTRL_W-1:0] ctrl_next = (write && sel_ctrl && s_apb_pstrb[0]) ? s_apb_pwdata[CTRL_W-1:0]
+                                                                      : ctrl_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ctrl_reg <= CTRL_RESET[CTRL_W-1:0];
-    end else if (write && sel_ctrl && s_apb_pstrb[0]) begin
-      ctrl_reg <= s_apb_pwdata[CTRL_W-1:0];
+    end else begin
+      ctrl_reg <= ctrl_next;
     end
   end
 
@@ -157,21 +168,24 @@ module kx_regs #(
   // --------------------------------------------------------------------------
   // QUOTA
   // --------------------------------------------------------------------------
-  reg [QUOTA_W-1:0] quota0_reg;
-  reg [QUOTA_W-1:0] quota1_reg;
-  reg [QUOTA_W-1:0] conf_limit_reg;
+  reg  [QUOTA_W-1:0] quota0_reg;
+  reg  [QUOTA_W-1:0] quota1_reg;
+  reg  [QUOTA_W-1:0] conf_limit_reg;
+
+  wire               quota_we = write && sel_quota && s_apb_pstrb[0];
+  wire               limit_we = write && sel_quota && s_apb_pstrb[1];
+  wire [QUOTA_W-1:0] quota0_next = quota_we ? s_apb_pwdata[Q0_LSB+:QUOTA_W] : quota0_reg;
+  wire [QUOTA_W-1:0] quota1_next = quota_we ? s_apb_pwdata[Q1_LSB+:QUOTA_W] : quota1_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       quota0_reg     <= QUOTA_RESET[Q0_LSB+:QUOTA_W];
       quota1_reg     <= QUOTA_RESET[Q1_LSB+:QUOTA_W];
       conf_limit_reg <= QUOTA_RESET[LIMIT_LSB+:QUOTA_W];
-    end else if (write && sel_quota) begin
-      if (s_apb_pstrb[0]) begin
-        quota0_reg <= s_apb_pwdata[Q0_LSB+:QUOTA_W];
-        quota1_reg <= s_apb_pwdata[Q1_LSB+:QUOTA_W];
-      end
-      if (s_apb_pstrb[1]) begin
+    end else begin
+      quota0_reg <= quota0_next;
+      quota1_reg <= quota1_next;
+      if (limit_we) begin
         conf_limit_reg <= s_apb_pwdata[LIMIT_LSB+:QUOTA_W];
       end
     end
@@ -179,6 +193,36 @@ module kx_regs #(
 
   assign quota      = {quota1_reg, quota0_reg};
   assign conf_limit = conf_limit_reg;
+
+  // --------------------------------------------------------------------------
+  // Mode-change flush
+  // --------------------------------------------------------------------------
+  // The next-state values equal the current ones unless a CTRL or QUOTA
+  // write completes, so the compare needs no address qualifier.
+  wire [`KX_THREADS-1:0] active_now = ctrl_reg[CTRL_ACTIVE_LSB+:`KX_THREADS];
+  wire [`KX_THREADS-1:0] active_next = ctrl_next[CTRL_ACTIVE_LSB+:`KX_THREADS];
+
+  wire [QUOTA_W-1:0] eff_quota0_now = active_now[1] ? kx_quota_cap(quota0_reg) : QUOTA_FULL;
+  wire [QUOTA_W-1:0] eff_quota1_now = active_now[0] ? kx_quota_cap(quota1_reg) : QUOTA_FULL;
+  wire [QUOTA_W-1:0] eff_quota0_next = active_next[1] ? kx_quota_cap(quota0_next) : QUOTA_FULL;
+  wire [QUOTA_W-1:0] eff_quota1_next = active_next[0] ? kx_quota_cap(quota1_next) : QUOTA_FULL;
+
+  wire [`KX_THREADS-1:0] quota_drop = {
+    eff_quota1_next < eff_quota1_now, eff_quota0_next < eff_quota0_now
+  };
+  wire [`KX_THREADS-1:0] mode_flush_next = (active_now & ~active_next) | quota_drop;
+
+  reg [`KX_THREADS-1:0] mode_flush_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mode_flush_reg <= {`KX_THREADS{1'b0}};
+    end else begin
+      mode_flush_reg <= mode_flush_next;
+    end
+  end
+
+  assign mode_flush = mode_flush_reg;
 
   // --------------------------------------------------------------------------
   // TOKEN

@@ -107,9 +107,6 @@ module kx_top #(
   wire [              `KX_THREADS-1:0] fl_threads;
   wire                                 fl_dom_valid;
   wire [              `KX_THREADS-1:0] mode_flush;
-
-  // Mode-change flushes are not raised yet
-  assign mode_flush = {`KX_THREADS{1'b0}};
   wire [                `KX_DOM_W-1:0] fl_domain;
 
   // --------------------------------------------------------------------------
@@ -670,6 +667,7 @@ module kx_top #(
       .tok_depth    (tok_depth),
       .tok_refill   (tok_refill),
       .tok_wr       (tok_wr),
+      .mode_flush   (mode_flush),
       .dom_we       (dom_we),
       .dom_wdata    (dom_wdata),
       .dom_reg      (dom_reg),
