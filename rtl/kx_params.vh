@@ -65,11 +65,20 @@
 `define KX_REG_OVR_CNT1    12'h024
 `define KX_REG_OVR_OK0     12'h028
 `define KX_REG_OVR_OK1     12'h02C
+`define KX_REG_DBG_INDEX   12'h030
+`define KX_REG_DBG_ENTRY   12'h034
+`define KX_REG_DBG_TRIP    12'h038
+`define KX_REG_DBG_COUNT   12'h03C
 
 `define KX_ID_VALUE        32'h4B58_0100
 `define KX_CTRL_RESET      32'h0000_003F
 `define KX_QUOTA_RESET     32'h0000_0422
 `define KX_TOKEN_RESET     32'h0000_0804
 `define KX_DOMAIN_RESET    32'h0000_0000
+
+// ----------------------------------------------------------------------------
+// Debug read
+// ----------------------------------------------------------------------------
+`define KX_DBG_WAIT        16
 
 `endif

@@ -20,6 +20,10 @@
 #define KX_OVR_CNT1_OFFSET        0x024u
 #define KX_OVR_OK0_OFFSET         0x028u
 #define KX_OVR_OK1_OFFSET         0x02Cu
+#define KX_DBG_INDEX_OFFSET       0x030u
+#define KX_DBG_ENTRY_OFFSET       0x034u
+#define KX_DBG_TRIP_OFFSET        0x038u
+#define KX_DBG_COUNT_OFFSET       0x03Cu
 
 /* Per-thread counters */
 #define KX_OVR_CNT_OFFSET(t)      (KX_OVR_CNT0_OFFSET + 4u * (t))
@@ -37,6 +41,10 @@
 #define KX_USEFUL_RESET           0x00000000u
 #define KX_OCCUPANCY_RESET        0x00000000u
 #define KX_OVR_RESET              0x00000000u
+#define KX_DBG_INDEX_RESET        0x00000000u
+#define KX_DBG_ENTRY_RESET        0x00000000u
+#define KX_DBG_TRIP_RESET         0x00000000u
+#define KX_DBG_COUNT_RESET        0x00000000u
 
 /* --------------------------------------------------------------------------
  * CTRL
@@ -112,6 +120,37 @@
 /* A write with any byte strobe set clears the counter, whatever the data. */
 #define KX_OVR_COUNT_SHIFT        0u
 #define KX_OVR_COUNT_MASK         0xFFFFFFFFu
+
+/* --------------------------------------------------------------------------
+ * DBG_INDEX, DBG_ENTRY, DBG_TRIP, DBG_COUNT
+ * -------------------------------------------------------------------------- */
+/* ENTRY is set * 4 + way. At a reduced size only log2(SETS) + 2 bits exist. */
+#define KX_DBG_INDEX_ENTRY_SHIFT  0u
+#define KX_DBG_INDEX_ENTRY_MASK   0x000000FFu
+
+/* A DBG_ENTRY read takes the snapshot that DBG_TRIP and DBG_COUNT return. */
+#define KX_DBG_ENTRY_VALID_SHIFT  0u
+#define KX_DBG_ENTRY_VALID_MASK   0x00000001u
+#define KX_DBG_ENTRY_THREAD_SHIFT 1u
+#define KX_DBG_ENTRY_THREAD_MASK  0x00000002u
+#define KX_DBG_ENTRY_DOMAIN_SHIFT 4u
+#define KX_DBG_ENTRY_DOMAIN_MASK  0x000000F0u
+#define KX_DBG_ENTRY_TAG_SHIFT    8u
+#define KX_DBG_ENTRY_TAG_MASK     0x000FFF00u
+#define KX_DBG_ENTRY_CONF_SHIFT   20u
+#define KX_DBG_ENTRY_CONF_MASK    0x00700000u
+#define KX_DBG_ENTRY_AGE_SHIFT    24u
+#define KX_DBG_ENTRY_AGE_MASK     0x07000000u
+#define KX_DBG_ENTRY_GEN_SHIFT    28u
+#define KX_DBG_ENTRY_GEN_MASK     0x10000000u
+
+#define KX_DBG_TRIP_TRIP_SHIFT    0u
+#define KX_DBG_TRIP_TRIP_MASK     0x00003FFFu
+
+#define KX_DBG_COUNT_SPEC_SHIFT   0u
+#define KX_DBG_COUNT_SPEC_MASK    0x00003FFFu
+#define KX_DBG_COUNT_COMMIT_SHIFT 16u
+#define KX_DBG_COUNT_COMMIT_MASK  0x3FFF0000u
 
 /* Field access */
 #define KX_FIELD_GET(reg, field)  (((reg) & field##_MASK) >> field##_SHIFT)
