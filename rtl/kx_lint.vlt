@@ -19,6 +19,11 @@ lint_off -rule UNUSEDSIGNAL -file "*/kx_iso.v" -match "*'cmt_ftq'*"
 lint_off -rule UNUSEDSIGNAL -file "*/kx_regs.v" -match "*'s_apb_paddr'*"
 lint_off -rule UNUSEDSIGNAL -file "*/kx_regs.v" -match "*'s_apb_pwdata'*"
 lint_off -rule UNUSEDSIGNAL -file "*/kx_regs.v" -match "*'s_apb_pprot'*"
+// The debug read borrows lane 1 and slot 1 only, so the lane 0 and slot 0
+// halves of these buses are not read.
+lint_off -rule UNUSEDSIGNAL -file "*/kx_regs.v" -match "*'tr_*"
+lint_off -rule UNUSEDSIGNAL -file "*/kx_regs.v" -match "*'t1_commit_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*/kx_regs.v" -match "*'cr_spec'*"
 
 // ----------------------------------------------------------------------------
 // kx_top
@@ -27,3 +32,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/kx_regs.v" -match "*'s_apb_pprot'*"
 // and testbench monitors.
 lint_off -rule UNUSEDSIGNAL -file "*/kx_top.v" -match "*'obs_*"
 lint_off -rule UNUSEDSIGNAL -file "*/kx_top.v" -match "*'tokens'*"
+// The way bits of dbg_entry are read by kx_spec only, whose debug read input
+// is not connected in this build yet.
+lint_off -rule UNUSEDSIGNAL -file "*/kx_top.v" -match "*'dbg_entry'*"

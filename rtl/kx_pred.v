@@ -52,9 +52,9 @@ module kx_pred #(
     input wire [`KX_THREADS*$clog2(LOG_DEPTH+1)-1:0] log_free,
 
     // Decoded flush
-    input wire                 [`KX_THREADS-1:0] fl_threads,
-    input wire fl_dom_valid,
-    input wire [`KX_DOM_W-1:0] fl_domain,
+    input wire [`KX_THREADS-1:0] fl_threads,
+    input wire                   fl_dom_valid,
+    input wire [  `KX_DOM_W-1:0] fl_domain,
 
     // Lookup read
     output wire [       `KX_SLOTS*$clog2(SETS)-1:0] lk_set,
@@ -89,7 +89,12 @@ module kx_pred #(
     // Acceptance to kx_iso
     output wire                       p0_fire,
     output wire                       p0_thread,
-    output wire [$clog2(FTQ_DEPTH):0] p0_ftq
+    output wire [$clog2(FTQ_DEPTH):0] p0_ftq,
+
+    // Debug read
+    output wire                    p1_busy,
+    input  wire [$clog2(SETS)-1:0] dbg_set,
+    input  wire                    dbg_hold
 );
 
   localparam SET_W = $clog2(SETS);
@@ -114,6 +119,7 @@ module kx_pred #(
   // --------------------------------------------------------------------------
   reg                     ready_en_reg;
 
+  reg                     p1_busy_reg;
   reg                     p1_valid_reg;
   reg                     p1_thread_reg;
   reg [    FTQ_PTR_W-1:0] p1_ftq_reg;
@@ -176,7 +182,7 @@ module kx_pred #(
     end
   endgenerate
 
-  assign s_req_ready = rst_n && ready_en_reg && !rewind_busy && room[s_req_thread];
+  assign s_req_ready = rst_n && ready_en_reg && !rewind_busy && !dbg_hold && room[s_req_thread];
 
   // --------------------------------------------------------------------------
   // P0 acceptance
@@ -204,13 +210,19 @@ module kx_pred #(
     end
   endgenerate
 
+  // A squashed request still counts as busy for the debug read, which
+  // waits for a cycle after one without acceptance.
   always @(posedge clk) begin
     if (!rst_n) begin
+      p1_busy_reg  <= 1'b0;
       p1_valid_reg <= 1'b0;
     end else begin
+      p1_busy_reg  <= accept;
       p1_valid_reg <= accept && !squash_p0;
     end
   end
+
+  assign p1_busy = p1_busy_reg;
 
   always @(posedge clk) begin
     if (accept) begin
@@ -229,8 +241,9 @@ module kx_pred #(
   // --------------------------------------------------------------------------
   // P1 lookup
   // --------------------------------------------------------------------------
+  // Slot 1's count read serves the debug read while P1 is empty.
   assign lk_set = p1_set_reg;
-  assign cr_set = p1_set_reg;
+  assign cr_set = {p1_busy_reg ? p1_set_reg[SET_W+:SET_W] : dbg_set, p1_set_reg[0+:SET_W]};
 
   wire [        SLOTS-1:0] p1_hit;
   wire [SLOTS*ENTRY_W-1:0] p1_entry;
@@ -277,8 +290,7 @@ module kx_pred #(
 
   // A flush in this cycle comes after the request in order, so the request
   // still sees the entries and only its records are marked dead.
-  wire p1_dead = kx_flush_hit(fl_threads, fl_dom_valid, fl_domain, p1_thread_reg, p1_domain_reg
-  );
+  wire p1_dead = kx_flush_hit(fl_threads, fl_dom_valid, fl_domain, p1_thread_reg, p1_domain_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin

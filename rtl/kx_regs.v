@@ -5,6 +5,7 @@
 `include "kx_params.vh"
 
 module kx_regs #(
+    parameter SETS      = `KX_SETS,
     parameter LOG_DEPTH = `KX_LOG_DEPTH
 ) (
     input wire clk,
@@ -49,7 +50,23 @@ module kx_regs #(
 
     // Counter increments from T2
     input wire [`KX_THREADS*2-1:0] ovr_inc,
-    input wire [`KX_THREADS*2-1:0] ovr_ok_inc
+    input wire [`KX_THREADS*2-1:0] ovr_ok_inc,
+
+    // Debug read
+    output wire [       $clog2(SETS)+`KX_WAY_W-1:0] dbg_entry,
+    output wire                                     dbg_hold,
+    input  wire                                     p1_busy,
+    input  wire [                    `KX_LANES-1:0] tr_commit,
+    input  wire [           `KX_LANES*`KX_WAYS-1:0] tr_valid,
+    input  wire [           `KX_LANES*`KX_WAYS-1:0] tr_thread,
+    input  wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] tr_domain,
+    input  wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] tr_tag,
+    input  wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] tr_trip,
+    input  wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] tr_conf,
+    input  wire [           `KX_LANES*`KX_WAYS-1:0] tr_gen,
+    input  wire [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] tr_age,
+    input  wire [          `KX_LANES*`KX_CNT_W-1:0] t1_commit_count,
+    input  wire [ `KX_SLOTS*`KX_WAYS*`KX_CNT_W-1:0] cr_spec
 );
 
   // --------------------------------------------------------------------------
@@ -72,6 +89,10 @@ module kx_regs #(
   localparam [`KX_APB_ADDR_W-1:0] ADDR_OVR_CNT1 = `KX_REG_OVR_CNT1;
   localparam [`KX_APB_ADDR_W-1:0] ADDR_OVR_OK0 = `KX_REG_OVR_OK0;
   localparam [`KX_APB_ADDR_W-1:0] ADDR_OVR_OK1 = `KX_REG_OVR_OK1;
+  localparam [`KX_APB_ADDR_W-1:0] ADDR_DBG_INDEX = `KX_REG_DBG_INDEX;
+  localparam [`KX_APB_ADDR_W-1:0] ADDR_DBG_ENTRY = `KX_REG_DBG_ENTRY;
+  localparam [`KX_APB_ADDR_W-1:0] ADDR_DBG_TRIP = `KX_REG_DBG_TRIP;
+  localparam [`KX_APB_ADDR_W-1:0] ADDR_DBG_COUNT = `KX_REG_DBG_COUNT;
 
   localparam [DATA_W-1:0] ID_VALUE = `KX_ID_VALUE;
   localparam [DATA_W-1:0] CTRL_RESET = `KX_CTRL_RESET;
@@ -95,6 +116,17 @@ module kx_regs #(
   localparam ORPHAN_W = 8;
   localparam [ORPHAN_W-1:0] ORPHAN_MAX = {ORPHAN_W{1'b1}};
   localparam COUNT_HOLD = 2'd2;
+  localparam WAYS = `KX_WAYS;
+  localparam WAY_W = `KX_WAY_W;
+  localparam ENTRY_W = $clog2(SETS) + WAY_W;
+  localparam DOM_W = `KX_DOM_W;
+  localparam TAG_W = `KX_TAG_W;
+  localparam CNT_W = `KX_CNT_W;
+  localparam CONF_W = `KX_CONF_W;
+  localparam AGE_W = `KX_AGE_W;
+  localparam DBG_WAIT = `KX_DBG_WAIT;
+  localparam WAIT_W = $clog2(DBG_WAIT + 1);
+  localparam [WAIT_W-1:0] WAIT_LAST = DBG_WAIT - 1;
   localparam [QUOTA_W-1:0] QUOTA_FULL = `KX_WAYS;
 
   function [QUOTA_W-1:0] kx_quota_cap;
@@ -135,10 +167,14 @@ module kx_regs #(
   wire sel_ovr_cnt1 = (word == ADDR_OVR_CNT1[`KX_APB_ADDR_W-1:2]);
   wire sel_ovr_ok0 = (word == ADDR_OVR_OK0[`KX_APB_ADDR_W-1:2]);
   wire sel_ovr_ok1 = (word == ADDR_OVR_OK1[`KX_APB_ADDR_W-1:2]);
+  wire sel_dbg_index = (word == ADDR_DBG_INDEX[`KX_APB_ADDR_W-1:2]);
+  wire sel_dbg_entry = (word == ADDR_DBG_ENTRY[`KX_APB_ADDR_W-1:2]);
+  wire sel_dbg_trip = (word == ADDR_DBG_TRIP[`KX_APB_ADDR_W-1:2]);
+  wire sel_dbg_count = (word == ADDR_DBG_COUNT[`KX_APB_ADDR_W-1:2]);
 
   wire mapped = sel_id | sel_ctrl | sel_quota | sel_token | sel_domain | sel_status |
                 sel_useful | sel_occupancy | sel_ovr_cnt0 | sel_ovr_cnt1 | sel_ovr_ok0 |
-                sel_ovr_ok1;
+                sel_ovr_ok1 | sel_dbg_index | sel_dbg_entry | sel_dbg_trip | sel_dbg_count;
 
   wire access = s_apb_psel && s_apb_penable;
   wire write = access && s_apb_pwrite && mapped && live_reg;
@@ -148,7 +184,7 @@ module kx_regs #(
   // --------------------------------------------------------------------------
   // CTRL
   // --------------------------------------------------------------------------
-  reg  [CTRL_W-1:0] ctrl_reg;
+  reg [CTRL_W-1:0] ctrl_reg;
   wire [CTRL_W-1:0] ctrl_next = (write && sel_ctrl && s_apb_pstrb[0]) ? s_apb_pwdata[CTRL_W-1:0]
                                                                       : ctrl_reg;
 
@@ -323,6 +359,117 @@ module kx_regs #(
   endgenerate
 
   // --------------------------------------------------------------------------
+  // DBG_INDEX
+  // --------------------------------------------------------------------------
+  reg [ENTRY_W-1:0] dbg_index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dbg_index_reg <= {ENTRY_W{1'b0}};
+    end else if (write && sel_dbg_index && s_apb_pstrb[0]) begin
+      dbg_index_reg <= s_apb_pwdata[ENTRY_W-1:0];
+    end
+  end
+
+  assign dbg_entry = dbg_index_reg;
+
+  // --------------------------------------------------------------------------
+  // Debug snapshot
+  // --------------------------------------------------------------------------
+  // The snapshot is taken in an access cycle in which lane 1 T1 and P1 are
+  // both empty, because only then do the borrowed read ports carry
+  // dbg_entry. The access completes one cycle later.
+  reg                    snap_done_reg;
+  reg  [     WAIT_W-1:0] wait_reg;
+  reg                    dbg_hold_reg;
+
+  wire                   dbg_read = access && !s_apb_pwrite && sel_dbg_entry;
+  wire                   dbg_wait = dbg_read && !snap_done_reg;
+  wire                   snap_take = dbg_wait && !tr_commit[1] && !p1_busy;
+
+  wire [      WAY_W-1:0] snap_way = dbg_index_reg[WAY_W-1:0];
+  wire [       WAYS-1:0] lane_valid = tr_valid[WAYS+:WAYS];
+  wire [       WAYS-1:0] lane_thread = tr_thread[WAYS+:WAYS];
+  wire [       WAYS-1:0] lane_gen = tr_gen[WAYS+:WAYS];
+  wire [ WAYS*DOM_W-1:0] lane_domain = tr_domain[WAYS*DOM_W+:WAYS*DOM_W];
+  wire [ WAYS*TAG_W-1:0] lane_tag = tr_tag[WAYS*TAG_W+:WAYS*TAG_W];
+  wire [ WAYS*CNT_W-1:0] lane_trip = tr_trip[WAYS*CNT_W+:WAYS*CNT_W];
+  wire [WAYS*CONF_W-1:0] lane_conf = tr_conf[WAYS*CONF_W+:WAYS*CONF_W];
+  wire [ WAYS*AGE_W-1:0] lane_age = tr_age[WAYS*AGE_W+:WAYS*AGE_W];
+  wire [ WAYS*CNT_W-1:0] slot_spec = cr_spec[WAYS*CNT_W+:WAYS*CNT_W];
+
+  reg                    snap_valid_reg;
+  reg                    snap_thread_reg;
+  reg  [      DOM_W-1:0] snap_domain_reg;
+  reg  [      TAG_W-1:0] snap_tag_reg;
+  reg  [     CONF_W-1:0] snap_conf_reg;
+  reg  [      AGE_W-1:0] snap_age_reg;
+  reg                    snap_gen_reg;
+  reg  [      CNT_W-1:0] snap_trip_reg;
+  reg  [      CNT_W-1:0] snap_spec_reg;
+  reg  [      CNT_W-1:0] snap_commit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snap_valid_reg  <= 1'b0;
+      snap_thread_reg <= 1'b0;
+      snap_domain_reg <= {DOM_W{1'b0}};
+      snap_tag_reg    <= {TAG_W{1'b0}};
+      snap_conf_reg   <= {CONF_W{1'b0}};
+      snap_age_reg    <= {AGE_W{1'b0}};
+      snap_gen_reg    <= 1'b0;
+      snap_trip_reg   <= {CNT_W{1'b0}};
+      snap_spec_reg   <= {CNT_W{1'b0}};
+      snap_commit_reg <= {CNT_W{1'b0}};
+    end else if (snap_take) begin
+      snap_valid_reg  <= lane_valid[snap_way];
+      snap_thread_reg <= lane_thread[snap_way];
+      snap_domain_reg <= lane_domain[snap_way*DOM_W+:DOM_W];
+      snap_tag_reg    <= lane_tag[snap_way*TAG_W+:TAG_W];
+      snap_conf_reg   <= lane_conf[snap_way*CONF_W+:CONF_W];
+      snap_age_reg    <= lane_age[snap_way*AGE_W+:AGE_W];
+      snap_gen_reg    <= lane_gen[snap_way];
+      snap_trip_reg   <= lane_trip[snap_way*CNT_W+:CNT_W];
+      snap_spec_reg   <= slot_spec[snap_way*CNT_W+:CNT_W];
+      snap_commit_reg <= t1_commit_count[CNT_W+:CNT_W];
+    end
+  end
+
+  // Wait bound
+  // An abandoned access clears the count, so a later read starts afresh.
+  wire wait_full = (wait_reg == WAIT_LAST);
+  wire [WAIT_W-1:0] wait_next = !dbg_wait || snap_take ? {WAIT_W{1'b0}} :
+                                dbg_hold_reg ? wait_reg : wait_reg + 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snap_done_reg <= 1'b0;
+      wait_reg      <= {WAIT_W{1'b0}};
+      dbg_hold_reg  <= 1'b0;
+    end else begin
+      snap_done_reg <= snap_take;
+      wait_reg      <= wait_next;
+      dbg_hold_reg  <= dbg_wait && !snap_take && (dbg_hold_reg || wait_full);
+    end
+  end
+
+  assign dbg_hold = dbg_hold_reg;
+
+  wire [DATA_W-1:0] dbg_entry_word = {
+    3'd0,
+    snap_gen_reg,
+    1'b0,
+    snap_age_reg,
+    1'b0,
+    snap_conf_reg,
+    snap_tag_reg,
+    snap_domain_reg,
+    2'd0,
+    snap_thread_reg,
+    snap_valid_reg
+  };
+
+  // --------------------------------------------------------------------------
   // Read data
   // --------------------------------------------------------------------------
   reg [DATA_W-1:0] read_word;
@@ -342,12 +489,17 @@ module kx_regs #(
       sel_ovr_cnt1:  read_word = count_reg[1*COUNT_W+:COUNT_W];
       sel_ovr_ok0:   read_word = count_reg[2*COUNT_W+:COUNT_W];
       sel_ovr_ok1:   read_word = count_reg[3*COUNT_W+:COUNT_W];
+      sel_dbg_index: read_word = {{(DATA_W - ENTRY_W) {1'b0}}, dbg_index_reg};
+      sel_dbg_entry: read_word = dbg_entry_word;
+      sel_dbg_trip:  read_word = {{(DATA_W - CNT_W) {1'b0}}, snap_trip_reg};
+      sel_dbg_count: read_word = {2'd0, snap_commit_reg, 2'd0, snap_spec_reg};
       default:       read_word = {DATA_W{1'b0}};
     endcase
   end
 
-  assign s_apb_prdata  = read ? read_word : {DATA_W{1'b0}};
-  assign s_apb_pready  = 1'b1;
+  // Ready is low only while a DBG_ENTRY read waits for its snapshot.
+  assign s_apb_prdata  = (read && !dbg_wait) ? read_word : {DATA_W{1'b0}};
+  assign s_apb_pready  = !dbg_wait;
   assign s_apb_pslverr = access && !mapped;
 
 endmodule

@@ -110,6 +110,16 @@ module kx_top #(
   wire [                `KX_DOM_W-1:0] fl_domain;
 
   // --------------------------------------------------------------------------
+  // Debug read
+  // --------------------------------------------------------------------------
+  // kx_train muxes lane 1's tr_set to dbg_set, and kx_spec reads lane 1's
+  // committed count for dbg_entry, once their debug ports are connected here.
+  wire [                  ENTRY_W-1:0] dbg_entry;
+  wire [                    SET_W-1:0] dbg_set = dbg_entry[ENTRY_W-1:`KX_WAY_W];
+  wire                                 dbg_hold;
+  wire                                 p1_busy;
+
+  // --------------------------------------------------------------------------
   // Lookup and count read
   // --------------------------------------------------------------------------
   wire [          `KX_SLOTS*SET_W-1:0] lk_set;
@@ -466,7 +476,10 @@ module kx_top #(
       .pq_landed       (pq_landed),
       .p0_fire         (p0_fire),
       .p0_thread       (p0_thread),
-      .p0_ftq          (p0_ftq)
+      .p0_ftq          (p0_ftq),
+      .p1_busy         (p1_busy),
+      .dbg_set         (dbg_set),
+      .dbg_hold        (dbg_hold)
   );
 
   // --------------------------------------------------------------------------
@@ -644,6 +657,7 @@ module kx_top #(
   // Registers
   // --------------------------------------------------------------------------
   kx_regs #(
+      .SETS     (SETS),
       .LOG_DEPTH(LOG_DEPTH)
   ) u_regs (
       .clk          (clk),
@@ -678,7 +692,21 @@ module kx_top #(
       .useful       (useful),
       .occupancy    (occupancy),
       .ovr_inc      (ovr_inc),
-      .ovr_ok_inc   (ovr_ok_inc)
+      .ovr_ok_inc   (ovr_ok_inc),
+      .dbg_entry    (dbg_entry),
+      .dbg_hold     (dbg_hold),
+      .p1_busy      (p1_busy),
+      .tr_commit    (tr_commit),
+      .tr_valid     (tr_valid),
+      .tr_thread    (tr_thread),
+      .tr_domain    (tr_domain),
+      .tr_tag       (tr_tag),
+      .tr_trip      (tr_trip),
+      .tr_conf      (tr_conf),
+      .tr_gen       (tr_gen),
+      .tr_age       (tr_age),
+      .t1_commit_count(t1_commit_count),
+      .cr_spec      (cr_spec)
   );
 
 endmodule
