@@ -56,7 +56,13 @@ module kx_pred_chk #(
     input logic [       `KX_SLOTS*`KX_TAG_W-1:0] p1_tag_reg,
     input logic [                 `KX_SLOTS-1:0] p1_hit,
     input logic [`KX_SLOTS*($clog2(SETS)+2)-1:0] p1_entry,
-    input logic [                 `KX_SLOTS-1:0] p2_present_reg
+    input logic [                 `KX_SLOTS-1:0] p2_present_reg,
+
+    // Debug read
+    input logic [`KX_SLOTS*$clog2(SETS)-1:0] cr_set,
+    input logic                              p1_busy,
+    input logic [          $clog2(SETS)-1:0] dbg_set,
+    input logic                              dbg_hold
 );
 
   localparam SET_W = $clog2(SETS);
@@ -119,6 +125,22 @@ module kx_pred_chk #(
     stage2_thread <= stage1_thread;
     stage2_ftq    <= stage1_ftq;
   end
+
+  // --------------------------------------------------------------------------
+  // Debug read
+  // --------------------------------------------------------------------------
+  assert_ready_in_debug_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) dbg_hold |-> !s_req_ready);
+
+  assert_p1_busy_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) p1_busy == stage1_valid);
+
+  assert_debug_count_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !p1_busy |-> (cr_set[SET_W+:SET_W] == dbg_set));
+
+  assert_slot1_count_read :
+  assert property (@(posedge clk) disable iff (!rst_n) p1_valid_reg |-> (cr_set == p1_set_reg));
 
   // --------------------------------------------------------------------------
   // Log room
@@ -265,5 +287,9 @@ bind kx_pred kx_pred_chk #(
     .p1_tag_reg    (p1_tag_reg),
     .p1_hit        (p1_hit),
     .p1_entry      (p1_entry),
-    .p2_present_reg(p2_present_reg)
+    .p2_present_reg(p2_present_reg),
+    .cr_set        (cr_set),
+    .p1_busy       (p1_busy),
+    .dbg_set       (dbg_set),
+    .dbg_hold      (dbg_hold)
 );
