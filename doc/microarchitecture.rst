@@ -149,15 +149,44 @@ reset wins over every other count write of the cycle.
 
 The debug read of interface section 11.4 borrows commit lane 1's training
 read and committed-count read and prediction slot 1's count read. kx_regs
-drives ``dbg_entry`` for the whole access phase. kx_train drives lane 1's
-``tr_set`` from it in every cycle in which lane 1's T1 holds no commit,
-kx_spec reads lane 1's committed count for it in the same cycles, and
-kx_pred drives slot 1's ``cr_set`` from it in every cycle in which P1 holds
-no request. In a cycle with neither (``tr_commit[1]`` and ``p1_busy`` low),
-kx_regs takes the snapshot from ``tr_*``, ``t1_commit_count`` and
-``cr_spec`` of lane and slot 1 and completes the access in the next cycle.
-After ``DBG_WAIT`` cycles it raises ``dbg_hold``, which holds
-``s_req_ready`` low.
+drives ``dbg_entry`` from ``DBG_INDEX``, which no transfer can change while
+the read is in progress. kx_train drives lane 1's ``tr_set`` from its set
+bits in every cycle in which lane 1's T1 holds no commit, kx_spec reads
+lane 1's committed count for it in the same cycles, and kx_pred drives slot
+1's ``cr_set`` from it in every cycle in which P1 holds no request.
+``p1_busy`` is high in every cycle after an acceptance, also when the
+request was squashed, so that it follows the quiet cycle of the
+specification exactly.
+
+The timing of a ``DBG_ENTRY`` read whose access phase starts in cycle ``a``
+is given below.
+
+==================  ==========================================================
+Cycle               Event
+==================  ==========================================================
+``a`` or later      The snapshot is taken in the first access cycle ``s`` in
+                    which ``tr_commit[1]`` and ``p1_busy`` are both low, with
+                    ``s_apb_pready`` low
+``s + 1``           The access completes with ``s_apb_pready`` high and the
+                    snapshot fields on ``s_apb_prdata``
+``a + DBG_WAIT``    ``dbg_hold`` rises when no snapshot was taken in cycles
+                    ``a`` to ``a + DBG_WAIT - 1``, and it stays high up to
+                    and including cycle ``s``
+==================  ==========================================================
+
+While ``dbg_hold`` is high, kx_pred holds ``s_req_ready`` low, so P1 is
+empty from ``a + DBG_WAIT + 1`` and the wait ends at the first cycle without
+a lane 1 commit in T1. ``DBG_WAIT`` is 16 (``KX_DBG_WAIT`` in
+``kx_params.vh``).
+
+The snapshot flops in kx_regs load in cycle ``s`` from ``tr_*`` of lane 1,
+``t1_commit_count`` of lane 1 and ``cr_spec`` of slot 1, selected by the
+way bits of ``dbg_entry``. kx_spec reads the committed count in ``s - 1``,
+one cycle before the row and the speculative count, which is exact at a
+quiet point. The read paths end in these flops and never enter the P2
+response path. ``dbg_hold`` is a flop, so it adds one gate to
+``s_req_ready``. A master that leaves the access phase before it completes,
+against the APB protocol, clears the wait count.
 
 3 Conventions
 =============
@@ -331,14 +360,15 @@ Port                     Width               Dir  Meaning
 ``tw_set``               2*SET_W             in   set match registered into P2
 ``wq_*``                 as 4.1              in   Rows substituted in P2
 ``cr_*``                 as 4.2              -    Count read ports; slot 1 reads
-                                                  ``dbg_set`` when P1 is empty
+                                                  ``dbg_set`` when ``p1_busy`` is low
 ``pq_*``                 as 4.2              out  Record and bump requests
 ``pq_landed``            2                   in
 ``p0_fire``              1                   out  P0 acceptance to kx_iso, kx_spec
 ``p0_thread``            1                   out
 ``p0_ftq``               FTQ_PTR_W           out
-``p1_busy``              1                   out  P1 holds a request
-``dbg_set``              SET_W               in   Set of the debug read entry
+``p1_busy``              1                   out  Registered; a request was accepted
+                                                  in the previous cycle
+``dbg_set``              SET_W               in   Set bits of ``dbg_entry``
 ``dbg_hold``             1                   in   Hold ``s_req_ready`` low
 =======================  ==================  ===  ======================================
 
@@ -431,7 +461,8 @@ Port                     Width               Dir  Meaning
 
 Kind thread sets one bit of ``fl_threads``, kind all sets both, kind domain
 sets ``fl_dom_valid``, and kind 3 sets nothing. ``mode_flush`` is ORed into
-``fl_threads``.
+``fl_threads``. It comes from a flop in kx_regs, which stays low in the
+first cycle after reset, so it needs no reset-release gate of its own.
 
 4.7 kx_regs
 -----------
@@ -462,17 +493,30 @@ Port                     Width               Dir  Meaning
 ``occupancy``            2*9                 in   OCCUPANCY
 ``ovr_inc``              2*2                 in   Counter increments (T2)
 ``ovr_ok_inc``           2*2                 in
-``dbg_entry``            ENTRY_W             out  DBG_INDEX, held during the read
-``dbg_hold``             1                   out  The read has waited DBG_WAIT cycles
-``tr_commit``            2                   in   Lane 1 T1 busy (bit 1)
-``p1_busy``              1                   in   P1 busy
-``tr_*`` of lane 1       as 4.1              in   Snapshot row
+``dbg_entry``            ENTRY_W             out  ``DBG_INDEX.ENTRY``
+``dbg_hold``             1                   out  Registered; the read has waited
+                                                  ``DBG_WAIT`` cycles (section 2.5)
+``tr_commit``            2                   in   Lane 1 T1 busy (bit 1 only)
+``p1_busy``              1                   in   kx_pred
+``tr_*``                 as 4.1              in   Snapshot row (lane 1 only)
 ``t1_commit_count``      2*CNT_W             in   Snapshot committed count (lane 1)
 ``cr_spec``              2*WAYS*CNT_W        in   Snapshot speculative counts (slot 1)
 =======================  ==================  ===  ======================================
 
 A counter cleared by a write in cycle ``c`` ignores the increments of the
 commits accepted up to ``c``, which arrive until their last training stage.
+
+``mode_flush`` compares the effective quotas and ``ACTIVE`` bits of the
+current register values with their next-state values after the byte
+strobes, so it needs no address decode of its own. The compare and the
+register write are both taken from the APB inputs of the access cycle, and
+nothing of it reaches the prediction pipeline before the flop.
+
+``s_apb_pready`` is low only in the access cycles of a ``DBG_ENTRY`` read
+up to and including its snapshot cycle, and high in setup and idle cycles.
+``s_apb_prdata`` is 0 in every cycle except the completing cycle of a read
+of a mapped address. The snapshot registers reset to 0, which is the reset
+value of ``DBG_ENTRY``, ``DBG_TRIP`` and ``DBG_COUNT``.
 
 5 Bound checkers
 ================
