@@ -107,13 +107,17 @@ module kx_top #(
   wire [              `KX_THREADS-1:0] fl_threads;
   wire                                 fl_dom_valid;
   wire [              `KX_THREADS-1:0] mode_flush;
-
-  // Mode-change flushes are not raised yet
-  assign mode_flush = {`KX_THREADS{1'b0}};
-
-  // Debug read set, driven by kx_regs once its debug read is in
-  wire [                    SET_W-1:0] dbg_set = {SET_W{1'b0}};
   wire [                `KX_DOM_W-1:0] fl_domain;
+
+  // --------------------------------------------------------------------------
+  // Debug read
+  // --------------------------------------------------------------------------
+  // kx_spec reads lane 1's committed count for dbg_entry once its debug port
+  // is connected here.
+  wire [                  ENTRY_W-1:0] dbg_entry;
+  wire [                    SET_W-1:0] dbg_set = dbg_entry[ENTRY_W-1:`KX_WAY_W];
+  wire                                 dbg_hold;
+  wire                                 p1_busy;
 
   // --------------------------------------------------------------------------
   // Lookup and count read
@@ -492,7 +496,10 @@ module kx_top #(
       .pq_landed       (pq_landed),
       .p0_fire         (p0_fire),
       .p0_thread       (p0_thread),
-      .p0_ftq          (p0_ftq)
+      .p0_ftq          (p0_ftq),
+      .p1_busy         (p1_busy),
+      .dbg_set         (dbg_set),
+      .dbg_hold        (dbg_hold)
   );
 
   // --------------------------------------------------------------------------
@@ -662,6 +669,7 @@ module kx_top #(
   // Registers
   // --------------------------------------------------------------------------
   kx_regs #(
+      .SETS     (SETS),
       .LOG_DEPTH(LOG_DEPTH)
   ) u_regs (
       .clk          (clk),
@@ -685,6 +693,7 @@ module kx_top #(
       .tok_depth    (tok_depth),
       .tok_refill   (tok_refill),
       .tok_wr       (tok_wr),
+      .mode_flush   (mode_flush),
       .dom_we       (dom_we),
       .dom_wdata    (dom_wdata),
       .dom_reg      (dom_reg),
@@ -695,7 +704,21 @@ module kx_top #(
       .useful       (useful),
       .occupancy    (occupancy),
       .ovr_inc      (ovr_inc),
-      .ovr_ok_inc   (ovr_ok_inc)
+      .ovr_ok_inc   (ovr_ok_inc),
+      .dbg_entry    (dbg_entry),
+      .dbg_hold     (dbg_hold),
+      .p1_busy      (p1_busy),
+      .tr_commit    (tr_commit),
+      .tr_valid     (tr_valid),
+      .tr_thread    (tr_thread),
+      .tr_domain    (tr_domain),
+      .tr_tag       (tr_tag),
+      .tr_trip      (tr_trip),
+      .tr_conf      (tr_conf),
+      .tr_gen       (tr_gen),
+      .tr_age       (tr_age),
+      .t1_commit_count(t1_commit_count),
+      .cr_spec      (cr_spec)
   );
 
 endmodule
