@@ -112,8 +112,6 @@ module kx_top #(
   // --------------------------------------------------------------------------
   // Debug read
   // --------------------------------------------------------------------------
-  // kx_spec reads lane 1's committed count for dbg_entry once its debug port
-  // is connected here.
   wire [                  ENTRY_W-1:0] dbg_entry;
   wire [                    SET_W-1:0] dbg_set = dbg_entry[ENTRY_W-1:`KX_WAY_W];
   wire                                 dbg_hold;
@@ -408,7 +406,7 @@ module kx_top #(
       .t1_rec_confident(t1_rec_confident),
       .t1_rec_dead     (t1_rec_dead),
       .t1_commit_count (t1_commit_count),
-      .dbg_entry       ({ENTRY_W{1'b0}}),
+      .dbg_entry       (dbg_entry),
       .t2_ccnt_we      (t2_ccnt_we),
       .t2_ccnt_entry   (t2_ccnt_entry),
       .t2_ccnt_value   (t2_ccnt_value),
