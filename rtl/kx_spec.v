@@ -503,6 +503,7 @@ module kx_spec #(
   reg [`KX_SLOTS-1:0] bump_fwd;
   reg [`KX_SLOTS-1:0] bump_blocked;
   reg [`KX_SLOTS-1:0] bump_ready;
+  reg [`KX_SLOTS-1:0] bump_t2_kill;
   reg [`KX_SLOTS*SETS-1:0] bump_set_hot;
   reg [`KX_SLOTS*WAYS-1:0] bump_way_hot;
   integer slot;
@@ -524,15 +525,8 @@ module kx_spec #(
             (pq_entry[slot*ENTRY_W+:`KX_WAY_W] == way_index[`KX_WAY_W-1:0]);
       end
 
-      // A T2 kill of this cycle is ordered after the prediction and kills
-      // its record. The bump still lands and is reset or left on an invalid
-      // entry one cycle later, but the next request must not see it.
       bump_fwd[slot] = pq_valid_in[slot] && !pq_dead[slot] &&
-          (pq_gen[slot] == ent_gen[pq_entry[slot*ENTRY_W+:ENTRY_W]]) &&
-          !(in_ready_reg &&
-            ((t2_kill_valid[0] && (t2_kill_entry[0+:ENTRY_W] == pq_entry[slot*ENTRY_W+:ENTRY_W])) ||
-             (t2_kill_valid[1] &&
-              (t2_kill_entry[ENTRY_W+:ENTRY_W] == pq_entry[slot*ENTRY_W+:ENTRY_W]))));
+          (pq_gen[slot] == ent_gen[pq_entry[slot*ENTRY_W+:ENTRY_W]]);
       bump_blocked[slot] = corr_we && (corr_entry == pq_entry[slot*ENTRY_W+:ENTRY_W]);
       for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
         if (undo_we[rec_index] &&
@@ -540,14 +534,27 @@ module kx_spec #(
           bump_blocked[slot] = 1'b1;
         end
       end
+
+      // A T2 kill of this cycle is ordered after the prediction and kills
+      // its record. The bump still lands and is reset or left on an invalid
+      // entry one cycle later, but the next request must not see it. The
+      // kill arrives late, so it enters pq_landed last.
+      bump_t2_kill[slot] = in_ready_reg &&
+          ((t2_kill_valid[0] && (t2_kill_entry[0+:ENTRY_W] == pq_entry[slot*ENTRY_W+:ENTRY_W])) ||
+           (t2_kill_valid[1] && (t2_kill_entry[ENTRY_W+:ENTRY_W] == pq_entry[slot*ENTRY_W+:ENTRY_W])));
     end
   end
 
   // A flush of this cycle is ordered after the request now in P1, which must
-  // still see the bump, so the forwarding flag ignores the flush.
-  assign pq_landed[1] = bump_fwd[1] && !bump_blocked[1];
-  assign pq_landed[0] = bump_fwd[0] && !bump_blocked[0] &&
-                        !(bump_fwd[1] && (pq_entry[ENTRY_W+:ENTRY_W] == pq_entry[0+:ENTRY_W]));
+  // still see the bump, so the forwarding flag ignores the flush. When both
+  // slots bump one entry, one kill compare covers both, so slot 0 defers to
+  // slot 1 before the kill.
+  wire [`KX_SLOTS-1:0] landed_early;
+
+  assign landed_early[1] = bump_fwd[1] && !bump_blocked[1];
+  assign landed_early[0] = bump_fwd[0] && !bump_blocked[0] &&
+                           !(bump_fwd[1] && (pq_entry[ENTRY_W+:ENTRY_W] == pq_entry[0+:ENTRY_W]));
+  assign pq_landed = landed_early & ~bump_t2_kill;
 
   // --------------------------------------------------------------------------
   // Count writes
