@@ -75,8 +75,8 @@ module kx_spec #(
     input wire [                 `KX_LANES-1:0] t2_alloc_valid,
 
     // Flush and generations
-    input wire                     [`KX_THREADS-1:0] fl_threads,
-    input wire fl_dom_valid,
+    input wire [  `KX_THREADS-1:0] fl_threads,
+    input wire                     fl_dom_valid,
     input wire [    `KX_DOM_W-1:0] fl_domain,
     input wire [SETS*`KX_WAYS-1:0] ent_gen,
 

@@ -31,8 +31,8 @@ module kx_spec_log #(
     // Registered T2 kills of the previous cycle and flush
     input wire [                 `KX_LANES-1:0] kill_valid,
     input wire [`KX_LANES*($clog2(SETS)+2)-1:0] kill_entry,
-    input wire                                  [`KX_THREADS-1:0] fl_threads,
-    input wire fl_dom_valid,
+    input wire [               `KX_THREADS-1:0] fl_threads,
+    input wire                                  fl_dom_valid,
     input wire [                 `KX_DOM_W-1:0] fl_domain,
 
     // Head retire and tail removal
@@ -156,7 +156,7 @@ module kx_spec_log #(
       // The registered kills are older than this prediction, which has seen
       // their writes already, so only the flush applies.
       app_dead_now[slot] = app_dead[slot] ||
-                           kx_flush_hit(fl_threads, fl_dom_valid, fl_domain, THREAD[0], app_domain);
+          kx_flush_hit(fl_threads, fl_dom_valid, fl_domain, THREAD[0], app_domain);
     end
   end
 

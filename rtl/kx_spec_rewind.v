@@ -50,8 +50,8 @@ module kx_spec_rewind #(
     // Registered T2 kills of the previous cycle, flush and generations
     input wire [                 `KX_LANES-1:0] kill_valid,
     input wire [`KX_LANES*($clog2(SETS)+2)-1:0] kill_entry,
-    input wire                                  [`KX_THREADS-1:0] fl_threads,
-    input wire fl_dom_valid,
+    input wire [               `KX_THREADS-1:0] fl_threads,
+    input wire                                  fl_dom_valid,
     input wire [                 `KX_DOM_W-1:0] fl_domain,
     input wire [             SETS*`KX_WAYS-1:0] ent_gen,
 
@@ -160,7 +160,7 @@ module kx_spec_rewind #(
     input slot_b;
     begin
       redirect_older = (ptr_back(young, ptr_a) > ptr_back(young, ptr_b)) ||
-                       ((ptr_a == ptr_b) && !slot_a && slot_b);
+          ((ptr_a == ptr_b) && !slot_a && slot_b);
     end
   endfunction
 
@@ -242,11 +242,11 @@ module kx_spec_rewind #(
   // A redirect replaces the point of its thread when none is held or its
   // point is older, merges flags on an equal point and is dropped when
   // younger.
-  reg  [          `KX_THREADS-1:0] take_new;
-  reg  [          `KX_THREADS-1:0] take_equal;
-  reg  [          `KX_THREADS-1:0] eff_valid;
-  reg  [`KX_THREADS*FTQ_PTR_W-1:0] eff_ftq;
-  reg  [          `KX_THREADS-1:0] eff_slot;
+  reg [          `KX_THREADS-1:0] take_new;
+  reg [          `KX_THREADS-1:0] take_equal;
+  reg [          `KX_THREADS-1:0] eff_valid;
+  reg [`KX_THREADS*FTQ_PTR_W-1:0] eff_ftq;
+  reg [          `KX_THREADS-1:0] eff_slot;
 
   always @* begin : redirect_decode
     integer thread;
@@ -442,8 +442,9 @@ module kx_spec_rewind #(
   // A merge in the finishing cycle sends the walk back to reading, and the
   // correction waits for the merged flags.
   wire finish_now = run_reg && !read_reg && !merge_now;
-  wire fin_live = cur_has && !cur_dead && !kill_hit(cur_entry, run_thread, cur_domain) &&
-                  (cur_gen == ent_gen[cur_entry]);
+  wire fin_live = cur_has && !cur_dead && !kill_hit(
+      cur_entry, run_thread, cur_domain
+  ) && (cur_gen == ent_gen[cur_entry]);
   wire fin_correct = finish_now && rdr_misp_reg[run_thread];
 
   // Gate the direction write with the has bit, because the in-log flag and
@@ -606,10 +607,11 @@ module kx_spec_rewind #(
     integer older;
 
     for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
-      grp_live[rec_index] = grp_valid_reg[rec_index] && !grp_dead_reg[rec_index] &&
-          !kill_hit(grp_entry_reg[rec_index*ENTRY_W+:ENTRY_W], run_thread,
-                    grp_domain_reg[rec_index*DOM_W+:DOM_W]) &&
-          (grp_gen_reg[rec_index] == ent_gen[grp_entry_reg[rec_index*ENTRY_W+:ENTRY_W]]);
+      grp_live[rec_index] = grp_valid_reg[rec_index] && !grp_dead_reg[rec_index] && !kill_hit(
+        grp_entry_reg[rec_index*ENTRY_W+:ENTRY_W],
+        run_thread,
+        grp_domain_reg[rec_index*DOM_W+:DOM_W]
+      ) && (grp_gen_reg[rec_index] == ent_gen[grp_entry_reg[rec_index*ENTRY_W+:ENTRY_W]]);
     end
     for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
       grp_win[rec_index] = grp_live[rec_index];
