@@ -55,26 +55,36 @@ T2     Learning, usefulness, allocation, ageing, tokens; row writes to
 ----------
 
 The rewind engine of kx_spec walks one log in two stages. The redirect of
-cycle ``r`` is registered, and ``rewind_busy`` is high from ``r + 1``.
+cycle ``r`` is registered, and ``rewind_busy`` is high from ``r + 1``. The
+stages are listed below.
 
 =========  ==================================================================
 Cycle      Work
 =========  ==================================================================
 r + 1      Stage A reads the ``LOG_BANKS`` records below the tail (including
            the records that P2 appended in ``r``), compares them with the
-           point and finds the first record that is not younger
+           point, registers the group and marks the first record that is not
+           younger
 r + 2 ...  Stage A reads the next group while stage B writes the undo counts
-           of the previous group; the walk ends at the first record that is
+           of the previous group. The walk ends at the first record that is
            not younger or at the head
 last       The correction is written with the last undo group or in the cycle
-           after it; ``rewind_busy`` falls so that ready is high at most
+           after it, and ``rewind_busy`` falls so that ready is high at most
            ``ceil(n / LOG_BANKS) + 2`` cycles after ``r``
 =========  ==================================================================
 
 The correction register of each thread holds the point record's entry,
-generation and old count with a dead bit. It is loaded by the walk or by a
-commit lane that retires the point record while the redirect runs or waits,
-and it takes the same kills as a log record.
+generation, old count, domain and log position with a dead bit, and it takes
+the same kills as a log record. It is loaded in stage B from the group
+register that stage A marked, or by a commit lane that retires the point
+record while the redirect runs or waits. A finish in the cycle of that load
+takes the point from the group registers directly, so the load adds no
+cycle to the rewind.
+
+A second redirect of the running or waiting thread is compared with the
+held point in the order of section 4.2. An older point replaces it and sends
+the walk back to reading, an equal point adds its mispredict, and a younger
+point is dropped.
 
 2.4 Visibility rules between the pipelines
 ------------------------------------------
@@ -149,15 +159,44 @@ reset wins over every other count write of the cycle.
 
 The debug read of interface section 11.4 borrows commit lane 1's training
 read and committed-count read and prediction slot 1's count read. kx_regs
-drives ``dbg_entry`` for the whole access phase. kx_train drives lane 1's
-``tr_set`` from it in every cycle in which lane 1's T1 holds no commit,
-kx_spec reads lane 1's committed count for it in the same cycles, and
-kx_pred drives slot 1's ``cr_set`` from it in every cycle in which P1 holds
-no request. In a cycle with neither (``tr_commit[1]`` and ``p1_busy`` low),
-kx_regs takes the snapshot from ``tr_*``, ``t1_commit_count`` and
-``cr_spec`` of lane and slot 1 and completes the access in the next cycle.
-After ``DBG_WAIT`` cycles it raises ``dbg_hold``, which holds
-``s_req_ready`` low.
+drives ``dbg_entry`` from ``DBG_INDEX``, which no transfer can change while
+the read is in progress. kx_train drives lane 1's ``tr_set`` from its set
+bits in every cycle in which lane 1's T1 holds no commit, kx_spec reads
+lane 1's committed count for it in the same cycles, and kx_pred drives slot
+1's ``cr_set`` from it in every cycle in which P1 holds no request.
+``p1_busy`` is high in every cycle after an acceptance, also when the
+request was squashed, so that it follows the quiet cycle of the
+specification exactly.
+
+The timing of a ``DBG_ENTRY`` read whose access phase starts in cycle ``a``
+is given below.
+
+==================  ==========================================================
+Cycle               Event
+==================  ==========================================================
+``a`` or later      The snapshot is taken in the first access cycle ``s`` in
+                    which ``tr_commit[1]`` and ``p1_busy`` are both low, with
+                    ``s_apb_pready`` low
+``s + 1``           The access completes with ``s_apb_pready`` high and the
+                    snapshot fields on ``s_apb_prdata``
+``a + DBG_WAIT``    ``dbg_hold`` rises when no snapshot was taken in cycles
+                    ``a`` to ``a + DBG_WAIT - 1``, and it stays high up to
+                    and including cycle ``s``
+==================  ==========================================================
+
+While ``dbg_hold`` is high, kx_pred holds ``s_req_ready`` low, so P1 is
+empty from ``a + DBG_WAIT + 1`` and the wait ends at the first cycle without
+a lane 1 commit in T1. ``DBG_WAIT`` is 16 (``KX_DBG_WAIT`` in
+``kx_params.vh``).
+
+The snapshot flops in kx_regs load in cycle ``s`` from ``tr_*`` of lane 1,
+``t1_commit_count`` of lane 1 and ``cr_spec`` of slot 1, selected by the
+way bits of ``dbg_entry``. kx_spec reads the committed count in ``s - 1``,
+one cycle before the row and the speculative count, which is exact at a
+quiet point. The read paths end in these flops and never enter the P2
+response path. ``dbg_hold`` is a flop, so it adds one gate to
+``s_req_ready``. A master that leaves the access phase before it completes,
+against the APB protocol, clears the wait count.
 
 3 Conventions
 =============
@@ -308,6 +347,26 @@ redirect merges into the running walk or into the waiting register. The
 plain pointer order of ``kx_func.vh`` stays correct between a record and a
 point, because both lie within ``FTQ_DEPTH`` positions.
 
+kx_spec keeps the pointer of the last ``p0_fire`` of each thread as that
+youngest pointer. Ready is low while a redirect runs or waits, so the pointer
+moves during a held point only in the redirect's own cycle, which shifts
+both distances alike.
+
+The T2 count writes, kills and allocations arrive late in their cycle, so
+kx_spec registers them on arrival and applies them one cycle later. Until
+then every consumer forwards the registered copies: both count read ports,
+``ent_spec`` and ``ent_commit``, the dead bits of the log, the walk group,
+the correction register and the T1 record. The result at the ports is that
+of applying each T2 input in its own cycle. A bump of the next cycle wins
+over a registered count reset, because that prediction is ordered after the
+allocating commit. A count write to an entry that a T2 input of the same
+cycle kills still lands, and the registered reset or the invalid entry then
+hides it. Only ``pq_landed`` reads the T2 kills of its own cycle.
+
+Lane 1's committed count read switches to ``dbg_entry`` in every cycle in
+which lane 1 retired no record in the previous cycle, which includes every
+cycle without a lane 1 commit in T1.
+
 4.3 kx_pred
 -----------
 
@@ -331,14 +390,15 @@ Port                     Width               Dir  Meaning
 ``tw_set``               2*SET_W             in   set match registered into P2
 ``wq_*``                 as 4.1              in   Rows substituted in P2
 ``cr_*``                 as 4.2              -    Count read ports; slot 1 reads
-                                                  ``dbg_set`` when P1 is empty
+                                                  ``dbg_set`` when ``p1_busy`` is low
 ``pq_*``                 as 4.2              out  Record and bump requests
 ``pq_landed``            2                   in
 ``p0_fire``              1                   out  P0 acceptance to kx_iso, kx_spec
 ``p0_thread``            1                   out
 ``p0_ftq``               FTQ_PTR_W           out
-``p1_busy``              1                   out  P1 holds a request
-``dbg_set``              SET_W               in   Set of the debug read entry
+``p1_busy``              1                   out  Registered; a request was accepted
+                                                  in the previous cycle
+``dbg_set``              SET_W               in   Set bits of ``dbg_entry``
 ``dbg_hold``             1                   in   Hold ``s_req_ready`` low
 =======================  ==================  ===  ======================================
 
@@ -431,7 +491,8 @@ Port                     Width               Dir  Meaning
 
 Kind thread sets one bit of ``fl_threads``, kind all sets both, kind domain
 sets ``fl_dom_valid``, and kind 3 sets nothing. ``mode_flush`` is ORed into
-``fl_threads``.
+``fl_threads``. It comes from a flop in kx_regs, which stays low in the
+first cycle after reset, so it needs no reset-release gate of its own.
 
 4.7 kx_regs
 -----------
@@ -462,17 +523,30 @@ Port                     Width               Dir  Meaning
 ``occupancy``            2*9                 in   OCCUPANCY
 ``ovr_inc``              2*2                 in   Counter increments (T2)
 ``ovr_ok_inc``           2*2                 in
-``dbg_entry``            ENTRY_W             out  DBG_INDEX, held during the read
-``dbg_hold``             1                   out  The read has waited DBG_WAIT cycles
-``tr_commit``            2                   in   Lane 1 T1 busy (bit 1)
-``p1_busy``              1                   in   P1 busy
-``tr_*`` of lane 1       as 4.1              in   Snapshot row
+``dbg_entry``            ENTRY_W             out  ``DBG_INDEX.ENTRY``
+``dbg_hold``             1                   out  Registered; the read has waited
+                                                  ``DBG_WAIT`` cycles (section 2.5)
+``tr_commit``            2                   in   Lane 1 T1 busy (bit 1 only)
+``p1_busy``              1                   in   kx_pred
+``tr_*``                 as 4.1              in   Snapshot row (lane 1 only)
 ``t1_commit_count``      2*CNT_W             in   Snapshot committed count (lane 1)
 ``cr_spec``              2*WAYS*CNT_W        in   Snapshot speculative counts (slot 1)
 =======================  ==================  ===  ======================================
 
 A counter cleared by a write in cycle ``c`` ignores the increments of the
 commits accepted up to ``c``, which arrive until their last training stage.
+
+``mode_flush`` compares the effective quotas and ``ACTIVE`` bits of the
+current register values with their next-state values after the byte
+strobes, so it needs no address decode of its own. The compare and the
+register write are both taken from the APB inputs of the access cycle, and
+nothing of it reaches the prediction pipeline before the flop.
+
+``s_apb_pready`` is low only in the access cycles of a ``DBG_ENTRY`` read
+up to and including its snapshot cycle, and high in setup and idle cycles.
+``s_apb_prdata`` is 0 in every cycle except the completing cycle of a read
+of a mapped address. The snapshot registers reset to 0, which is the reset
+value of ``DBG_ENTRY``, ``DBG_TRIP`` and ``DBG_COUNT``.
 
 5 Bound checkers
 ================
