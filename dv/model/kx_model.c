@@ -37,6 +37,10 @@
 #define KX_REG_OVR_CNT1   0x09
 #define KX_REG_OVR_OK0    0x0A
 #define KX_REG_OVR_OK1    0x0B
+#define KX_REG_DBG_INDEX  0x0C
+#define KX_REG_DBG_ENTRY  0x0D
+#define KX_REG_DBG_TRIP   0x0E
+#define KX_REG_DBG_COUNT  0x0F
 
 #define KX_ID_VALUE       0x4B580100u
 #define KX_CTRL_RESET     0x0000003Fu
@@ -47,6 +51,10 @@
 #define KX_TOKEN_MASK     0x0000FF0Fu
 #define KX_DOMAIN_RESET   0x00000000u
 #define KX_DOMAIN_MASK    0x000000FFu
+#define KX_DBG_ENTRY_ALL  0x1777FFF3u
+#define KX_DBG_ENTRY_BARE 0x10000001u
+#define KX_DBG_TRIP_ALL   0x00003FFFu
+#define KX_DBG_COUNT_ALL  0x3FFF3FFFu
 
 /* --------------------------------------------------------------------------
  * State
@@ -105,6 +113,15 @@ typedef struct {
     uint32_t     ovr_cnt[KX_THREADS];
     uint32_t     ovr_ok[KX_THREADS];
     int          orphan;
+    uint32_t     dbg_index;
+
+    /* Debug snapshot, with the bits that the specification defines */
+    uint32_t     dbg_entry;
+    uint32_t     dbg_trip;
+    uint32_t     dbg_count;
+    uint32_t     dbg_entry_defined;
+    uint32_t     dbg_trip_defined;
+    uint32_t     dbg_count_defined;
 
     int          useful[KX_THREADS];
     int          tokens[KX_THREADS];
@@ -208,6 +225,14 @@ void kx_model_reset(void)
     kx.token  = KX_TOKEN_RESET;
     kx.domain = KX_DOMAIN_RESET;
     kx.orphan = 0;
+
+    kx.dbg_index         = 0;
+    kx.dbg_entry         = 0;
+    kx.dbg_trip          = 0;
+    kx.dbg_count         = 0;
+    kx.dbg_entry_defined = 0xFFFFFFFFu;
+    kx.dbg_trip_defined  = 0xFFFFFFFFu;
+    kx.dbg_count_defined = 0xFFFFFFFFu;
 
     for (t = 0; t < KX_THREADS; t++)
         kx.tokens[t] = (int)(kx.token & 0xFu);
@@ -764,56 +789,31 @@ void kx_model_commit(int thread, int ftq, int slot, uint64_t pc, int taken,
  * Registers
  * -------------------------------------------------------------------------- */
 
-/* Lowest age first, then lowest way. Records of evicted entries are not
- * marked dead, because the inverted generation already stops them. */
-static void evict_to_quota(int thread, int quota)
-{
-    int set;
-    int way;
-
-    for (set = 0; set < kx.sets; set++) {
-        int held = 0;
-
-        for (way = 0; way < KX_WAYS; way++) {
-            const kx_entry_t *e = &kx.entries[set * KX_WAYS + way];
-
-            if (e->valid && e->thread == thread)
-                held++;
-        }
-        while (held > quota) {
-            int victim = -1;
-
-            for (way = 0; way < KX_WAYS; way++) {
-                const kx_entry_t *e = &kx.entries[set * KX_WAYS + way];
-
-                if (!e->valid || e->thread != thread)
-                    continue;
-                if (victim < 0 ||
-                    e->age < kx.entries[set * KX_WAYS + victim].age)
-                    victim = way;
-            }
-            invalidate(set * KX_WAYS + victim);
-            held--;
-        }
-    }
-}
-
-/* A thread set idle is flushed first, then every lowered quota evicts. */
+/* Every thread whose ACTIVE bit the write clears, or whose effective quota
+ * it lowers, is flushed as by a flush of kind thread. The flush belongs to
+ * the next cycle, ahead of its other transactions, and nothing can come
+ * between, so it is applied here. */
 static void mode_change(uint32_t old_ctrl, uint32_t old_quota)
 {
+    int flush[KX_THREADS];
     int t;
 
-    for (t = 0; t < KX_THREADS; t++)
-        if (((old_ctrl >> (4 + t)) & 1u) && !((kx.ctrl >> (4 + t)) & 1u))
-            kx_model_flush(0, t, 0);
-
     for (t = 0; t < KX_THREADS; t++) {
-        int before = effective_quota(old_ctrl, old_quota, t);
-        int after  = effective_quota(kx.ctrl, kx.quota, t);
+        int idle    = ((old_ctrl >> (4 + t)) & 1u) &&
+                      !((kx.ctrl >> (4 + t)) & 1u);
+        int lowered = effective_quota(kx.ctrl, kx.quota, t) <
+                      effective_quota(old_ctrl, old_quota, t);
 
-        if (after < before)
-            evict_to_quota(t, after);
+        flush[t] = idle || lowered;
     }
+    for (t = 0; t < KX_THREADS; t++)
+        if (flush[t])
+            kx_model_flush(0, t, 0);
+}
+
+static uint32_t entry_mask(void)
+{
+    return (uint32_t)(kx.sets * KX_WAYS - 1) & 0xFFu;
 }
 
 static uint32_t merge_bytes(uint32_t old, uint32_t data, int strb,
@@ -873,6 +873,9 @@ void kx_model_reg_write(int addr, uint32_t data, int strb)
         if (any_strobe)
             kx.ovr_ok[1] = 0;
         break;
+    case KX_REG_DBG_INDEX:
+        kx.dbg_index = merge_bytes(kx.dbg_index, data, strb, entry_mask());
+        break;
     default:
         break;
     }
@@ -907,8 +910,53 @@ uint32_t kx_model_reg_read(int addr)
     case KX_REG_OVR_CNT1:  return kx.ovr_cnt[1];
     case KX_REG_OVR_OK0:   return kx.ovr_ok[0];
     case KX_REG_OVR_OK1:   return kx.ovr_ok[1];
+    case KX_REG_DBG_INDEX: return kx.dbg_index;
+    case KX_REG_DBG_ENTRY: return kx.dbg_entry;
+    case KX_REG_DBG_TRIP:  return kx.dbg_trip;
+    case KX_REG_DBG_COUNT: return kx.dbg_count;
     default:               return 0;
     }
+}
+
+uint32_t kx_model_reg_defined(int addr)
+{
+    ensure_ready();
+    switch ((addr & 0xFFF) >> 2) {
+    case KX_REG_STATUS:    return 0xFF000000u;
+    case KX_REG_DBG_ENTRY: return kx.dbg_entry_defined;
+    case KX_REG_DBG_TRIP:  return kx.dbg_trip_defined;
+    case KX_REG_DBG_COUNT: return kx.dbg_count_defined;
+    default:               return 0xFFFFFFFFu;
+    }
+}
+
+/* Only VALID and GEN of an invalid entry are defined, so the other bits of
+ * its snapshot are held at 0 and masked out. */
+uint32_t kx_model_debug_read(void)
+{
+    const kx_entry_t *e;
+
+    ensure_ready();
+    e = &kx.entries[kx.dbg_index % (uint32_t)(kx.sets * KX_WAYS)];
+    if (e->valid) {
+        kx.dbg_entry = 1u | ((uint32_t)e->thread << 1) |
+                       ((uint32_t)e->domain << 4) | ((uint32_t)e->tag << 8) |
+                       ((uint32_t)e->conf << 20) | ((uint32_t)e->age << 24) |
+                       ((uint32_t)e->gen << 28);
+        kx.dbg_trip  = (uint32_t)e->trip;
+        kx.dbg_count = (uint32_t)e->spec | ((uint32_t)e->commit << 16);
+        kx.dbg_entry_defined = KX_DBG_ENTRY_ALL;
+        kx.dbg_trip_defined  = KX_DBG_TRIP_ALL;
+        kx.dbg_count_defined = KX_DBG_COUNT_ALL;
+    } else {
+        kx.dbg_entry = (uint32_t)e->gen << 28;
+        kx.dbg_trip  = 0;
+        kx.dbg_count = 0;
+        kx.dbg_entry_defined = KX_DBG_ENTRY_BARE;
+        kx.dbg_trip_defined  = 0;
+        kx.dbg_count_defined = 0;
+    }
+    return kx.dbg_entry;
 }
 
 /* --------------------------------------------------------------------------

@@ -53,8 +53,17 @@ void kx_model_reg_write(int addr, uint32_t data, int strb);
  * -------------------------------------------------------------------------- */
 
 /* Value of a register whose contents the model defines (every register
- * but STATUS, whose ORPHAN field alone is returned, in bits 31:24). */
+ * but STATUS, whose ORPHAN field alone is returned, in bits 31:24). A read
+ * of DBG_ENTRY returns the last snapshot, which kx_model_debug_read takes. */
 uint32_t kx_model_reg_read(int addr);
+
+/* Bits of kx_model_reg_read(addr) that the specification defines: ORPHAN
+ * of STATUS, and VALID and GEN alone after a snapshot of an invalid entry. */
+uint32_t kx_model_reg_defined(int addr);
+
+/* Snapshot of entry DBG_INDEX.ENTRY for a read of DBG_ENTRY, whose value it
+ * returns. DBG_TRIP and DBG_COUNT then read the same snapshot. */
+uint32_t kx_model_debug_read(void);
 
 void kx_model_get_entry(int entry, int *valid, int *thread, int *domain,
                         int *tag, int *trip, int *conf, int *age, int *gen,

@@ -43,6 +43,10 @@ static void expect(const char *what, long long actual, long long expected,
 #define REG_OVR_CNT1   0x024
 #define REG_OVR_OK0    0x028
 #define REG_OVR_OK1    0x02C
+#define REG_DBG_INDEX  0x030
+#define REG_DBG_ENTRY  0x034
+#define REG_DBG_TRIP   0x038
+#define REG_DBG_COUNT  0x03C
 
 typedef struct {
     int hit;
@@ -994,8 +998,8 @@ static void case_registers(void)
     EXPECT(kx_model_reg_read(REG_DOMAIN), 0x000000A5);
     EXPECT(kx_model_reg_read(0x012), 0x000000A5);
 
-    kx_model_reg_write(0x030, 0xFFFFFFFF, 0xF);
-    EXPECT(kx_model_reg_read(0x030), 0);
+    kx_model_reg_write(0x040, 0xFFFFFFFF, 0xF);
+    EXPECT(kx_model_reg_read(0x040), 0);
     EXPECT(kx_model_reg_read(0xFFC), 0);
 
     /* EN clear: every slot misses and nothing is logged */
@@ -1081,24 +1085,28 @@ static void case_quota_edges(void)
     EXPECT(get_entry(41).age, 1);
     EXPECT(get_entry(42).age, 0);
 
-    /* Q1 = 1 evicts way 42, the lower of two ways of age 0 */
+    /* Q1 = 1 flushes thread 1, so ways 42 and 43 are both free */
     kx_model_reg_write(REG_QUOTA, 0x00000413, 0xF);
     EXPECT(get_entry(42).valid, 0);
-    EXPECT(get_entry(43).valid, 1);
+    EXPECT(get_entry(42).gen, 0);
+    EXPECT(get_entry(43).valid, 0);
+    EXPECT(get_entry(43).gen, 0);
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00000002);
     c = allocate_at(0, PC_C);
     EXPECT(c.alloc, 1);
     EXPECT(c.alloc_entry, 42);
     EXPECT(get_entry(42).thread, 0);
 }
 
-/* An allocation kills the records of its way, also when the way was left
- * invalid by a quota eviction, which kills none. Thread 1 holds set 10 and
- * loses ways 40 and 41 when thread 0 is set active; thread 0 then allocates
- * way 40, which brings the generation back to the one of the record. */
+/* Thread 1 holds set 10 alone with a record on way 40. Setting thread 0
+ * active drops q1 to 2 and flushes thread 1 with its records, so the record
+ * stays dead after thread 0's allocation brings way 40 back to its
+ * generation. */
 static void case_allocation_kill(void)
 {
     int      record_block;
     commit_t c;
+    int      way;
 
     start(64, 48);
     kx_model_reg_write(REG_TOKEN, 0x0000010F, 0xF);
@@ -1111,94 +1119,113 @@ static void case_allocation_kill(void)
     record_block = new_block(1);
     EXPECT(predict_one(1, record_block, PC_A, 1, 0).hit, 1);
 
-    /* q1 drops to 2 and all four ways have age 3 */
     kx_model_reg_write(REG_CTRL, 0x0000003F, 0xF);
-    EXPECT(get_entry(40).valid, 0);
-    EXPECT(get_entry(40).gen, 0);
-    EXPECT(get_entry(41).valid, 0);
-    EXPECT(get_entry(42).valid, 1);
-    EXPECT(get_entry(43).valid, 1);
-    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00020000);
+    for (way = 40; way < 44; way++) {
+        EXPECT(get_entry(way).valid, 0);
+        EXPECT(get_entry(way).gen, 0);
+    }
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00000000);
 
     c = allocate_at(0, PC_E);
     EXPECT(c.alloc_entry, 40);
     EXPECT(get_entry(40).gen, 1);
 
-    /* without the kill this record would be live again */
     c = commit_one(1, record_block, 0, PC_A, 1, 1);
     EXPECT(c.retire, 1);
     EXPECT(c.live, 0);
+    EXPECT(get_entry(40).commit, 0);
 }
 
-/* Thread 0 alone holds set 10 with ages 3, 2, 2, 2 after a domain flush
- * emptied way 40 and a new allocation refilled it. Setting thread 1 active
- * drops q0 to 2 and evicts the two lowest ages, ties to the lowest way. */
+/* Thread 0 alone holds set 10 with ages 1, 2, 2, 3 and way 41 at full
+ * confidence. In the cycle of the CTRL write that sets thread 1 active, a
+ * prediction hits way 42 and lane 0 commits the overriding exit of way 41,
+ * which raises its age to 3. The write then flushes thread 0 whatever the
+ * ages, and the record of the write-cycle prediction is dead. */
 static void case_quota_drop(void)
 {
-    int      record_block;
-    commit_t c;
-    entry_t  e;
+    int          exit_block;
+    int          hit_block;
+    int          i;
+    prediction_t p;
+    commit_t     c;
+    entry_t      e;
 
     start(64, 48);
     kx_model_reg_write(REG_TOKEN, 0x0000010F, 0xF);
     kx_model_reg_write(REG_CTRL, 0x0000001F, 0xF);
 
-    kx_model_reg_write(REG_DOMAIN, 0x00000005, 0xF);
+    /* ages 3 3 3 3, then 2 2 2 2 */
     EXPECT(allocate_at(0, PC_A).alloc_entry, 40);
-    kx_model_reg_write(REG_DOMAIN, 0x00000000, 0xF);
+    kx_model_reg_write(REG_DOMAIN, 0x00000005, 0xF);
     EXPECT(allocate_at(0, PC_B).alloc_entry, 41);
     EXPECT(allocate_at(0, PC_C).alloc_entry, 42);
+    kx_model_reg_write(REG_DOMAIN, 0x00000006, 0xF);
     EXPECT(allocate_at(0, PC_D).alloc_entry, 43);
-    c = allocate_at(0, PC_E);
-    EXPECT(c.attempt, 1);
-    EXPECT(c.alloc, 0);
+    kx_model_reg_write(REG_DOMAIN, 0x00000000, 0xF);
+    EXPECT(allocate_at(0, PC_E).alloc, 0);
+
+    /* ways 41 and 42 again at age 3, way 41 learns trip 4 to conf 7 */
     kx_model_flush(1, 0, 5);
-    EXPECT(get_entry(40).valid, 0);
-    EXPECT(allocate_at(0, PC_F).alloc_entry, 40);
-    EXPECT(get_entry(40).age, 3);
+    EXPECT(allocate_at(0, PC_B).alloc_entry, 41);
+    EXPECT(allocate_at(0, PC_C).alloc_entry, 42);
+    for (i = 0; i < 8; i++)
+        run_loop(0, PC_B, 4);
+    EXPECT(get_entry(41).conf, 7);
+    EXPECT(get_entry(41).trip, 4);
+
+    /* 1 2 2 1, then way 43 again at age 3 */
+    EXPECT(allocate_at(0, PC_E).alloc, 0);
+    kx_model_flush(1, 0, 6);
+    EXPECT(allocate_at(0, PC_D).alloc_entry, 43);
+    EXPECT(get_entry(40).age, 1);
     EXPECT(get_entry(41).age, 2);
-    EXPECT(get_entry(43).age, 2);
+    EXPECT(get_entry(42).age, 2);
+    EXPECT(get_entry(43).age, 3);
 
-    /* a record of way 41 from before the drop */
-    record_block = new_block(0);
-    EXPECT(predict_one(0, record_block, PC_B, 1, 0).hit, 1);
+    /* four taken iterations, then the exit overrides a taken main */
+    for (i = 0; i < 4; i++)
+        run_branch(0, PC_B, 1, 1, 0);
+    exit_block = new_block(0);
+    p = predict_one(0, exit_block, PC_B, 1, 0);
+    EXPECT(p.override_, 1);
+    EXPECT(p.loop_dir, 0);
 
+    /* write cycle: prediction, commit, write */
+    hit_block = new_block(0);
+    EXPECT(predict_one(0, hit_block, PC_C, 0, 0).hit, 1);
+    c = commit_one(0, exit_block, 0, PC_B, 0, 1);
+    EXPECT(c.live, 1);
+    EXPECT(get_entry(41).age, 3);
     kx_model_reg_write(REG_CTRL, 0x0000003F, 0xF);
-    e = get_entry(40);
-    EXPECT(e.valid, 1);
-    EXPECT(e.gen, 1);
-    EXPECT(e.age, 3);
-    e = get_entry(41);
-    EXPECT(e.valid, 0);
-    EXPECT(e.gen, 0);
-    e = get_entry(42);
-    EXPECT(e.valid, 0);
-    EXPECT(e.gen, 0);
-    e = get_entry(43);
-    EXPECT(e.valid, 1);
-    EXPECT(e.gen, 1);
-    EXPECT(e.age, 2);
-    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00000002);
 
-    /* the record retires but is no longer live */
-    c = commit_one(0, record_block, 0, PC_B, 1, 1);
+    for (i = 40; i < 44; i++) {
+        e = get_entry(i);
+        EXPECT(e.valid, 0);
+        EXPECT(e.gen, 0);
+    }
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00000000);
+
+    c = commit_one(0, hit_block, 0, PC_C, 0, 0);
     EXPECT(c.retire, 1);
     EXPECT(c.live, 0);
+    EXPECT(kx_model_log_occupancy(0), 0);
 
-    /* thread 0 stays at 2, thread 1 takes the freed ways */
-    c = allocate_at(0, PC_B);
-    EXPECT(c.attempt, 1);
-    EXPECT(c.alloc, 0);
-    EXPECT(allocate_at(1, PC_C).alloc_entry, 41);
-    EXPECT(allocate_at(1, PC_D).alloc_entry, 42);
+    /* both threads now allocate within quota 2 */
+    EXPECT(allocate_at(0, PC_A).alloc_entry, 40);
+    EXPECT(allocate_at(1, PC_B).alloc_entry, 41);
+    EXPECT(allocate_at(0, PC_C).alloc_entry, 42);
+    EXPECT(allocate_at(1, PC_D).alloc_entry, 43);
+    EXPECT(allocate_at(0, PC_E).alloc, 0);
     EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00020002);
 }
 
-/* Lowering QUOTA evicts only where the effective quota falls, and a thread
- * set idle is flushed with its records. */
+/* Lowering QUOTA flushes only a thread whose effective quota falls, and an
+ * allocation made in the write's cycle is flushed with it, so its
+ * generation is inverted twice. A thread set idle is flushed as well. */
 static void case_quota_write(void)
 {
     int      record_block;
+    int      gen;
     commit_t c;
 
     start(64, 48);
@@ -1212,30 +1239,48 @@ static void case_quota_write(void)
     kx_model_reg_write(REG_QUOTA, 0x00000411, 0xF);
     EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00030000);
 
-    /* thread 0 active: q1 = 1, and all ages are 3 */
+    /* thread 0 active: q1 falls from 4 to 1, q0 stays 1 */
     kx_model_reg_write(REG_CTRL, 0x0000003F, 0xF);
     EXPECT(get_entry(40).valid, 0);
     EXPECT(get_entry(41).valid, 0);
-    EXPECT(get_entry(42).valid, 1);
-    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00010000);
+    EXPECT(get_entry(42).valid, 0);
+    EXPECT(get_entry(42).gen, 0);
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00000000);
 
-    /* a raise evicts nothing, and a write of equal quotas neither */
+    /* raises and an equal write flush nothing */
+    EXPECT(allocate_at(0, PC_A).alloc_entry, 40);
     kx_model_reg_write(REG_QUOTA, 0x00000422, 0xF);
     kx_model_reg_write(REG_QUOTA, 0x00000422, 0x1);
-    EXPECT(allocate_at(1, PC_D).alloc_entry, 40);
-    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00020000);
+    EXPECT(allocate_at(1, PC_D).alloc_entry, 41);
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00010001);
 
-    /* Q1 = 1 again: ways 40 (age 3) and 42 (age 3), so way 40 goes */
+    /* Q1 = 1 flushes thread 1 only */
     kx_model_reg_write(REG_QUOTA, 0x00000412, 0x1);
-    EXPECT(get_entry(40).valid, 0);
-    EXPECT(get_entry(42).valid, 1);
+    EXPECT(get_entry(40).valid, 1);
+    EXPECT(get_entry(41).valid, 0);
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00000001);
 
-    /* thread 1 set idle: its entries and records go */
+    /* Q1 = 0 in the cycle of a thread 1 allocation into way 41 */
+    gen = get_entry(41).gen;
+    c   = allocate_at(1, PC_C);
+    EXPECT(c.alloc_entry, 41);
+    EXPECT(get_entry(41).gen, gen ^ 1);
+    kx_model_reg_write(REG_QUOTA, 0x00000402, 0x1);
+    EXPECT(get_entry(41).valid, 0);
+    EXPECT(get_entry(41).gen, gen);
+
+    /* Q0 = 0 flushes thread 0 */
+    kx_model_reg_write(REG_QUOTA, 0x00000400, 0x1);
+    EXPECT(get_entry(40).valid, 0);
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00000000);
+
+    /* thread 1 set idle: its entries and records go, q0 rises to 4 */
+    kx_model_reg_write(REG_QUOTA, 0x00000422, 0x1);
+    EXPECT(allocate_at(1, PC_C).alloc_entry, 40);
     record_block = new_block(1);
     EXPECT(predict_one(1, record_block, PC_C, 1, 0).hit, 1);
     kx_model_reg_write(REG_CTRL, 0x0000001F, 0xF);
-    EXPECT(get_entry(42).valid, 0);
-    EXPECT(get_entry(42).gen, 0);
+    EXPECT(get_entry(40).valid, 0);
     EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00000000);
     c = commit_one(1, record_block, 0, PC_C, 1, 1);
     EXPECT(c.retire, 1);
@@ -1247,6 +1292,15 @@ static void case_quota_write(void)
     EXPECT(allocate_at(0, PC_E).alloc_entry, 42);
     EXPECT(allocate_at(0, PC_F).alloc_entry, 43);
     EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00000004);
+
+    /* one write sets both threads idle and flushes both */
+    EXPECT(allocate_at(1, PC_C).alloc, 0);
+    kx_model_reg_write(REG_CTRL, 0x0000003F, 0xF);
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00000000);
+    EXPECT(allocate_at(0, PC_A).alloc_entry, 40);
+    EXPECT(allocate_at(1, PC_B).alloc_entry, 41);
+    kx_model_reg_write(REG_CTRL, 0x0000000F, 0xF);
+    EXPECT(kx_model_reg_read(REG_OCCUPANCY), 0x00000000);
 }
 
 /* Y at 0x2000 (set 32, entry 128) learned to conf 7 and overrides disabled.
@@ -1397,6 +1451,163 @@ static void case_gshare(void)
     EXPECT(conf, 0);
 }
 
+/* Block 0 of thread 0 has committed and blocks 1 to 48 (positions 1 to 48,
+ * pointer 48 is wrap 1 index 0) are in flight with 96 records: slot 0 on A
+ * at 0x1000 not taken and slot 1 on B at 0x1004, taken by the main. A
+ * mispredict at (48, 1) corrects B, and the next redirect at (0, 1), older
+ * by 48 positions, removes every record, so both counts return to the
+ * committed ones. A record of thread 1 is left alone. */
+static void case_redirect_wrap(void)
+{
+    int          block;
+    int          first;
+    int          last = 0;
+    int          other;
+    int          i;
+    prediction_t p;
+    commit_t     c;
+
+    start(64, 48);
+    EXPECT(allocate_at(0, 0x1000).alloc_entry, 64);
+    EXPECT(allocate_at(0, 0x1004).alloc_entry, 68);
+    EXPECT(allocate_at(1, 0x2000).alloc_entry, 128);
+    ftq_next[0] = 0;
+
+    /* block 0, committed in both slots */
+    block = new_block(0);
+    p = predict_two(0, block, 0x1000, 3, 0, 2, 2, 0);
+    EXPECT(p.hit, 3);
+    c = commit_one(0, block, 0, 0x1000, 0, 0);
+    EXPECT(c.retire, 1);
+    c = commit_one(0, block, 1, 0x1004, 1, 1);
+    EXPECT(c.count, 1);
+    EXPECT(get_entry(68).spec, 1);
+
+    first = ftq_next[0];
+    for (i = 0; i < 48; i++) {
+        last = new_block(0);
+        p = predict_two(0, last, 0x1000, 3, 0, 2, 2, 0);
+        EXPECT(p.hit, 3);
+    }
+    EXPECT(first, 1);
+    EXPECT(last, 64);
+    EXPECT(kx_model_log_occupancy(0), 96);
+    EXPECT(get_entry(68).spec, 49);
+    EXPECT(get_entry(64).spec, 0);
+
+    other = new_block(1);
+    predict_one(1, other, 0x2000, 1, 0);
+    EXPECT(get_entry(128).spec, 1);
+
+    kx_model_redirect(0, 64, 1, 1, 0);
+    EXPECT(kx_model_log_occupancy(0), 96);
+    EXPECT(get_entry(68).spec, 0);
+
+    kx_model_redirect(0, 0, 1, 0, 0);
+    EXPECT(kx_model_log_occupancy(0), 0);
+    EXPECT(get_entry(68).spec, 1);
+    EXPECT(get_entry(68).commit, 1);
+    EXPECT(get_entry(64).spec, 0);
+    EXPECT(kx_model_log_occupancy(1), 1);
+    EXPECT(get_entry(128).spec, 1);
+
+    /* a younger point than the last one removes nothing more */
+    kx_model_redirect(0, 64, 1, 1, 1);
+    EXPECT(get_entry(68).spec, 1);
+
+    /* thread 0 restarts behind block 0 */
+    ftq_next[0] = 1;
+    block = new_block(0);
+    p = predict_two(0, block, 0x1000, 3, 0, 2, 2, 0);
+    EXPECT(p.hit, 3);
+    c = commit_one(0, block, 0, 0x1000, 0, 0);
+    EXPECT(c.retire, 1);
+    EXPECT(c.orphan, 0);
+    c = commit_one(0, block, 1, 0x1004, 1, 1);
+    EXPECT(c.count, 2);
+}
+
+/* DBG_INDEX keeps the entry bits of the size, a snapshot shows every field
+ * of a valid entry and only VALID and GEN of an invalid one, and DBG_TRIP
+ * and DBG_COUNT keep the snapshot until the next read of DBG_ENTRY. */
+static void case_debug_regs(void)
+{
+    int i;
+
+    start(64, 48);
+    EXPECT(kx_model_reg_read(REG_DBG_INDEX), 0);
+    EXPECT(kx_model_reg_read(REG_DBG_TRIP), 0);
+    EXPECT(kx_model_reg_read(REG_DBG_COUNT), 0);
+    EXPECT(kx_model_reg_defined(REG_DBG_TRIP), 0xFFFFFFFF);
+    kx_model_reg_write(REG_DBG_INDEX, 0xFFFFFFFF, 0xE);
+    EXPECT(kx_model_reg_read(REG_DBG_INDEX), 0);
+    kx_model_reg_write(REG_DBG_INDEX, 0xFFFFFFFF, 0xF);
+    EXPECT(kx_model_reg_read(REG_DBG_INDEX), 0xFF);
+
+    /* entry 64 at trip 4, conf 2, commit 1 and spec 2 */
+    kx_model_reg_write(REG_DOMAIN, 0x00000009, 0xF);
+    EXPECT(allocate_at(0, 0x1000).alloc_entry, 64);
+    for (i = 0; i < 3; i++)
+        run_loop(0, 0x1000, 4);
+    run_branch(0, 0x1000, 1, 1, 0);
+    predict_one(0, new_block(0), 0x1000, 1, 0);
+    EXPECT(get_entry(64).conf, 2);
+
+    kx_model_reg_write(REG_DBG_INDEX, 64, 0x1);
+    EXPECT(kx_model_debug_read(), 0x13201091);
+    EXPECT(kx_model_reg_read(REG_DBG_ENTRY), 0x13201091);
+    EXPECT(kx_model_reg_defined(REG_DBG_ENTRY), 0x1777FFF3);
+    EXPECT(kx_model_reg_read(REG_DBG_TRIP), 4);
+    EXPECT(kx_model_reg_read(REG_DBG_COUNT), 0x00010002);
+    EXPECT(kx_model_reg_defined(REG_DBG_COUNT), 0x3FFF3FFF);
+
+    /* the snapshot stands while the entry changes */
+    kx_model_flush(2, 0, 0);
+    EXPECT(kx_model_reg_read(REG_DBG_TRIP), 4);
+    EXPECT(kx_model_reg_read(REG_DBG_COUNT), 0x00010002);
+    EXPECT(kx_model_debug_read(), 0x00000000);
+    EXPECT(kx_model_reg_defined(REG_DBG_ENTRY), 0x10000001);
+    EXPECT(kx_model_reg_defined(REG_DBG_TRIP), 0);
+    EXPECT(kx_model_reg_defined(REG_DBG_COUNT), 0);
+
+    /* entry 68 of thread 1 in domain 0, flushed and allocated again */
+    kx_model_reg_write(REG_DBG_INDEX, 68, 0xF);
+    EXPECT(allocate_at(1, 0x1004).alloc_entry, 68);
+    kx_model_flush(0, 1, 0);
+    EXPECT(kx_model_debug_read(), 0x00000000);
+    EXPECT(allocate_at(1, 0x1004).alloc_entry, 68);
+    EXPECT(kx_model_debug_read(), 0x13001003);
+    kx_model_flush(1, 0, 9);
+    EXPECT(kx_model_debug_read(), 0x13001003);
+
+    /* way 40 replaced at age 0 and then flushed is invalid with gen 1 */
+    kx_model_reg_write(REG_TOKEN, 0x0000010F, 0xF);
+    kx_model_reg_write(REG_DOMAIN, 0x00000000, 0xF);
+    EXPECT(allocate_at(0, PC_A).alloc_entry, 40);
+    EXPECT(allocate_at(0, PC_B).alloc_entry, 41);
+    for (i = 0; i < 3; i++)
+        EXPECT(allocate_at(0, PC_C).alloc, 0);
+    EXPECT(allocate_at(0, PC_C).alloc_entry, 40);
+    kx_model_reg_write(REG_DBG_INDEX, 40, 0xF);
+    EXPECT(kx_model_debug_read(), 0x03008201);
+    kx_model_flush(0, 0, 0);
+    EXPECT(kx_model_debug_read(), 0x10000000);
+    EXPECT(kx_model_reg_defined(REG_DBG_ENTRY), 0x10000001);
+
+    /* reset clears the index and the snapshot */
+    kx_model_reset();
+    EXPECT(kx_model_reg_read(REG_DBG_INDEX), 0);
+    EXPECT(kx_model_reg_read(REG_DBG_COUNT), 0);
+
+    /* 2 sets: 8 entries, a 3-bit index */
+    start(2, 8);
+    kx_model_reg_write(REG_DBG_INDEX, 0x000000FD, 0xF);
+    EXPECT(kx_model_reg_read(REG_DBG_INDEX), 5);
+    EXPECT(allocate_at(0, 0x1000).alloc_entry, 4);
+    kx_model_reg_write(REG_DBG_INDEX, 4, 0xF);
+    EXPECT(kx_model_debug_read(), 0x13001001);
+}
+
 /* --------------------------------------------------------------------------
  * Runner
  * -------------------------------------------------------------------------- */
@@ -1425,9 +1636,11 @@ int main(void)
         { "register access",                       case_registers         },
         { "pointer wrap at formal sizes",          case_small_wrap        },
         { "quota edges",                           case_quota_edges       },
-        { "allocation kills victim records",       case_allocation_kill   },
-        { "quota drop eviction order",             case_quota_drop        },
+        { "quota drop flushes with records",       case_allocation_kill   },
+        { "quota drop beside a commit, ages moot", case_quota_drop        },
         { "quota writes and idle flush",           case_quota_write       },
+        { "older second redirect across the wrap", case_redirect_wrap     },
+        { "debug registers and snapshot",          case_debug_regs        },
         { "usefulness saturation, record off set", case_useful_saturation },
         { "block domain at request",               case_block_domain      },
         { "slot 1 main confidence",                case_slot1_confidence  },
