@@ -14,7 +14,12 @@ The block is checked against one transaction-level reference model in C
 called over DPI-C. The top-level testbench applies every accepted transaction
 of a cycle to the model in the order of interface section 10 and compares
 every delivered response, every commit result on the observation nets, and
-the whole entry state and the model-defined registers at quiet points.
+the whole entry state and the model-defined registers at quiet points. The
+entry state is compared twice at a quiet point: on the observation nets, and
+through the debug registers for a sample of four entries (sixteen in the
+ports-only build), half of them valid in the model. At the end of every test
+all entries are read through the debug registers. A debug read compares
+VALID and GEN of every entry and every field of a valid one.
 Bound SystemVerilog checkers watch the protocol and the invariants of the
 requirements in every run. kx_spec, the hardest unit, also has a testbench of
 its own with an independent model of the unit.
@@ -41,6 +46,38 @@ Testbench                   Content
                             its own model of logs, counts and rewinds
 ``dv/model/test_model.c``   Hand-worked cases of the specification run on the model
 ==========================  ==============================================================
+
+The top-level testbench has the build options below, set as make variables
+of ``dv/tb/tb.mk``. Each combination builds in its own folder under
+``build/``.
+
+===================  =========  ====================================================
+Variable             Default    Effect
+===================  =========  ====================================================
+``TB_SIZE``          ``full``   ``small`` builds the bench, the DUT parameters and the
+                                model at 2 sets, 8 FTQ entries and 16-record logs of
+                                8 banks
+``TB_PORTS_ONLY``    0          1 reads no observation net and no hierarchical name,
+                                so entry state is compared only through the debug
+                                registers and commit results are not compared
+``TB_DUT_PARAMS``    1          0 instantiates ``kx_top`` without parameter overrides,
+                                for a netlist
+``TB_DUT_SRCS``      RTL lists  Verilator arguments naming the DUT sources, by
+                                default ``-f rtl/kx.f -f rtl/kx_chk.f``
+``TB_DEBUG_REGS``    1          0 runs with ``+no_debug_regs`` against RTL that
+                                predates the debug registers
+===================  =========  ====================================================
+
+The targets ``test-small``, ``test-ports`` and ``test-small-ports`` run
+``random`` on seeds 1 and 2 with those options.
+
+The APB driver accepts wait states. Every transfer except a read of
+``DBG_ENTRY`` must complete in its first access cycle. For that read the
+testbench predicts the snapshot cycle from the accepted requests and lane 1
+commits (interface section 11.4) and requires ``s_apb_pready`` low up to it
+and high in the cycle after. A transfer still waiting after 256 access
+cycles fails the test. While the read waits past ``DBG_WAIT``,
+``s_req_ready`` must be low.
 
 3 Top-level tests
 =================
@@ -81,17 +118,43 @@ Test                      Purpose
                           the way before the walk reaches its records
 ``domain_write``          DOMAIN writes with blocks of the old domain in flight
 ``tokens``                Bucket exhaustion, refill and TOKEN writes
-``regs``                  Reset values, access types, strobes, PSLVERR, counters
-                          against the model, writes beside transactions
+``regs``                  Reset values, access types, strobes and PSLVERR of every
+                          register including the debug registers, counters
+                          against the model, CTRL writes and counter clears in
+                          the cycle of predictions and commits
 ``fairness``              Victim coverage alone and with a sibling that allocates a
                           new loop every 20 branches
-``quota_drop``            Thread 1 activated while thread 0 holds 4 ways
+``quota_drop``            Thread 1 activated while thread 0 holds 4 ways, so
+                          thread 0 is flushed
 ``quota_lower``           QUOTA lowered and raised under traffic of both threads
-``idle_reach4``           Thread 1 set idle, thread 0 then reaching 4 ways
+``idle_reach4``           Thread 1 set idle, thread 0 then reaching 4 ways and
+                          flushed when thread 1 returns
 ``mode_same_cycle``       Mode-change writes in the cycle of predictions and
                           allocating commits on the affected sets
+``quota_flush``           Quota drops by CTRL and by QUOTA with a live commit and
+                          an allocating commit of the flushed thread in the
+                          write cycle and the cycle before, a prediction in the
+                          write cycle, with and without a rewind across the
+                          write; and thread 0 alone with ages 1, 2, 2, 3, the
+                          age of way 1 raised by a commit in the write cycle of
+                          the CTRL write that activates thread 1
 ``random`` (mode)         Random runs with ``+mode_changes``, which also lower
                           quotas and clear ACTIVE bits
+``redirect_wrap``         Blocks 1 to 48 in flight with 96 records, a mispredict
+                          at (48, 1) and in the next cycle a redirect at (0, 1),
+                          alone, with a rewind of the other thread running and
+                          with its redirect waiting behind them
+``reset_first_cycle``     A request, two allocating commits, a redirect, a flush
+                          and an APB write access in the first cycle after reset,
+                          which must all be ignored, also after random traffic
+``debug_read``            Every entry through the debug registers after reset,
+                          at quiet points of random traffic with flushes and
+                          after rewinds of several depths; a snapshot kept
+                          through traffic; invalid entries of both generations
+``debug_bound``           A read of ``DBG_ENTRY`` inside a commit stream that
+                          fills lane 1 every cycle while prediction runs: ready
+                          held low past ``DBG_WAIT`` and completion within 2
+                          cycles of the last lane 1 commit or request
 ``workload``              Loop kernels run on Spike, replayed as commits, with
                           the accuracy figures of the requirements
 ========================  ======================================================
@@ -155,6 +218,26 @@ The checks below are partial or skipped, each for the stated reason.
 * A quota drop while the same set is in T1 is reached only by the random
   phase of ``mode_same_cycle`` and the ``+mode_changes`` runs, not by a
   directed placement.
+* The debug snapshot is compared only when it is taken at a quiet point,
+  because outside one the specification does not define it. Reads of
+  ``DBG_ENTRY`` inside traffic are checked for their wait states only, and
+  ``DBG_TRIP`` and ``DBG_COUNT`` are compared after a snapshot taken at a
+  quiet point.
+* A write of ``DBG_INDEX`` does not end a quiet point in the testbench,
+  because it changes no entry, count or register that a quiet point covers.
+  The scoreboard relies on this to step through the entries at one quiet
+  point.
+* Interface section 11.4 holds ready low once the read has waited
+  ``DBG_WAIT`` cycles and section 5.4 once it has waited longer. Ready is
+  therefore allowed low from 16 access cycles on and required low from 17
+  until the snapshot.
+* The ports-only build compares no commit result, and the checks of
+  ``rand_init``, ``idle_reach4`` and the quota tests that read the
+  observation nets fail in it, so only ``random`` is run there.
+* The reduced size runs only ``random``. The sharing tests pick their sets
+  for 64 sets.
+* With ``TB_DEBUG_REGS=0`` no access to 0x030 to 0x03C is checked, and no
+  entry is read through the debug registers.
 * The workload figures are computed from the model's responses. A missed
   figure is printed as a miss and does not fail the replay, which passes when
   the design matched the model.

@@ -55,6 +55,24 @@ class kx_bench;
   kx_apb_op_t    apb_op;
   bit            apb_done;
   int unsigned   apb_rdata;
+  int            apb_wait;
+  longint        apb_access_start;
+  bit            apb_abort;
+  bit            apb_reset_setup;
+
+  // Debug read
+  bit            debug_regs;
+  longint        dbg_snap_cycle;
+  bit            dbg_exact;
+  bit            prev_req_acc;
+  bit            prev_l1_acc;
+  int            dbg_reads;
+  int            dbg_entries_read;
+  int            dbg_max_wait;
+  int            dbg_held_cycles;
+  longint        dbg_last_done;
+  int            dbg_snap_entry;
+  int            dbg_last_wait;
 
   // Results
   int            errors;
@@ -94,6 +112,7 @@ class kx_bench;
     test_name = t;
     seed      = s;
     mode_changes = $test$plusargs("mode_changes");
+    debug_regs   = !$test$plusargs("no_debug_regs");
     name      = mode_changes ? $sformatf("%s_mc_s%0d", t, s) : $sformatf("%s_s%0d", t, s);
     run_name  = name;
     rng_seed(s);
@@ -110,6 +129,14 @@ class kx_bench;
     last_ovr_commit[0] = -100;
     last_ovr_commit[1] = -100;
     apb_phase      = 0;
+    apb_wait       = 0;
+    apb_abort      = 1'b0;
+    apb_reset_setup = 1'b0;
+    dbg_snap_cycle = -1;
+    dbg_exact      = 1'b1;
+    prev_req_acc   = 1'b0;
+    prev_l1_acc    = 1'b0;
+    dbg_last_done  = -1;
     errors         = 0;
     first_error    = "";
     fe_on[0]       = 1'b0;
@@ -172,7 +199,7 @@ class kx_bench;
 
     bus.s_req_valid      <= c.req_valid;
     bus.s_req_thread     <= c.req_valid ? c.req_thread : 1'(rnd(2));
-    bus.s_req_ftq        <= c.req_valid ? 7'(c.req_ftq) : 7'(rnd32());
+    bus.s_req_ftq        <= c.req_valid ? PTR_W'(c.req_ftq) : PTR_W'(rnd32());
     bus.s_req_pc         <= c.req_valid ? c.req_blk[33:0] : {2'(rnd32()), 32'(rnd32())};
     bus.s_req_slot_valid <= c.req_valid ? c.req_slot_valid : 2'(rnd32());
     bus.s_req_slot_off   <= c.req_valid ? c.req_slot_off : 8'(rnd32());
@@ -190,7 +217,7 @@ class kx_bench;
       bit v = c.cmt_valid[l];
       bus.s_cmt_valid[l]         <= v;
       bus.s_cmt_thread[l]        <= v ? c.cmt_thread[l] : 1'(rnd(2));
-      bus.s_cmt_ftq[7*l +: 7]    <= v ? 7'(c.cmt_ftq[l]) : 7'(rnd32());
+      bus.s_cmt_ftq[PTR_W*l +: PTR_W] <= v ? PTR_W'(c.cmt_ftq[l]) : PTR_W'(rnd32());
       bus.s_cmt_slot[l]          <= v ? c.cmt_slot[l] : 1'(rnd(2));
       bus.s_cmt_pc[38*l +: 38]   <= v ? c.cmt_pc[l][37:0] : {6'(rnd32()), 32'(rnd32())};
       bus.s_cmt_taken[l]         <= v ? c.cmt_taken[l] : 1'(rnd(2));
@@ -200,7 +227,7 @@ class kx_bench;
 
     bus.s_rdr_valid      <= c.rdr_valid;
     bus.s_rdr_thread     <= c.rdr_valid ? c.rdr_thread : 1'(rnd(2));
-    bus.s_rdr_ftq        <= c.rdr_valid ? 7'(c.rdr_ftq) : 7'(rnd32());
+    bus.s_rdr_ftq        <= c.rdr_valid ? PTR_W'(c.rdr_ftq) : PTR_W'(rnd32());
     bus.s_rdr_slot       <= c.rdr_valid ? c.rdr_slot : 1'(rnd(2));
     bus.s_rdr_mispredict <= c.rdr_valid ? c.rdr_mispredict : 1'(rnd(2));
     bus.s_rdr_taken      <= c.rdr_valid ? c.rdr_taken : 1'(rnd(2));
@@ -416,6 +443,7 @@ class kx_bench;
     if (apb_phase == 0 && apb_q.size() > 0 && !in_reset) begin
       apb_op    = apb_q.pop_front();
       apb_phase = 1;
+      apb_wait  = 0;
       if (!apb_op.write) apb_op.data = rnd32();
       apb_op.prot = rnd(8);
     end
@@ -430,7 +458,7 @@ class kx_bench;
     #3;
 
     sampled_ready = bus.s_req_ready;
-    sampled_busy  = bus.obs_busy;
+    sampled_busy  = PORTS_ONLY ? 1'b0 : bus.obs_busy;
     check_outputs(c);
     accept(c);
     last_cycle = c;
@@ -452,11 +480,14 @@ class kx_bench;
   function void check_outputs(input kx_cycle_t c);
     kx_rsp_t exp = rsp_pipe[2'(now)];
     bit      window = in_reset || now == reset_release;
+    bit      dbg_hold_may;
+    bit      dbg_hold_must;
 
     if (selftest) begin
       if (exp.valid && !exp.squashed && !window) deliver(exp);
       apb_done = apb_phase == 2;
       apb_rdata = 0;
+      if (apb_done && is_debug_read(apb_op)) void'(kx_model_debug_read());
       return;
     end
 
@@ -470,7 +501,7 @@ class kx_bench;
       string tx = $sformatf("rsp thread %0d ftq 0x%02x blk 0x%09x", exp.thread, exp.ftq, exp.blk);
       if (bus.m_rsp_valid !== 1'b1) err($sformatf("%s: expected m_rsp_valid 1, seen %b", tx, bus.m_rsp_valid));
       else begin
-        if (bus.m_rsp_thread !== exp.thread || bus.m_rsp_ftq !== 7'(exp.ftq))
+        if (bus.m_rsp_thread !== exp.thread || bus.m_rsp_ftq !== PTR_W'(exp.ftq))
           err($sformatf("%s: expected thread/ftq %0d/0x%02x, seen %0d/0x%02x", tx, exp.thread, exp.ftq,
                         bus.m_rsp_thread, bus.m_rsp_ftq));
         if (bus.m_rsp_hit !== exp.hit || bus.m_rsp_override !== exp.override_ || bus.m_rsp_loop_dir !== exp.loop_dir)
@@ -487,7 +518,7 @@ class kx_bench;
     if (exp.valid && !exp.squashed) deliver(exp);
 
     // Commit observations
-    for (int l = 0; l < 2; l++) begin
+    for (int l = 0; l < 2 && !PORTS_ONLY; l++) begin
       kx_obs_t o = obs_pipe[2'(now)][l];
       string   tx = $sformatf("obs lane %0d for commit thread %0d ftq 0x%02x slot %0d pc 0x%010x", l, o.thread,
                               o.ftq, o.slot, o.pc);
@@ -502,9 +533,9 @@ class kx_bench;
         err($sformatf("%s: expected retire %0d orphan %0d attempt %0d, seen %b %b %b", tx, o.retire, o.orphan,
                       o.attempt, bus.obs_cmt_retire[l], bus.obs_cmt_orphan[l], bus.obs_cmt_attempt[l]));
       if (o.retire != 0) begin
-        if (bus.obs_cmt_live[l] !== 1'(o.live) || bus.obs_cmt_entry[8*l +: 8] !== 8'(o.entry))
+        if (bus.obs_cmt_live[l] !== 1'(o.live) || bus.obs_cmt_entry[ENTRY_W*l +: ENTRY_W] !== ENTRY_W'(o.entry))
           err($sformatf("%s: expected live %0d entry %0d, seen %b %0d", tx, o.live, o.entry, bus.obs_cmt_live[l],
-                        bus.obs_cmt_entry[8*l +: 8]));
+                        bus.obs_cmt_entry[ENTRY_W*l +: ENTRY_W]));
         if (o.live != 0 && (bus.obs_cmt_count[14*l +: 14] !== 14'(o.count) || bus.obs_cmt_inval[l] !== 1'(o.inval)))
           err($sformatf("%s: expected count %0d inval %0d, seen %0d %b", tx, o.count, o.inval,
                         bus.obs_cmt_count[14*l +: 14], bus.obs_cmt_inval[l]));
@@ -512,32 +543,96 @@ class kx_bench;
       if (o.attempt != 0) begin
         if (bus.obs_cmt_alloc[l] !== 1'(o.alloc))
           err($sformatf("%s: expected alloc %0d, seen %b", tx, o.alloc, bus.obs_cmt_alloc[l]));
-        else if (o.alloc != 0 && bus.obs_cmt_alloc_entry[8*l +: 8] !== 8'(o.alloc_entry))
-          err($sformatf("%s: expected alloc_entry %0d, seen %0d", tx, o.alloc_entry, bus.obs_cmt_alloc_entry[8*l +: 8]));
+        else if (o.alloc != 0 && bus.obs_cmt_alloc_entry[ENTRY_W*l +: ENTRY_W] !== ENTRY_W'(o.alloc_entry))
+          err($sformatf("%s: expected alloc_entry %0d, seen %0d", tx, o.alloc_entry, bus.obs_cmt_alloc_entry[ENTRY_W*l +: ENTRY_W]));
       end
     end
+
+    // APB access phase, before ready because a waiting debug read holds it
+    check_apb(dbg_hold_may, dbg_hold_must);
 
     // Ready
     if (bus.s_req_ready !== 1'b1) begin
       bit t = bus.s_req_thread;
       if (bus.s_req_ready !== 1'b0) err($sformatf("s_req_ready is %b", bus.s_req_ready));
-      else if (!ready_low_allowed(t)) err($sformatf("s_req_ready low for thread %0d with no rewind and log room", t));
+      else if (!ready_low_allowed(t) && !dbg_hold_may)
+        err($sformatf("s_req_ready low for thread %0d with no rewind, log room and no debug read past DBG_WAIT", t));
       ready_low_cycles++;
       if (c.req_valid) cnt_ready_stall[c.req_thread]++;
+    end else if (dbg_hold_must) begin
+      err($sformatf("s_req_ready high %0d cycles into a waiting read of DBG_ENTRY, past DBG_WAIT",
+                    now - apb_access_start));
+    end
+  endfunction
+
+  function bit is_debug_read(kx_apb_op_t op);
+    return !op.write && (op.addr & 'hFFC) == REG_DBG_ENTRY;
+  endfunction
+
+  function bit in_debug_range(int addr);
+    return (addr & 'hFFC) >= REG_DBG_INDEX && (addr & 'hFFC) <= REG_DBG_COUNT;
+  endfunction
+
+  // Every transfer but a read of DBG_ENTRY completes in its first access
+  // cycle. That read takes its snapshot in the first access cycle that
+  // follows a cycle without an accepted request or lane 1 commit, and
+  // completes in the cycle after the snapshot.
+  function void check_apb(output bit hold_may, output bit hold_must);
+    bit ready_due;
+    bit dbg;
+    int waited;
+
+    hold_may  = 1'b0;
+    hold_must = 1'b0;
+    apb_done  = 1'b0;
+    apb_abort = 1'b0;
+    if (apb_phase != 2) return;
+
+    if (apb_wait == 0) apb_access_start = now;
+    waited = int'(now - apb_access_start);
+    dbg    = is_debug_read(apb_op) && debug_regs;
+    if (!debug_regs && in_debug_range(apb_op.addr)) begin
+      // Register map without the debug registers: outcome not checked
+      apb_done = bus.s_apb_pready === 1'b1;
+    end else if (dbg) begin
+      ready_due = dbg_snap_cycle >= 0;
+      if (!ready_due && !prev_req_acc && !prev_l1_acc) dbg_snap_cycle = now;
+      hold_may  = waited >= DBG_WAIT;
+      hold_must = waited >= DBG_WAIT + 1 && !ready_due;
+      if (bus.s_apb_pready !== ready_due)
+        err($sformatf("read of DBG_ENTRY %0d cycles into its access phase: expected s_apb_pready %b, seen %b", waited,
+                      ready_due, bus.s_apb_pready));
+      apb_done = bus.s_apb_pready === 1'b1;
+    end else begin
+      if (bus.s_apb_pready !== 1'b1)
+        err($sformatf("APB %s 0x%03x: s_apb_pready %b in access cycle %0d", apb_op.write ? "write" : "read", apb_op.addr,
+                      bus.s_apb_pready, waited));
+      apb_done = bus.s_apb_pready === 1'b1;
     end
 
-    // APB access phase
-    apb_done = 1'b0;
-    if (apb_phase == 2) begin
-      if (bus.s_apb_pready !== 1'b1) err("s_apb_pready low in an access phase");
-      else begin
-        bit unmapped = (apb_op.addr >> 2) > (REG_LAST >> 2);
-        apb_done  = 1'b1;
-        apb_rdata = bus.s_apb_prdata;
+    if (apb_done) begin
+      bit unmapped = (apb_op.addr >> 2) > (REG_LAST >> 2);
+      apb_rdata = bus.s_apb_prdata;
+      if (is_debug_read(apb_op)) begin
+        void'(kx_model_debug_read());
+        dbg_exact = apb_op.quiet;
+        dbg_reads++;
+        if (waited > dbg_max_wait) dbg_max_wait = waited;
+        dbg_last_done = now;
+        dbg_last_wait = waited;
+        dbg_snap_entry = int'(kx_model_reg_read(REG_DBG_INDEX));
+      end
+      if (debug_regs || !in_debug_range(apb_op.addr)) begin
         if (bus.s_apb_pslverr !== unmapped)
           err($sformatf("APB %s 0x%03x: expected pslverr %b, seen %b", apb_op.write ? "write" : "read", apb_op.addr,
                         unmapped, bus.s_apb_pslverr));
         if (!apb_op.write) check_read(apb_op, bus.s_apb_prdata);
+      end
+    end else begin
+      apb_wait++;
+      if (apb_wait > 256) begin
+        err($sformatf("APB %s 0x%03x not completed in 256 access cycles", apb_op.write ? "write" : "read", apb_op.addr));
+        apb_abort = 1'b1;
       end
     end
   endfunction
@@ -557,8 +652,11 @@ class kx_bench;
     return (LOG_DEPTH - occ - reserve) < 2;
   endfunction
 
+  // Registers are compared where the model defines them: the debug snapshot
+  // only when it was taken at a quiet point, and under its defined bits.
   function void check_read(kx_apb_op_t op, int unsigned seen);
     int unsigned exp;
+    int unsigned mask;
     int          a = op.addr & 'hFFC;
     if ((op.addr >> 2) > (REG_LAST >> 2)) begin
       if (seen !== 0) err($sformatf("APB read of unmapped 0x%03x: expected 0, seen 0x%08x", op.addr, seen));
@@ -575,7 +673,16 @@ class kx_bench;
                       kx_model_log_occupancy(1), seen[14:8], seen[22:16]));
       return;
     end
-    if (a > REG_DOMAIN && !op.quiet) return;
+    if (a == REG_DBG_ENTRY || a == REG_DBG_TRIP || a == REG_DBG_COUNT) begin
+      if (a == REG_DBG_ENTRY ? !op.quiet : !dbg_exact) return;
+      exp  = kx_model_reg_read(a);
+      mask = kx_model_reg_defined(a);
+      if ((seen & mask) !== (exp & mask))
+        err($sformatf("APB read 0x%03x of entry %0d: expected 0x%08x, seen 0x%08x under mask 0x%08x", a,
+                      dbg_snap_entry, exp & mask, seen & mask, mask));
+      return;
+    end
+    if (a > REG_DOMAIN && a != REG_DBG_INDEX && !op.quiet) return;
     exp = kx_model_reg_read(a);
     if (seen !== exp) err($sformatf("APB read 0x%03x%s: expected 0x%08x, seen 0x%08x", a, op.quiet ? " at quiet point" : "",
                                     exp, seen));
@@ -605,9 +712,17 @@ class kx_bench;
     obs_pipe[2'(now + 2)][0] = '{default: 0};
     obs_pipe[2'(now + 2)][1] = '{default: 0};
 
+    // Every input of the reset and first cycles is ignored. A setup phase
+    // placed in the last reset cycle goes on to its access phase, which the
+    // design must ignore as well.
     if (in_reset || now == reset_release) begin
-      if (apb_phase == 2) apb_phase = 0;
-      else if (apb_phase == 1) apb_phase = 0;
+      if (apb_phase == 1 && apb_reset_setup) apb_phase = 2;
+      else apb_phase = 0;
+      apb_reset_setup = 1'b0;
+      apb_wait        = 0;
+      dbg_snap_cycle  = -1;
+      prev_req_acc    = 1'b0;
+      prev_l1_acc     = 1'b0;
       return;
     end
 
@@ -712,7 +827,11 @@ class kx_bench;
     end
 
     // Register write completing in this cycle
-    if (apb_phase == 2 && apb_done) begin
+    if (apb_phase == 2 && apb_abort) begin
+      apb_phase      = 0;
+      apb_wait       = 0;
+      dbg_snap_cycle = -1;
+    end else if (apb_phase == 2 && apb_done) begin
       if (apb_op.write && !apb_op_unmapped() && (apb_op.addr & 'hFFC) == REG_CTRL) begin
         if (req_ok) cnt_ctrl_with_req++;
         if (c.cmt_valid != 0) cnt_ctrl_with_cmt++;
@@ -722,15 +841,21 @@ class kx_bench;
         if (c.cmt_valid != 0) cnt_clear_with_cmt++;
         if (now - last_ovr_commit[t] <= 2) cnt_clear_after_ovr++;
       end
+      // DBG_INDEX changes no state that a quiet point covers, so the
+      // scoreboard can step through the entries at one quiet point.
       if (apb_op.write) begin
         kx_model_reg_write(apb_op.addr, apb_op.data, apb_op.strb);
         if (trace) $display("TRACE %0d write 0x%03x data 0x%08x strb %h", now, apb_op.addr, apb_op.data, apb_op.strb);
-        last_activity = now;
+        if ((apb_op.addr & 'hFFC) != REG_DBG_INDEX) last_activity = now;
       end
-      apb_phase = 0;
+      apb_phase      = 0;
+      apb_wait       = 0;
+      dbg_snap_cycle = -1;
     end else if (apb_phase == 1) begin
       apb_phase = 2;
     end
+    prev_req_acc = req_ok;
+    prev_l1_acc  = c.cmt_valid[1];
 
     for (int t = 0; t < 2; t++) if (fe_on[t]) fe[t].retire(now);
   endfunction
@@ -749,19 +874,33 @@ class kx_bench;
   // Reset and quiet points
   // ------------------------------------------------------------------------
 
-  task do_reset(int cycles);
+  // With busy_first_cycle, first_apb starts its setup phase in the last
+  // reset cycle and every input of first_cy is driven in the first cycle.
+  kx_cycle_t  first_cy;
+  kx_apb_op_t first_apb;
+
+  task do_reset(int cycles, bit busy_first_cycle = 1'b0);
     bus.rst_n <= 1'b0;
     in_reset = 1'b1;
     apb_q.delete();
     apb_phase = 0;
+    apb_wait  = 0;
+    dbg_exact = 1'b1;
     kx_model_reset();
     kx_gshare_reset();
     clear_pipes();
     for (int t = 0; t < 2; t++) if (fe[t] != null) fe[t].reset();
-    repeat (cycles) step();
+    repeat (cycles - 1) step();
+    if (busy_first_cycle) begin
+      apb_op          = first_apb;
+      apb_phase       = 1;
+      apb_reset_setup = 1'b1;
+    end
+    step();
     bus.rst_n <= 1'b1;
     in_reset = 1'b0;
     reset_release = now;
+    if (busy_first_cycle) cy = first_cy;
     step();
   endtask
 
@@ -776,23 +915,47 @@ class kx_bench;
     data = apb_rdata;
   endtask
 
+  // The ports-only build finds the end of a rewind through STATUS.BUSY,
+  // which is the same as obs_busy.
+  task wait_quiet(output bit ok);
+    int          waited = 0;
+    int unsigned status;
+    ok = 1'b0;
+    while (waited <= 2000) begin
+      if (now - last_activity >= 5 && apb_phase == 0 && apb_q.size() == 0) begin
+        if (!PORTS_ONLY && bus.obs_busy === 1'b0) begin
+          ok = 1'b1;
+          return;
+        end
+        if (PORTS_ONLY) begin
+          apb_read(REG_STATUS, 1'b0, status);
+          waited += 2;
+          if (status[0] === 1'b0 && now - last_activity >= 5) begin
+            ok = 1'b1;
+            return;
+          end
+        end
+      end
+      step();
+      waited++;
+    end
+    err("no quiet point within 2000 cycles (busy stays high)");
+  endtask
+
   task quiet_check();
     int unsigned data;
     bit          was_paused = paused;
-    int          waited = 0;
+    bit          ok;
     paused = 1'b1;
-    while (!(now - last_activity >= 5 && bus.obs_busy === 1'b0 && apb_phase == 0 && apb_q.size() == 0)) begin
-      step();
-      waited++;
-      if (waited > 2000) begin
-        err("no quiet point within 2000 cycles (obs_busy stays high)");
-        paused = was_paused;
-        return;
-      end
+    wait_quiet(ok);
+    if (!ok) begin
+      paused = was_paused;
+      return;
     end
-    if (!selftest) compare_entries();
-    for (int a = 0; a <= REG_LAST; a += 4) apb_read(a, 1'b1, data);
-    apb_read('h030 + 4 * rnd(1000), 1'b1, data);
+    if (!selftest && !PORTS_ONLY) compare_entries();
+    for (int a = 0; a <= REG_LAST; a += 4) if (debug_regs || !in_debug_range(a)) apb_read(a, 1'b1, data);
+    apb_read('h040 + 4 * rnd(1000), 1'b1, data);
+    debug_sample(PORTS_ONLY ? 16 : 4);
     quiet_checks++;
     paused = was_paused;
   endtask
@@ -821,6 +984,60 @@ class kx_bench;
       end
     end
     if (mismatches > 4) err($sformatf("quiet point: %0d entries differ in all", mismatches));
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Entry state through the debug registers, at a quiet point
+  // ------------------------------------------------------------------------
+
+  // DBG_TRIP and DBG_COUNT are read only for an entry that the model holds
+  // valid, since the other fields of an invalid entry are unspecified.
+  task debug_entry(int e);
+    int unsigned data;
+    int          v, t, d, tg, tr, cf, ag, g, sp, cm;
+    apb_write(REG_DBG_INDEX, e);
+    apb_read(REG_DBG_ENTRY, 1'b1, data);
+    kx_model_get_entry(e, v, t, d, tg, tr, cf, ag, g, sp, cm);
+    if (v != 0) begin
+      apb_read(REG_DBG_TRIP, 1'b1, data);
+      apb_read(REG_DBG_COUNT, 1'b1, data);
+    end
+    dbg_entries_read++;
+  endtask
+
+  task debug_all();
+    bit was_paused = paused;
+    bit ok;
+    if (!debug_regs || selftest) return;
+    paused = 1'b1;
+    wait_quiet(ok);
+    for (int e = 0; e < ENTRIES && ok; e++) debug_entry(e);
+    paused = was_paused;
+  endtask
+
+  // Half of the sample is drawn from the entries that the model holds valid.
+  // The draw uses $urandom, so that the stimulus stream of a seed is the same
+  // with and without the sample.
+  task debug_sample(int n);
+    int valid_list [$];
+    if (!debug_regs || selftest) return;
+    for (int e = 0; e < ENTRIES; e++) begin
+      int v, t, d, tg, tr, cf, ag, g, sp, cm;
+      kx_model_get_entry(e, v, t, d, tg, tr, cf, ag, g, sp, cm);
+      if (v != 0) valid_list.push_back(e);
+    end
+    for (int i = 0; i < n; i++) begin
+      if (i % 2 == 0 && valid_list.size() > 0) debug_entry(valid_list[$urandom_range(valid_list.size() - 1)]);
+      else debug_entry(int'($urandom_range(ENTRIES - 1)));
+    end
+  endtask
+
+  // A check that reads the observation nets cannot run in the ports-only
+  // build, so it fails there.
+  function bit obs_missing(string what);
+    if (!PORTS_ONLY) return 1'b0;
+    err($sformatf("%s reads the observation nets, which the ports-only build does not have", what));
+    return 1'b1;
   endfunction
 
   // ------------------------------------------------------------------------
@@ -890,11 +1107,14 @@ class kx_bench;
   task finish_test();
     drain(20000);
     quiet_check();
+    debug_all();
     for (int t = 0; t < 2; t++) if (fe_on[t])
       figure($sformatf("thread%0d blocks=%0d commits=%0d mispredicts=%0d redirects=%0d", t, fe[t].blocks_fetched,
                        fe[t].commits_done, fe[t].mispredicts, fe[t].redirects_done));
     figure($sformatf("cycles=%0d overrides=%0d redirects=%0d squashed=%0d quiet_checks=%0d", now, cnt_override,
                      cnt_redirect, cnt_squashed, quiet_checks));
+    figure($sformatf("debug reads=%0d entries_compared=%0d longest_wait=%0d", dbg_reads, dbg_entries_read,
+                     dbg_max_wait));
     check_no_orphans();
     if (mode_changes) begin
       figure($sformatf("mode_changes written=%0d", cnt_mode_writes));
@@ -919,6 +1139,8 @@ class kx_bench;
 
   task run();
     kx_model_init(SETS, FTQ_DEPTH, LOG_DEPTH);
+    if (!debug_regs) $display("NOTE %s run with +no_debug_regs: accesses to 0x030 to 0x03C are not checked", name);
+    if (PORTS_ONLY && !debug_regs) err("the ports-only build compares entry state through the debug registers only");
     kx_gshare_init(12, 10);
     bus.rst_n <= 1'b0;
     @(posedge bus.clk);

@@ -2,6 +2,19 @@
 // kx_tb_pkg.sv : Kalix-LP testbench classes and reference hooks
 // ==========================================================================
 
+`ifndef KX_TB_SETS
+`define KX_TB_SETS 64
+`endif
+`ifndef KX_TB_FTQ_DEPTH
+`define KX_TB_FTQ_DEPTH 48
+`endif
+`ifndef KX_TB_LOG_DEPTH
+`define KX_TB_LOG_DEPTH 96
+`endif
+`ifndef KX_TB_LOG_BANKS
+`define KX_TB_LOG_BANKS 8
+`endif
+
 package kx_tb_pkg;
 
   // ------------------------------------------------------------------------
@@ -25,6 +38,8 @@ package kx_tb_pkg;
                                                output int alloc_entry);
   import "DPI-C" function void kx_model_reg_write(input int addr, input int unsigned data, input int strb);
   import "DPI-C" function int unsigned kx_model_reg_read(input int addr);
+  import "DPI-C" function int unsigned kx_model_reg_defined(input int addr);
+  import "DPI-C" function int unsigned kx_model_debug_read();
   import "DPI-C" function void kx_model_get_entry(input int entry, output int valid, output int thread,
                                                   output int domain, output int tag, output int trip,
                                                   output int conf, output int age, output int gen,
@@ -43,13 +58,23 @@ package kx_tb_pkg;
   // Sizes and register map
   // ------------------------------------------------------------------------
 
-  localparam int SETS       = 64;
-  localparam int SET_W      = 6;
-  localparam int ENTRIES    = 256;
-  localparam int FTQ_DEPTH  = 48;
-  localparam int LOG_DEPTH  = 96;
-  localparam int LOG_BANKS  = 8;
+  localparam int SETS       = `KX_TB_SETS;
+  localparam int SET_W      = $clog2(SETS);
+  localparam int ENTRIES    = 4 * SETS;
+  localparam int ENTRY_W    = SET_W + 2;
+  localparam int FTQ_DEPTH  = `KX_TB_FTQ_DEPTH;
+  localparam int INDEX_W    = $clog2(FTQ_DEPTH);
+  localparam int PTR_W      = INDEX_W + 1;
+  localparam int LOG_DEPTH  = `KX_TB_LOG_DEPTH;
+  localparam int LOG_BANKS  = `KX_TB_LOG_BANKS;
   localparam int COUNT_MAX  = 16383;
+  localparam int DBG_WAIT   = 16;
+
+`ifdef KX_TB_PORTS_ONLY
+  localparam bit PORTS_ONLY = 1'b1;
+`else
+  localparam bit PORTS_ONLY = 1'b0;
+`endif
 
   localparam int REG_ID        = 'h000;
   localparam int REG_CTRL      = 'h004;
@@ -63,7 +88,11 @@ package kx_tb_pkg;
   localparam int REG_OVR_CNT1  = 'h024;
   localparam int REG_OVR_OK0   = 'h028;
   localparam int REG_OVR_OK1   = 'h02C;
-  localparam int REG_LAST      = 'h02C;
+  localparam int REG_DBG_INDEX = 'h030;
+  localparam int REG_DBG_ENTRY = 'h034;
+  localparam int REG_DBG_TRIP  = 'h038;
+  localparam int REG_DBG_COUNT = 'h03C;
+  localparam int REG_LAST      = 'h03C;
 
   localparam int unsigned ID_VALUE = 32'h4B58_0100;
 
@@ -112,6 +141,7 @@ package kx_tb_pkg;
   // pc holds PC bits 38:1, so PC bit i sits at pc[i - 1]
   function automatic int set_of(longint unsigned pc);
     int s = 0;
+    if (SET_W == 0) return 0;
     for (int i = 2; i <= 38; i++) if (pc[i-1]) s ^= 1 << ((i - 2) % SET_W);
     return s;
   endfunction
@@ -124,11 +154,11 @@ package kx_tb_pkg;
 
   function automatic int ftq_of_pos(int pos);
     int p = pos % LOG_DEPTH;
-    return (p >= FTQ_DEPTH) ? (64 + p - FTQ_DEPTH) : p;
+    return (p >= FTQ_DEPTH) ? ((1 << INDEX_W) + p - FTQ_DEPTH) : p;
   endfunction
 
   function automatic int pos_of_ftq(int ftq);
-    return (ftq & 63) + FTQ_DEPTH * ((ftq >> 6) & 1);
+    return (ftq & ((1 << INDEX_W) - 1)) + FTQ_DEPTH * ((ftq >> INDEX_W) & 1);
   endfunction
 
   // ------------------------------------------------------------------------

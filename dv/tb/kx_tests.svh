@@ -166,7 +166,8 @@ task test_rand_init();
   quiet_check();
   apb_read(REG_ID, 1'b1, data);
   if (data !== ID_VALUE) err($sformatf("ID after reset: expected 0x%08x, seen 0x%08x", ID_VALUE, data));
-  for (int e = 0; e < ENTRIES; e++)
+  debug_all();
+  for (int e = 0; e < ENTRIES && !obs_missing("rand_init"); e++)
     if (bus.obs_valid[e] !== 1'b0 || bus.obs_gen[e] !== 1'b0)
       err($sformatf("entry %0d after reset: expected invalid with generation 0, seen valid %b gen %b", e,
                     bus.obs_valid[e], bus.obs_gen[e]));
@@ -620,6 +621,349 @@ task test_spacing();
 endtask
 
 // --------------------------------------------------------------------------
+// Older second redirect across the pointer wrap
+// --------------------------------------------------------------------------
+
+// Block 0 of thread 0 has committed and blocks 1 to 48 are in flight with
+// 96 records, slot 0 on entry A and slot 1 on entry B. A mispredict at
+// (48, 1) is followed in the next cycle by (0, 1), which squashes every
+// record. Variant 1 runs a rewind of thread 1 from the cycle before, and
+// variant 2 sends the redirect of thread 1 behind both.
+task redirect_wrap_case(int variant);
+  kx_obs_t         o;
+  longint unsigned blk = fresh_blk();
+  longint unsigned other_blk = blk_off_set(set_of(make_pc(blk, 4)));
+  longint unsigned pc0 = make_pc(blk, 4);
+  longint unsigned pc1 = make_pc(blk, 6);
+  int              first1 = 0;
+  int              ftq;
+  int              low = 0;
+
+  fresh_start();
+  apb_write(REG_TOKEN, 32'h0000_010F);
+  s_alloc(0, pc0, o);
+  expect_alloc(o, "redirect_wrap entry A");
+  s_alloc(0, pc1, o);
+  expect_alloc(o, "redirect_wrap entry B");
+  if (variant != 0) long_log(1, other_blk, 20, first1);
+
+  // Blocks without branches bring thread 0 to position 0
+  while (s_pos[0] != 0) s_fetch(0, blk + 1, 2'b00, 8'h00, 2'b00, ftq);
+
+  s_fetch(0, blk, 2'b11, 8'h64, 2'b10, ftq);
+  idle(3);
+  s_lane(0, 0, ftq, 1'b0, pc0, 1'b0, 1'b1, 1'b0);
+  s_lane(1, 0, ftq, 1'b1, pc1, 1'b1, 1'b1, 1'b1);
+  step();
+  for (int i = 0; i < FTQ_DEPTH; i++) s_fetch(0, blk, 2'b11, 8'h64, 2'b10, ftq);
+  idle(3);
+  if (kx_model_log_occupancy(0) != LOG_DEPTH)
+    err($sformatf("redirect_wrap setup: model log holds %0d records, not %0d", kx_model_log_occupancy(0), LOG_DEPTH));
+
+  if (variant == 1) begin
+    s_redirect(1, ftq_of_pos(first1 + 2), 1'b1, 1'b0, 1'b0);
+    step();
+  end
+  s_redirect(0, ftq_of_pos(FTQ_DEPTH), 1'b1, 1'b1, 1'b0);
+  step();
+  s_redirect(0, ftq_of_pos(0), 1'b1, 1'b0, 1'b0);
+  step();
+  if (!sampled_ready) low++;
+  if (variant == 2) begin
+    s_redirect(1, ftq_of_pos(first1 + 2), 1'b1, 1'b0, 1'b0);
+    step();
+    if (!sampled_ready) low++;
+  end
+  for (int guard = 0; !sampled_ready && guard < 100; guard++) begin
+    step();
+    if (!sampled_ready) low++;
+  end
+  if (!sampled_ready) err("redirect_wrap: s_req_ready still low 100 cycles after the second redirect");
+  if (kx_model_log_occupancy(0) != 0)
+    err($sformatf("redirect_wrap: model keeps %0d records of thread 0", kx_model_log_occupancy(0)));
+  figure($sformatf("redirect_wrap variant=%0d low_ready_cycles=%0d", variant, low));
+  quiet_check();
+
+  // Thread 0 goes on behind block 0
+  s_pos[0] = 1;
+  for (int i = 0; i < 4; i++) begin
+    s_fetch(0, blk, 2'b11, 8'h64, 2'b10, ftq);
+    idle(3);
+    s_lane(0, 0, ftq, 1'b0, pc0, 1'b0, 1'b1, 1'b0);
+    s_lane(1, 0, ftq, 1'b1, pc1, 1'b1, 1'b1, 1'b1);
+    step();
+  end
+  quiet_check();
+endtask
+
+task test_redirect_wrap();
+  for (int variant = 0; variant < 3; variant++) redirect_wrap_case(variant);
+  debug_all();
+endtask
+
+// --------------------------------------------------------------------------
+// Inputs in the first cycle after reset
+// --------------------------------------------------------------------------
+
+// Every input carries a transaction in the first cycle after reset, and the
+// APB write has its setup phase in the last reset cycle. None may take
+// effect: the commits would allocate, the redirect would start a rewind and
+// the write would change a register.
+task first_cycle_round(int round);
+  int              addrs [6] = '{REG_CTRL, REG_TOKEN, REG_DOMAIN, REG_QUOTA, REG_DBG_INDEX, REG_OVR_CNT0};
+  int unsigned     datas [6] = '{32'h0000_0000, 32'h0000_0000, 32'h0000_0055, 32'h0000_0400, 32'h0000_0005, 32'h0};
+  longint unsigned blk [2];
+  kx_obs_t         o;
+
+  blk[0] = fresh_blk();
+  blk[1] = blk_off_set(set_of(make_pc(blk[0], 4)));
+  first_cy = '{default: 0};
+  first_cy.req_valid      = 1'b1;
+  first_cy.req_thread     = 1'(round);
+  first_cy.req_ftq        = 0;
+  first_cy.req_blk        = blk[0];
+  first_cy.req_slot_valid = 2'b01;
+  first_cy.req_slot_off   = 8'h04;
+  for (int l = 0; l < 2; l++) begin
+    first_cy.cmt_valid[l]    = 1'b1;
+    first_cy.cmt_thread[l]   = 1'(l);
+    first_cy.cmt_ftq[l]      = 0;
+    first_cy.cmt_slot[l]     = 1'b0;
+    first_cy.cmt_pc[l]       = make_pc(blk[l], 4);
+    first_cy.cmt_taken[l]    = 1'b1;
+    first_cy.cmt_backward[l] = 1'b1;
+    first_cy.cmt_main_dir[l] = 1'b0;
+  end
+  first_cy.rdr_valid      = 1'b1;
+  first_cy.rdr_thread     = 1'(round);
+  first_cy.rdr_ftq        = 0;
+  first_cy.rdr_slot       = 1'b1;
+  first_cy.rdr_mispredict = 1'b1;
+  first_cy.rdr_taken      = 1'b1;
+  first_cy.flush_valid    = 1'b1;
+  first_cy.flush_kind     = round % 3;
+  first_cy.flush_thread   = 1'(round);
+  first_cy.flush_domain   = 0;
+  first_apb = '{write: 1'b1, addr: addrs[round], data: datas[round], strb: 'hF, quiet: 1'b0, prot: 0};
+
+  do_reset(1 + round % 3, 1'b1);
+  s_reset_positions();
+  idle(3);
+  quiet_check();
+
+  // Both commits of the first cycle must find no entry
+  s_alloc(0, make_pc(blk[0], 4), o);
+  expect_alloc(o, $sformatf("reset_first_cycle round %0d thread 0", round));
+  s_alloc(1, make_pc(blk[1], 4), o);
+  expect_alloc(o, $sformatf("reset_first_cycle round %0d thread 1", round));
+  quiet_check();
+  figure($sformatf("reset_first_cycle round %0d write 0x%03x=0x%08x done", round, addrs[round], datas[round]));
+endtask
+
+task test_reset_first_cycle();
+  fresh_start();
+  for (int round = 0; round < 6; round++) first_cycle_round(round);
+
+  // The same reset in the middle of random traffic
+  for (int t = 0; t < 2; t++) begin
+    make_front_end(t, random_program(rnd_range(3, 6), 3, 30, 0, 0));
+    random_knobs(t);
+  end
+  fresh_start();
+  traffic(3000, 0);
+  fe_on[0] = 1'b0;
+  fe_on[1] = 1'b0;
+  first_cycle_round(0);
+  for (int t = 0; t < 2; t++) begin
+    fe[t].next_pos = s_pos[t];
+    fe_on[t]       = 1'b1;
+  end
+  traffic(3000, 1500);
+  finish_test();
+endtask
+
+// --------------------------------------------------------------------------
+// Debug read of the entry state
+// --------------------------------------------------------------------------
+
+task test_debug_read();
+  int unsigned data;
+  int          e;
+  int          owner;
+  int          first [2];
+  int          blocks = 30;
+  longint unsigned blk [2];
+  kx_obs_t     o;
+
+  if (!debug_regs) err("debug_read needs the debug registers");
+
+  // Invalid entries of generation 0, and the index register
+  fresh_start();
+  debug_all();
+  for (int strb = 0; strb < 16; strb++) begin
+    apb_write(REG_DBG_INDEX, rnd32(), strb);
+    apb_read(REG_DBG_INDEX, 1'b0, data);
+  end
+
+  // Random traffic with flushes, every entry read at each quiet point
+  for (int t = 0; t < 2; t++) begin
+    make_front_end(t, random_program(rnd_range(4, 8), 3, 40, 0, 0));
+    random_knobs(t);
+  end
+  ctl_random     = 1'b1;
+  flush_permille = 2;
+  write_permille = 4;
+  read_permille  = 8;
+  domain_writes  = 1'b1;
+  fresh_start();
+  for (int i = 0; i < 4; i++) begin
+    traffic(3000, 0);
+    quiet_check();
+    debug_all();
+  end
+
+  // A snapshot taken at a quiet point stands through traffic
+  write_permille = 0;
+  read_permille  = 0;
+  flush_permille = 0;
+  e = int'($urandom_range(ENTRIES - 1));
+  for (int i = 0; i < ENTRIES; i++) if (model_valid((e + i) % ENTRIES, owner)) begin
+    e = (e + i) % ENTRIES;
+    break;
+  end
+  paused = 1'b1;
+  quiet_check();
+  debug_entry(e);
+  paused = 1'b0;
+  for (int i = 0; i < 20; i++) begin
+    traffic(50, 0);
+    apb_q.push_back('{write: 1'b0, addr: i % 2 ? REG_DBG_COUNT : REG_DBG_TRIP, data: 0, strb: 0, quiet: 1'b0, prot: 0});
+  end
+  drain(20000);
+  figure($sformatf("debug_read snapshot of entry %0d kept through traffic", e));
+
+  // Rewinds of several depths, each followed by a full read
+  fe_on[0] = 1'b0;
+  fe_on[1] = 1'b0;
+  ctl_random = 1'b0;
+  fresh_start();
+  blk[0] = fresh_blk();
+  blk[1] = blk_off_set(set_of(make_pc(blk[0], 4)));
+  long_log(1, blk[1], 12, first[1]);
+  long_log(0, blk[0], blocks, first[0]);
+  for (int depth = 1; depth < blocks; depth += 9) begin
+    s_redirect(0, ftq_of_pos(first[0] + blocks - 1 - depth), 1'b1, 1'(rnd(2)), 1'(rnd(2)));
+    if (depth > 1) s_lane(0, 1, ftq_of_pos(first[1] + depth / 9 - 1), 1'b0, make_pc(blk[1], 4), 1'b0, 1'b1, 1'b0);
+    if (depth > 1) s_lane(1, 1, ftq_of_pos(first[1] + depth / 9 - 1), 1'b1, make_pc(blk[1], 5), 1'b0, 1'b1, 1'b0);
+    step();
+    wait_ready();
+    quiet_check();
+    debug_all();
+    figure($sformatf("debug_read after a rewind of %0d blocks, %0d records left", depth, kx_model_log_occupancy(0)));
+  end
+
+  // Invalid entries of both generations after a flush
+  s_flush(2, 0, 0);
+  step();
+  s_alloc(1, make_pc(blk[1], 4), o);
+  expect_alloc(o, "debug_read reallocation");
+  quiet_check();
+  debug_all();
+endtask
+
+// --------------------------------------------------------------------------
+// Debug read held by a busy lane 1
+// --------------------------------------------------------------------------
+
+// Thread 0 predicts a block of two records every cycle, and every block
+// commits three cycles after it, slot 1 on lane 1. The read of DBG_ENTRY
+// starts inside the stream, so its snapshot can be taken only once ready has
+// been held low for DBG_WAIT and the blocks in flight have committed. In
+// round 1 every other request is a miss of thread 1.
+task test_debug_bound();
+  kx_obs_t         o;
+  longint unsigned blk = fresh_blk();
+  longint unsigned pc0 = make_pc(blk, 4);
+  longint unsigned pc1 = make_pc(blk, 5);
+  longint unsigned miss = blk_off_set(set_of(pc0));
+
+  if (!debug_regs) err("debug_bound needs the debug registers");
+  fresh_start();
+  s_alloc(0, pc0, o);
+  expect_alloc(o, "debug_bound entry");
+  idle(3);
+  for (int round = 0; round < 3; round++) begin
+    int     q_ftq [$];
+    longint q_acc [$];
+    int     reads_before = dbg_reads;
+    longint read_start = -1;
+    longint last_l1 = -1;
+    longint last_req = -1;
+    int     lead = 12 + 9 * round;
+    bit     done = 1'b0;
+
+    for (int cyc = 0; cyc < 400 && !done; cyc++) begin
+      bit t = round == 1 ? 1'(cyc % 2) : 1'b0;
+      cy.req_valid      = 1'b1;
+      cy.req_thread     = t;
+      cy.req_ftq        = ftq_of_pos(s_pos[t]);
+      cy.req_blk        = t ? miss : blk;
+      cy.req_slot_valid = t ? 2'b01 : 2'b11;
+      cy.req_slot_off   = 8'h54;
+      cy.req_main_dir   = 2'b00;
+      cy.req_main_conf  = 4'(rnd(16));
+      if (q_ftq.size() > 0 && now >= q_acc[0] + 3) begin
+        s_lane(0, 0, q_ftq[0], 1'b0, pc0, 1'b0, 1'b1, 1'b0);
+        s_lane(1, 0, q_ftq[0], 1'b1, pc1, 1'b0, 1'b1, 1'b0);
+        void'(q_ftq.pop_front());
+        void'(q_acc.pop_front());
+        last_l1 = now;
+      end
+      if (cyc == lead) begin
+        apb_q.push_back('{write: 1'b0, addr: REG_DBG_ENTRY, data: 0, strb: 0, quiet: 1'b0, prot: 0});
+        read_start = now + 1;
+      end
+      step();
+      if (acc_req) begin
+        if (!t) begin
+          q_ftq.push_back(acc_req_ftq);
+          q_acc.push_back(now - 1);
+        end
+        s_pos[t] = (s_pos[t] + 1) % LOG_DEPTH;
+        last_req = now - 1;
+      end
+      done = dbg_reads > reads_before;
+    end
+
+    if (!done) err($sformatf("debug_bound round %0d: the read of DBG_ENTRY did not complete", round));
+    else begin
+      longint idle_from = last_l1 > last_req ? last_l1 : last_req;
+      figure($sformatf("debug_bound round %0d access_cycles=%0d last_lane1_commit=+%0d completion=+%0d bound=+%0d",
+                       round, dbg_last_wait + 1, last_l1 - read_start, dbg_last_done - read_start,
+                       idle_from + 2 - read_start));
+      if (dbg_last_wait <= DBG_WAIT)
+        err($sformatf("debug_bound round %0d: the read waited %0d cycles, so ready was never held", round, dbg_last_wait));
+      if (dbg_last_done > idle_from + 2)
+        err($sformatf("debug_bound round %0d: the read completed %0d cycles after lane 1 and requests went idle, bound 2",
+                      round, dbg_last_done - idle_from));
+    end
+
+    // Commit what is left, then compare
+    while (q_ftq.size() > 0) begin
+      if (now >= q_acc[0] + 3) begin
+        s_lane(0, 0, q_ftq[0], 1'b0, pc0, 1'b0, 1'b1, 1'b0);
+        s_lane(1, 0, q_ftq[0], 1'b1, pc1, 1'b0, 1'b1, 1'b0);
+        void'(q_ftq.pop_front());
+        void'(q_acc.pop_front());
+      end
+      step();
+    end
+    quiet_check();
+  end
+  debug_all();
+endtask
+
+// --------------------------------------------------------------------------
 // Selection
 // --------------------------------------------------------------------------
 
@@ -632,6 +976,8 @@ task dispatch();
     "quota_lower":              cycle_limit = 120000;
     "mode_same_cycle":          cycle_limit = 120000;
     "regs", "domain_write":     cycle_limit = 80000;
+    "debug_read":               cycle_limit = 120000;
+    "reset_first_cycle":        cycle_limit = 80000;
     default:                    cycle_limit = 40000;
   endcase
   case (test_name)
@@ -664,6 +1010,11 @@ task dispatch();
     "idle_reach4":          test_idle_reach4();
     "mode_same_cycle":      test_mode_same_cycle();
     "workload":             test_workload();
+    "redirect_wrap":        test_redirect_wrap();
+    "quota_flush":          test_quota_flush();
+    "reset_first_cycle":    test_reset_first_cycle();
+    "debug_read":           test_debug_read();
+    "debug_bound":          test_debug_bound();
     default:                err($sformatf("unknown test %s", test_name));
   endcase
 endtask

@@ -598,10 +598,10 @@ endtask
 
 task test_regs();
   int unsigned data;
-  int          rw_regs [4] = '{REG_CTRL, REG_QUOTA, REG_TOKEN, REG_DOMAIN};
-  int          ro_regs [4] = '{REG_ID, REG_STATUS, REG_USEFUL, REG_OCCUPANCY};
-  int          unmapped [6] = '{'h030, 'h034, 'h0FC, 'h400, 'h7FC, 'hFFC};
-  int unsigned reset_values [12];
+  int          rw_regs [5] = '{REG_CTRL, REG_QUOTA, REG_TOKEN, REG_DOMAIN, REG_DBG_INDEX};
+  int          ro_regs [7] = '{REG_ID, REG_STATUS, REG_USEFUL, REG_OCCUPANCY, REG_DBG_ENTRY, REG_DBG_TRIP, REG_DBG_COUNT};
+  int          unmapped [6] = '{'h040, 'h044, 'h0FC, 'h400, 'h7FC, 'hFFC};
+  int unsigned reset_values [16];
 
   fresh_start();
 
@@ -613,11 +613,16 @@ task test_regs();
   if (reset_values[0] !== ID_VALUE) err($sformatf("ID: expected 0x%08x, seen 0x%08x", ID_VALUE, reset_values[0]));
   figure($sformatf("regs reset ID=0x%08x CTRL=0x%08x QUOTA=0x%08x TOKEN=0x%08x DOMAIN=0x%08x", reset_values[0],
                    reset_values[1], reset_values[2], reset_values[3], reset_values[4]));
+  figure($sformatf("regs reset DBG_INDEX=0x%08x DBG_ENTRY=0x%08x DBG_TRIP=0x%08x DBG_COUNT=0x%08x", reset_values[12],
+                   reset_values[13], reset_values[14], reset_values[15]));
 
-  // RO registers ignore writes without error
+  // RO registers ignore writes without error, also the debug snapshot
+  apb_write(REG_DBG_INDEX, rnd(ENTRIES));
   foreach (ro_regs[i]) begin
     apb_write(ro_regs[i], rnd32(), 'hF);
     apb_write(ro_regs[i] | 2, rnd32(), rnd(16));
+    apb_read(REG_DBG_TRIP, 1'b1, data);
+    apb_read(REG_DBG_COUNT, 1'b1, data);
   end
   quiet_check();
 
@@ -790,6 +795,7 @@ function int quota_violations(string when);
   int unsigned quota = kx_model_reg_read(REG_QUOTA);
   int          q [2];
   int          over = 0;
+  if (obs_missing("quota_violations")) return 0;
   for (int t = 0; t < 2; t++) begin
     q[t] = ctrl[5 - t] ? ((quota >> (4 * t)) & 7) : 4;
     if (q[t] > 4) q[t] = 4;
@@ -854,8 +860,8 @@ endtask
 // --------------------------------------------------------------------------
 
 int mc_writes;
-int mc_evicted;
-int mc_flushed;
+int mc_idle_flushed;
+int mc_quota_flushed;
 int mc_alloc_meet;
 int mc_hit_meet;
 int mc_cmt_meet;
@@ -877,6 +883,7 @@ endfunction
 
 function int design_held(int t, int set);
   int n = 0;
+  if (obs_missing("design_held")) return 0;
   for (int w = 0; w < 4; w++) if (bus.obs_valid[4 * set + w] === 1'b1 && bus.obs_thread[4 * set + w] === 1'(t)) n++;
   return n;
 endfunction
@@ -914,7 +921,7 @@ endtask
 
 // Access phase, counting what the model takes away in the write cycle.
 // Flushes and overflows are off in these tests, so a valid entry that turns
-// invalid in that cycle was flushed or evicted by the write.
+// invalid in that cycle was flushed by the write.
 task mode_write_end(output int removed);
   bit          before_valid [ENTRIES];
   int          before_thread [ENTRIES];
@@ -934,8 +941,8 @@ task mode_write_end(output int removed);
     end
   end
   mc_writes++;
-  if ((old_ctrl & ~kx_model_reg_read(REG_CTRL) & 32'h30) != 0) mc_flushed += removed;
-  else mc_evicted += removed;
+  if ((old_ctrl & ~kx_model_reg_read(REG_CTRL) & 32'h30) != 0) mc_idle_flushed += removed;
+  else mc_quota_flushed += removed;
   if (removed == 0) return;
 
   // Meetings in the write cycle
@@ -964,9 +971,9 @@ task mode_write(int addr, int unsigned data, output int removed);
 endtask
 
 function void mode_figures();
-  figure($sformatf("mode writes=%0d evicted=%0d flushed=%0d write_cycle_allocations_in_evicted_sets=%0d",
-                   mc_writes, mc_evicted, mc_flushed, mc_alloc_meet));
-  figure($sformatf("mode write_cycle_hits_in_evicted_sets=%0d write_cycle_live_commits_in_evicted_sets=%0d",
+  figure($sformatf("mode writes=%0d quota_flushed=%0d idle_flushed=%0d write_cycle_allocations_in_flushed_sets=%0d",
+                   mc_writes, mc_quota_flushed, mc_idle_flushed, mc_alloc_meet));
+  figure($sformatf("mode write_cycle_hits_in_flushed_sets=%0d write_cycle_live_commits_in_flushed_sets=%0d",
                    mc_hit_meet, mc_cmt_meet));
 endfunction
 
@@ -1021,7 +1028,7 @@ task test_quota_lower();
   finish_test();
   void'(quota_violations("end"));
   mode_figures();
-  if (lowered == 0) err("corner not reached: no QUOTA write evicted a way");
+  if (lowered == 0) err("corner not reached: no QUOTA write flushed a thread");
 endtask
 
 // Thread 1 goes idle while it holds ways, and thread 0 then fills the sets
@@ -1079,7 +1086,7 @@ task test_idle_reach4();
                     hit_ftq[i], acc_obs[0].retire, acc_obs[0].live));
   end
   quiet_check();
-  for (int e = 0; e < ENTRIES; e++) begin
+  for (int e = 0; e < ENTRIES && !obs_missing("idle_reach4"); e++) begin
     int t;
     if (model_valid(e, t) && t == 1) err($sformatf("idle_reach4: model keeps entry %0d of idle thread 1", e));
     if (bus.obs_valid[e] === 1'b1 && bus.obs_thread[e] === 1'b1)
@@ -1104,17 +1111,17 @@ task test_idle_reach4();
   end
   void'(quota_violations("thread0_full"));
 
-  // Thread 1 back, so thread 0 drops to 2 ways per set
+  // Thread 1 back, so the quota of thread 0 drops to 2 and thread 0 is flushed
   mode_write(REG_CTRL, 32'h0000_003F, removed);
   figure($sformatf("idle_reach4 thread1_active removed=%0d", removed));
-  if (removed != 2 * $size(sets)) err($sformatf("idle_reach4: model evicted %0d entries on the active write, not %0d",
-                                                 removed, 2 * $size(sets)));
+  if (removed != 4 * $size(sets)) err($sformatf("idle_reach4: model flushed %0d entries on the active write, not %0d",
+                                                 removed, 4 * $size(sets)));
   quiet_check();
   void'(quota_violations("thread1_active"));
 endtask
 
 // Directed placements of a write completing with commits and predictions
-// that meet the evicted ways. Scenario 0 lowers thread 0 from 4 to 2 ways by
+// that meet the flushed ways. Scenario 0 lowers thread 0 from 4 to 2 ways by
 // setting thread 1 active, scenario 1 lowers QUOTA.Q1 to 1, scenario 2 sets
 // thread 1 idle and scenario 3 drops QUOTA.Q0 to 0.
 task same_cycle_case(int scenario, int held, int hit_way, int cmt_way);
@@ -1198,7 +1205,7 @@ task same_cycle_case(int scenario, int held, int hit_way, int cmt_way);
                    scenario, held, hit_way, cmt_way, acc_obs[1].alloc, acc_obs[1].alloc_entry, removed,
                    rsp_pipe[2'(now + 1)].hit));
 
-  // The write-cycle prediction commits after the eviction
+  // The write-cycle prediction commits after the flush
   idle(3);
   s_lane(0, owner[hit_way], ftq_req, 1'b0, make_pc(way_blk[hit_way], 4), 1'b1, 1'b1, 1'b1);
   step();
@@ -1216,7 +1223,7 @@ task test_mode_same_cycle();
     end
   figure($sformatf("mode_same_cycle directed %0d writes", mc_writes));
   if (mc_alloc_meet == 0 || mc_hit_meet == 0 || mc_cmt_meet == 0)
-    err("corner not reached in the directed cases: no write cycle with an allocation, a hit and a live commit in an evicted set");
+    err("corner not reached in the directed cases: no write cycle with an allocation, a hit and a live commit in a flushed set");
 
   // Random phase, each lowering write undone by the next one
   mc_alloc_meet = 0;
@@ -1246,5 +1253,218 @@ task test_mode_same_cycle();
   finish_test();
   mode_figures();
   if (mc_alloc_meet == 0 || mc_hit_meet == 0)
-    err("corner not reached in the random phase: no write cycle with an allocation or a hit in an evicted set");
+    err("corner not reached in the random phase: no write cycle with an allocation or a hit in a flushed set");
+endtask
+
+// --------------------------------------------------------------------------
+// Quota drop as a thread flush
+// --------------------------------------------------------------------------
+
+// One branch alone in its block: predict, redirect on a wrong final
+// direction, commit
+task s_branch(int t, longint unsigned pc, bit taken, bit main_dir);
+  int      ftq;
+  kx_rsp_t r;
+  s_fetch(t, pc >> 4, 2'b01, {4'h0, 4'(pc)}, {1'b0, main_dir}, ftq);
+  idle(2);
+  r = last_rsp[t][pos_of_ftq(ftq)];
+  if ((r.override_[0] ? r.loop_dir[0] : main_dir) != taken) s_redirect(t, ftq, 1'b0, 1'b1, taken);
+  s_lane(0, t, ftq, 1'b0, pc, taken, 1'b1, main_dir);
+  step();
+endtask
+
+task s_loop(int t, longint unsigned pc, int trip);
+  for (int i = 0; i < trip; i++) s_branch(t, pc, 1'b1, 1'b1);
+  s_branch(t, pc, 1'b0, 1'b1);
+endtask
+
+function int model_age(int e);
+  int v, t, d, tg, tr, cf, ag, g, sp, cm;
+  kx_model_get_entry(e, v, t, d, tg, tr, cf, ag, g, sp, cm);
+  return ag;
+endfunction
+
+// Thread 0 holds three ways of a set: alone with CTRL lowering its quota
+// from 4 to 2, or beside thread 1 with QUOTA lowering Q0 from 2 to 1. A live
+// commit on way 0 and an allocating commit of a fresh tag are accepted
+// rec_lag and new_lag cycles before the write completes, a prediction on
+// way 1 in the write cycle, and with rewind a walk of 60 records of thread 0
+// runs across the write.
+task quota_flush_case(bit by_quota, int rec_lag, int new_lag, bit rewind);
+  kx_obs_t         o;
+  longint unsigned way_blk [4];
+  longint unsigned new_blk;
+  longint unsigned fill_blk;
+  int              set = rnd(SETS);
+  int              rec_ftq;
+  int              new_ftq;
+  int              req_ftq;
+  int              fill_first;
+  int              removed;
+  bit              req_taken;
+  longint unsigned new_pc;
+
+  fresh_start();
+  apb_write(REG_TOKEN, 32'h0000_010F);
+  if (!by_quota) apb_write(REG_CTRL, 32'h0000_001F);
+  distinct_ways(set, 4, way_blk);
+  new_blk = by_quota ? blk_off_set(set) : way_blk[3];
+  new_pc  = make_pc(new_blk, 4);
+  fill_blk = blk_off_set(set);
+  while (set_of(make_pc(fill_blk, 4)) == set_of(new_pc)) fill_blk = blk_off_set(set);
+  s_alloc(0, make_pc(way_blk[0], 4), o);
+  expect_alloc(o, "quota_flush way 0");
+  s_alloc(0, make_pc(way_blk[1], 4), o);
+  expect_alloc(o, "quota_flush way 1");
+  s_alloc(by_quota ? 1 : 0, make_pc(way_blk[2], 4), o);
+  expect_alloc(o, "quota_flush way 2");
+  if (rewind) begin
+    s_alloc(0, make_pc(fill_blk, 4), o);
+    expect_alloc(o, "quota_flush fill entry");
+  end
+
+  // In flight: a record on way 0, the newcomer, and the walk's records
+  s_fetch(0, way_blk[0], 2'b01, 8'h04, 2'b00, rec_ftq);
+  s_fetch(0, new_blk, 2'b01, 8'h04, 2'b00, new_ftq);
+  if (rewind) s_fill(0, fill_blk, 30, fill_first);
+  idle(3);
+  if (rewind) begin
+    s_redirect(0, new_ftq, 1'b1, 1'b0, 1'b0);
+    step();
+    step();
+  end
+
+  // Write cycle minus one, then the write cycle
+  if (rec_lag == 1) s_lane(0, 0, rec_ftq, 1'b0, make_pc(way_blk[0], 4), 1'b1, 1'b1, 1'b0);
+  if (new_lag == 1) s_lane(1, 0, new_ftq, 1'b0, new_pc, 1'b1, 1'b1, 1'b0);
+  mode_write_begin(by_quota ? REG_QUOTA : REG_CTRL, by_quota ? quota_word(1, 2) : 32'h0000_003F);
+  if (rec_lag == 0) s_lane(0, 0, rec_ftq, 1'b0, make_pc(way_blk[0], 4), 1'b1, 1'b1, 1'b0);
+  if (new_lag == 0) s_lane(rec_lag == 0 ? 1 : 0, 0, new_ftq, 1'b0, new_pc, 1'b1, 1'b1, 1'b0);
+  req_ftq           = ftq_of_pos(s_pos[0]);
+  cy.req_valid      = 1'b1;
+  cy.req_thread     = 1'b0;
+  cy.req_ftq        = req_ftq;
+  cy.req_blk        = way_blk[1];
+  cy.req_slot_valid = 2'b01;
+  cy.req_slot_off   = 8'h04;
+  cy.req_main_dir   = 2'b00;
+  cy.req_main_conf  = 4'(rnd(16));
+  mode_write_end(removed);
+  req_taken = acc_req;
+  if (acc_req) s_pos[0] = (s_pos[0] + 1) % LOG_DEPTH;
+  if (!rewind && !acc_req) err("quota_flush: the prediction of the write cycle was not accepted");
+  figure($sformatf("quota_flush by=%s rec_lag=%0d new_lag=%0d rewind=%0d removed=%0d prediction=%0d",
+                   by_quota ? "QUOTA" : "CTRL", rec_lag, new_lag, rewind, removed, req_taken));
+  if (removed == 0) err("quota_flush: the model flushed nothing on the write");
+  wait_ready();
+  quiet_check();
+
+  // The write-cycle prediction commits after the flush, then thread 0
+  // allocates again within its new quota
+  if (req_taken) begin
+    idle(2);
+    s_lane(0, 0, req_ftq, 1'b0, make_pc(way_blk[1], 4), 1'b1, 1'b1, 1'b1);
+    step();
+  end
+  s_touch(0, way_blk[0], 1);
+  s_alloc(0, make_pc(way_blk[1], 4), o);
+  s_alloc(0, make_pc(way_blk[3], 4), o);
+  quiet_check();
+  void'(quota_violations($sformatf("by_%s_lag%0d%0d_rewind%0d", by_quota ? "quota" : "ctrl", rec_lag, new_lag, rewind)));
+endtask
+
+// Thread 0 alone holds one set with ages 1, 2, 2, 3, way 1 at full
+// confidence. In the write cycle lane 0 commits the overriding exit of way 1,
+// which raises its age, and the CTRL write that sets thread 1 active
+// completes. The write flushes thread 0 whatever the ages.
+task quota_flush_ages();
+  kx_obs_t         o;
+  longint unsigned way_blk [4];
+  longint unsigned newcomer;
+  int              set = rnd(SETS);
+  int              exit_ftq;
+  int              hit_ftq;
+  int              removed;
+  int              ages [4];
+  kx_rsp_t         r;
+
+  fresh_start();
+  apb_write(REG_TOKEN, 32'h0000_010F);
+  apb_write(REG_CTRL, 32'h0000_001F);
+  distinct_ways(set, 4, way_blk);
+  newcomer = blk_in_set(set);
+  for (int w = 0; w < 4; w++) if (tag_of(make_pc(newcomer, 4)) == tag_of(make_pc(way_blk[w], 4))) begin
+    newcomer = blk_in_set(set);
+    w = -1;
+  end
+
+  // Ages 3 3 3 3, then 2 2 2 2
+  s_alloc(0, make_pc(way_blk[0], 4), o);
+  set_domains(5, 0);
+  s_alloc(0, make_pc(way_blk[1], 4), o);
+  s_alloc(0, make_pc(way_blk[2], 4), o);
+  set_domains(6, 0);
+  s_alloc(0, make_pc(way_blk[3], 4), o);
+  set_domains(0, 0);
+  s_alloc(0, make_pc(newcomer, 4), o);
+
+  // Ways 1 and 2 again at age 3, way 1 trained to trip 4 and conf 7
+  s_flush(1, 0, 5);
+  step();
+  s_alloc(0, make_pc(way_blk[1], 4), o);
+  s_alloc(0, make_pc(way_blk[2], 4), o);
+  for (int i = 0; i < 8; i++) s_loop(0, make_pc(way_blk[1], 4), 4);
+
+  // 1 2 2 1, then way 3 again at age 3
+  s_alloc(0, make_pc(newcomer, 4), o);
+  s_flush(1, 0, 6);
+  step();
+  s_alloc(0, make_pc(way_blk[3], 4), o);
+  for (int w = 0; w < 4; w++) ages[w] = model_age(4 * set + w);
+  if (ages[0] != 1 || ages[1] != 2 || ages[2] != 2 || ages[3] != 3)
+    err($sformatf("quota_flush ages setup: model ages %0d %0d %0d %0d, not 1 2 2 3", ages[0], ages[1], ages[2], ages[3]));
+  quiet_check();
+
+  // Four taken iterations, then the exit, which overrides a taken main
+  for (int i = 0; i < 4; i++) s_branch(0, make_pc(way_blk[1], 4), 1'b1, 1'b1);
+  s_fetch(0, way_blk[1], 2'b01, 8'h04, 2'b01, exit_ftq);
+  idle(2);
+  r = last_rsp[0][pos_of_ftq(exit_ftq)];
+  if (r.override_[0] !== 1'b1 || r.loop_dir[0] !== 1'b0)
+    err($sformatf("quota_flush ages: model exit prediction override %b loop_dir %b, not 1 and 0", r.override_[0],
+                  r.loop_dir[0]));
+
+  // Write cycle: prediction on way 2, the exit commit, the write
+  mode_write_begin(REG_CTRL, 32'h0000_003F);
+  hit_ftq           = ftq_of_pos(s_pos[0]);
+  cy.req_valid      = 1'b1;
+  cy.req_thread     = 1'b0;
+  cy.req_ftq        = hit_ftq;
+  cy.req_blk        = way_blk[2];
+  cy.req_slot_valid = 2'b01;
+  cy.req_slot_off   = 8'h04;
+  cy.req_main_dir   = 2'b00;
+  cy.req_main_conf  = 4'(rnd(16));
+  s_lane(0, 0, exit_ftq, 1'b0, make_pc(way_blk[1], 4), 1'b0, 1'b1, 1'b1);
+  mode_write_end(removed);
+  if (acc_req) s_pos[0] = (s_pos[0] + 1) % LOG_DEPTH;
+  else err("quota_flush ages: the prediction of the write cycle was not accepted");
+  if (acc_obs[0].live == 0) err("quota_flush ages: model did not retire the exit as live");
+  figure($sformatf("quota_flush ages set=%0d removed=%0d", set, removed));
+  if (removed != 4) err($sformatf("quota_flush ages: model removed %0d ways on the write, not 4", removed));
+  quiet_check();
+  idle(2);
+  s_lane(0, 0, hit_ftq, 1'b0, make_pc(way_blk[2], 4), 1'b0, 1'b1, 1'b0);
+  step();
+  quiet_check();
+  void'(quota_violations("ages"));
+endtask
+
+task test_quota_flush();
+  int lags [3][2] = '{'{0, 0}, '{1, 1}, '{1, 0}};
+  for (int by_quota = 0; by_quota < 2; by_quota++)
+    for (int rewind = 0; rewind < 2; rewind++)
+      foreach (lags[i]) quota_flush_case(1'(by_quota), lags[i][0], lags[i][1], 1'(rewind));
+  quota_flush_ages();
+  debug_all();
 endtask

@@ -4,12 +4,48 @@
 
 TB_ROOT    := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 TB_MK      := $(abspath $(lastword $(MAKEFILE_LIST)))
-TB_BUILD   := $(TB_ROOT)/build/tb
+TB_JOBS    ?= 2
+TB_TIMEOUT ?= 900
+
+# --------------------------------------------------------------------------
+# Build options
+# --------------------------------------------------------------------------
+
+# TB_SIZE=small builds the bench and the model at 2 sets, 8 FTQ entries and
+# 16-record logs of 8 banks, the size of the layout netlist. TB_PORTS_ONLY=1
+# reads no net inside the DUT, so a flattened netlist can stand in for it,
+# and TB_DUT_PARAMS=0 then drops the parameter overrides that a netlist does
+# not have. TB_DEBUG_REGS=0 runs against RTL without the debug registers.
+TB_SIZE       ?= full
+TB_PORTS_ONLY ?= 0
+TB_DUT_PARAMS ?= 1
+TB_DEBUG_REGS ?= 1
+TB_DUT_SRCS   ?= -f rtl/kx.f -f rtl/kx_chk.f
+
+ifeq ($(TB_SIZE),small)
+TB_SETS      ?= 2
+TB_FTQ_DEPTH ?= 8
+TB_LOG_DEPTH ?= 16
+TB_LOG_BANKS ?= 8
+else
+TB_SETS      ?= 64
+TB_FTQ_DEPTH ?= 48
+TB_LOG_DEPTH ?= 96
+TB_LOG_BANKS ?= 8
+endif
+
+TB_DEFINES := +define+KX_TB_SETS=$(TB_SETS) +define+KX_TB_FTQ_DEPTH=$(TB_FTQ_DEPTH) \
+              +define+KX_TB_LOG_DEPTH=$(TB_LOG_DEPTH) +define+KX_TB_LOG_BANKS=$(TB_LOG_BANKS) \
+              $(if $(filter 1,$(TB_PORTS_ONLY)),+define+KX_TB_PORTS_ONLY) \
+              $(if $(filter 0,$(TB_DUT_PARAMS)),+define+KX_TB_NO_DUT_PARAMS)
+TB_PLUSARGS := $(if $(filter 0,$(TB_DEBUG_REGS)),+no_debug_regs)
+
+# Each option set builds in its own folder
+TB_NAME    ?= tb$(if $(filter small,$(TB_SIZE)),_small)$(if $(filter 1,$(TB_PORTS_ONLY)),_ports)
+TB_BUILD   := $(TB_ROOT)/build/$(TB_NAME)
 TB_OBJ     := $(TB_BUILD)/obj
 TB_BIN     := $(TB_OBJ)/kx_tb
 TB_RUN     := $(TB_BUILD)/run
-TB_JOBS    ?= 8
-TB_TIMEOUT ?= 900
 
 VERILATOR  ?= verilator
 TB_CC      ?= gcc
@@ -32,7 +68,12 @@ TB_TESTS := random__1 random__2 random__3 random__4 random__5 \
             flush_random__4 flush_alloc__1 flush_realloc__1 domain_write__1 \
             tokens__1 regs__1 fairness__1 fairness__2 quota_drop__1 \
             quota_lower__1 quota_lower__2 quota_lower__3 idle_reach4__1 \
-            mode_same_cycle__1 random__1__mc random__2__mc random__3__mc
+            mode_same_cycle__1 random__1__mc random__2__mc random__3__mc \
+            redirect_wrap__1 redirect_wrap__2 quota_flush__1 quota_flush__2 \
+            reset_first_cycle__1 debug_read__1 debug_read__2 debug_bound__1
+
+# Runs of the reduced-size and ports-only options
+TB_TESTS_OPTION := random__1 random__2
 
 TB_RESULTS := $(addprefix $(TB_RUN)/,$(addsuffix .result,$(TB_TESTS)))
 
@@ -44,7 +85,7 @@ TB_RESULTS := $(addprefix $(TB_RUN)/,$(addsuffix .result,$(TB_TESTS)))
 # stopping the simulation build, because those are enforced by the lint target.
 TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) -Wno-fatal \
              --x-initial unique --x-assign unique \
-             -Irtl -Idv/tb --top-module tb_top
+             -Irtl -Idv/tb --top-module tb_top $(TB_DEFINES)
 
 TB_SRCS := $(TB_ROOT)/dv/tb/kx_tb_pkg.sv $(TB_ROOT)/dv/tb/kx_bench.svh \
            $(TB_ROOT)/dv/tb/kx_tests.svh $(TB_ROOT)/dv/tb/kx_tests_iso.svh \
@@ -56,7 +97,7 @@ TB_RTL  := $(wildcard $(TB_ROOT)/rtl/*.v $(TB_ROOT)/rtl/*.vh $(TB_ROOT)/rtl/chk/
 TB_MODEL_OBJS := $(patsubst %.c,$(TB_BUILD)/model/%.o,$(notdir $(KX_MODEL_SRCS)))
 TB_MODEL_LIB  := $(TB_BUILD)/model/libkxmodel.a
 
-.PHONY: test tb-build tb-results
+.PHONY: test test-small test-ports test-small-ports tb-build tb-results
 
 test:
 	@rm -rf $(TB_RUN)
@@ -69,6 +110,15 @@ test:
 	 fail=$$(grep -c '^FAIL ' $(TB_BUILD)/results.txt); \
 	 echo "$$pass passed, $$fail failed"; \
 	 test $$fail -eq 0
+
+test-small:
+	@$(MAKE) --no-print-directory -f $(TB_MK) test TB_SIZE=small TB_TESTS="$(TB_TESTS_OPTION)"
+
+test-ports:
+	@$(MAKE) --no-print-directory -f $(TB_MK) test TB_PORTS_ONLY=1 TB_TESTS="$(TB_TESTS_OPTION)"
+
+test-small-ports:
+	@$(MAKE) --no-print-directory -f $(TB_MK) test TB_SIZE=small TB_PORTS_ONLY=1 TB_TESTS="$(TB_TESTS_OPTION)"
 
 tb-build: $(TB_BIN)
 
@@ -84,7 +134,7 @@ $(TB_MODEL_LIB): $(TB_MODEL_OBJS)
 
 $(TB_BIN): $(TB_SRCS) $(TB_RTL) $(TB_MODEL_LIB)
 	@mkdir -p $(TB_BUILD)
-	cd $(TB_ROOT) && $(VERILATOR) $(TB_VFLAGS) -f rtl/kx.f -f rtl/kx_chk.f \
+	cd $(TB_ROOT) && $(VERILATOR) $(TB_VFLAGS) $(TB_DUT_SRCS) \
 	    dv/tb/kx_tb_pkg.sv dv/tb/tb_top.sv -LDFLAGS $(TB_MODEL_LIB) \
 	    --Mdir $(TB_OBJ) -o kx_tb > $(TB_BUILD)/build.log 2>&1 || \
 	    { grep -m 20 '%Error' $(TB_BUILD)/build.log; echo "testbench build failed, see $(TB_BUILD)/build.log"; exit 1; }
@@ -101,7 +151,7 @@ $(TB_RUN)/%.result: $(TB_BIN)
 	 extra=$(if $(filter mc,$(word 3,$(subst __, ,$*))),+mode_changes); \
 	 label=$$name$(if $(filter mc,$(word 3,$(subst __, ,$*))),_mc); \
 	 log=$(TB_RUN)/$*.log; \
-	 timeout $(TB_TIMEOUT) $(TB_BIN) +test=$$name +seed=$$seed $$extra +verilator+seed+$$seed \
+	 timeout $(TB_TIMEOUT) $(TB_BIN) +test=$$name +seed=$$seed $$extra $(TB_PLUSARGS) +verilator+seed+$$seed \
 	     +verilator+rand+reset+2 +verilator+error+limit+100 > $$log 2>&1; rc=$$?; \
 	 line=$$(grep -E '^(PASS|FAIL) ' $$log | head -1); \
 	 simerr=$$(grep -m 1 -E '^(\[[0-9]+\] )?%Error' $$log); \

@@ -9,12 +9,16 @@
 interface kx_bus (
   input logic clk
 );
+  localparam int PW = kx_tb_pkg::PTR_W;
+  localparam int EW = kx_tb_pkg::ENTRY_W;
+  localparam int N  = kx_tb_pkg::ENTRIES;
+
   logic          rst_n;
 
   logic          s_req_valid;
   logic          s_req_ready;
   logic          s_req_thread;
-  logic [6:0]    s_req_ftq;
+  logic [PW-1:0] s_req_ftq;
   logic [33:0]   s_req_pc;
   logic [1:0]    s_req_slot_valid;
   logic [7:0]    s_req_slot_off;
@@ -23,14 +27,14 @@ interface kx_bus (
 
   logic          m_rsp_valid;
   logic          m_rsp_thread;
-  logic [6:0]    m_rsp_ftq;
+  logic [PW-1:0] m_rsp_ftq;
   logic [1:0]    m_rsp_hit;
   logic [1:0]    m_rsp_override;
   logic [1:0]    m_rsp_loop_dir;
 
   logic [1:0]    s_cmt_valid;
   logic [1:0]    s_cmt_thread;
-  logic [13:0]   s_cmt_ftq;
+  logic [2*PW-1:0] s_cmt_ftq;
   logic [1:0]    s_cmt_slot;
   logic [75:0]   s_cmt_pc;
   logic [1:0]    s_cmt_taken;
@@ -39,7 +43,7 @@ interface kx_bus (
 
   logic          s_rdr_valid;
   logic          s_rdr_thread;
-  logic [6:0]    s_rdr_ftq;
+  logic [PW-1:0] s_rdr_ftq;
   logic          s_rdr_slot;
   logic          s_rdr_mispredict;
   logic          s_rdr_taken;
@@ -64,22 +68,22 @@ interface kx_bus (
   logic [1:0]    obs_cmt_retire;
   logic [1:0]    obs_cmt_orphan;
   logic [1:0]    obs_cmt_live;
-  logic [15:0]   obs_cmt_entry;
+  logic [2*EW-1:0] obs_cmt_entry;
   logic [27:0]   obs_cmt_count;
   logic [1:0]    obs_cmt_inval;
   logic [1:0]    obs_cmt_attempt;
   logic [1:0]    obs_cmt_alloc;
-  logic [15:0]   obs_cmt_alloc_entry;
-  logic [255:0]  obs_valid;
-  logic [255:0]  obs_thread;
-  logic [1023:0] obs_domain;
-  logic [3071:0] obs_tag;
-  logic [3583:0] obs_trip;
-  logic [767:0]  obs_conf;
-  logic [767:0]  obs_age;
-  logic [255:0]  obs_gen;
-  logic [3583:0] obs_spec;
-  logic [3583:0] obs_commit;
+  logic [2*EW-1:0] obs_cmt_alloc_entry;
+  logic [N-1:0]    obs_valid;
+  logic [N-1:0]    obs_thread;
+  logic [4*N-1:0]  obs_domain;
+  logic [12*N-1:0] obs_tag;
+  logic [14*N-1:0] obs_trip;
+  logic [3*N-1:0]  obs_conf;
+  logic [3*N-1:0]  obs_age;
+  logic [N-1:0]    obs_gen;
+  logic [14*N-1:0] obs_spec;
+  logic [14*N-1:0] obs_commit;
   logic          obs_busy;
 endinterface
 
@@ -87,27 +91,33 @@ endinterface
 // Observation tap, bound into kx_top
 // --------------------------------------------------------------------------
 
-module kx_obs_tap (
+// The ports-only build reads no net inside the DUT, so that a flattened
+// netlist can stand in for it.
+`ifndef KX_TB_PORTS_ONLY
+module kx_obs_tap #(
+  parameter int EW = kx_tb_pkg::ENTRY_W,
+  parameter int N  = kx_tb_pkg::ENTRIES
+) (
   input logic [1:0]    obs_cmt_valid,
   input logic [1:0]    obs_cmt_retire,
   input logic [1:0]    obs_cmt_orphan,
   input logic [1:0]    obs_cmt_live,
-  input logic [15:0]   obs_cmt_entry,
+  input logic [2*EW-1:0] obs_cmt_entry,
   input logic [27:0]   obs_cmt_count,
   input logic [1:0]    obs_cmt_inval,
   input logic [1:0]    obs_cmt_attempt,
   input logic [1:0]    obs_cmt_alloc,
-  input logic [15:0]   obs_cmt_alloc_entry,
-  input logic [255:0]  obs_valid,
-  input logic [255:0]  obs_thread,
-  input logic [1023:0] obs_domain,
-  input logic [3071:0] obs_tag,
-  input logic [3583:0] obs_trip,
-  input logic [767:0]  obs_conf,
-  input logic [767:0]  obs_age,
-  input logic [255:0]  obs_gen,
-  input logic [3583:0] obs_spec,
-  input logic [3583:0] obs_commit,
+  input logic [2*EW-1:0] obs_cmt_alloc_entry,
+  input logic [N-1:0]    obs_valid,
+  input logic [N-1:0]    obs_thread,
+  input logic [4*N-1:0]  obs_domain,
+  input logic [12*N-1:0] obs_tag,
+  input logic [14*N-1:0] obs_trip,
+  input logic [3*N-1:0]  obs_conf,
+  input logic [3*N-1:0]  obs_age,
+  input logic [N-1:0]    obs_gen,
+  input logic [14*N-1:0] obs_spec,
+  input logic [14*N-1:0] obs_commit,
   input logic          obs_busy
 );
 endmodule
@@ -135,6 +145,7 @@ bind kx_top kx_obs_tap u_obs_tap (
   .obs_commit          (obs_commit),
   .obs_busy            (obs_busy)
 );
+`endif
 
 // --------------------------------------------------------------------------
 // Harness
@@ -148,7 +159,16 @@ module tb_top;
 
   kx_bus bus (.clk(clk));
 
+`ifdef KX_TB_NO_DUT_PARAMS
   kx_top u_dut (
+`else
+  kx_top #(
+    .SETS      (SETS),
+    .FTQ_DEPTH (FTQ_DEPTH),
+    .LOG_DEPTH (LOG_DEPTH),
+    .LOG_BANKS (LOG_BANKS)
+  ) u_dut (
+`endif
     .clk                 (clk),
     .rst_n               (bus.rst_n),
     .s_req_valid         (bus.s_req_valid),
@@ -197,6 +217,7 @@ module tb_top;
   );
 
   // Observation nets
+`ifndef KX_TB_PORTS_ONLY
   assign bus.obs_cmt_valid       = u_dut.u_obs_tap.obs_cmt_valid;
   assign bus.obs_cmt_retire      = u_dut.u_obs_tap.obs_cmt_retire;
   assign bus.obs_cmt_orphan      = u_dut.u_obs_tap.obs_cmt_orphan;
@@ -218,6 +239,7 @@ module tb_top;
   assign bus.obs_spec            = u_dut.u_obs_tap.obs_spec;
   assign bus.obs_commit          = u_dut.u_obs_tap.obs_commit;
   assign bus.obs_busy            = u_dut.u_obs_tap.obs_busy;
+`endif
 
   // Cycle watchdog
   longint cycle     = 0;
