@@ -593,6 +593,7 @@ class kx_bench;
     dbg    = is_debug_read(apb_op) && debug_regs;
     if (!debug_regs && in_debug_range(apb_op.addr)) begin
       // Register map without the debug registers: outcome not checked
+      hold_may = is_debug_read(apb_op) && waited >= DBG_WAIT;
       apb_done = bus.s_apb_pready === 1'b1;
     end else if (dbg) begin
       ready_due = dbg_snap_cycle >= 0;
