@@ -153,7 +153,7 @@ Test                      Purpose
                           through traffic; invalid entries of both generations
 ``debug_bound``           A read of ``DBG_ENTRY`` inside a commit stream that
                           fills lane 1 every cycle while prediction runs: ready
-                          held low past ``DBG_WAIT`` and completion within 2
+                          held low past ``DBG_WAIT`` and completion within 3
                           cycles of the last lane 1 commit or request
 ``workload``              Loop kernels run on Spike, replayed as commits, with
                           the accuracy figures of the requirements

@@ -878,8 +878,10 @@ endtask
 // Thread 0 predicts a block of two records every cycle, and every block
 // commits three cycles after it, slot 1 on lane 1. The read of DBG_ENTRY
 // starts inside the stream, so its snapshot can be taken only once ready has
-// been held low for DBG_WAIT and the blocks in flight have committed. In
-// round 1 every other request is a miss of thread 1.
+// been held low for DBG_WAIT and the blocks in flight have committed. The
+// snapshot then falls two cycles after the last lane 1 commit or request,
+// and the read completes one cycle later. In round 1 every other request is
+// a miss of thread 1.
 task test_debug_bound();
   kx_obs_t         o;
   longint unsigned blk = fresh_blk();
@@ -924,27 +926,27 @@ task test_debug_bound();
         read_start = now + 1;
       end
       step();
+      done = dbg_reads > reads_before;
       if (acc_req) begin
         if (!t) begin
           q_ftq.push_back(acc_req_ftq);
           q_acc.push_back(now - 1);
         end
         s_pos[t] = (s_pos[t] + 1) % LOG_DEPTH;
-        last_req = now - 1;
+        if (!done) last_req = now - 1;
       end
-      done = dbg_reads > reads_before;
     end
 
     if (!done) err($sformatf("debug_bound round %0d: the read of DBG_ENTRY did not complete", round));
     else begin
       longint idle_from = last_l1 > last_req ? last_l1 : last_req;
-      figure($sformatf("debug_bound round %0d access_cycles=%0d last_lane1_commit=+%0d completion=+%0d bound=+%0d",
-                       round, dbg_last_wait + 1, last_l1 - read_start, dbg_last_done - read_start,
-                       idle_from + 2 - read_start));
+      figure($sformatf({"debug_bound round %0d access_cycles=%0d last_lane1_commit=+%0d last_request=+%0d ",
+                        "completion=+%0d bound=+%0d"}, round, dbg_last_wait + 1, last_l1 - read_start,
+                       last_req - read_start, dbg_last_done - read_start, idle_from + 3 - read_start));
       if (dbg_last_wait <= DBG_WAIT)
         err($sformatf("debug_bound round %0d: the read waited %0d cycles, so ready was never held", round, dbg_last_wait));
-      if (dbg_last_done > idle_from + 2)
-        err($sformatf("debug_bound round %0d: the read completed %0d cycles after lane 1 and requests went idle, bound 2",
+      if (dbg_last_done > idle_from + 3)
+        err($sformatf("debug_bound round %0d: the read completed %0d cycles after lane 1 and requests went idle, bound 3",
                       round, dbg_last_done - idle_from));
     end
 
