@@ -605,6 +605,10 @@ task test_regs();
 
   fresh_start();
 
+  // Snapshot registers before the first read of DBG_ENTRY
+  apb_read(REG_DBG_TRIP, 1'b1, data);
+  apb_read(REG_DBG_COUNT, 1'b1, data);
+
   // Reset values and ID
   for (int a = 0; a <= REG_LAST; a += 4) begin
     apb_read(a, 1'b1, data);
