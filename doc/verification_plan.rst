@@ -143,7 +143,140 @@ Checker               Properties
 ``kx_regs_chk``       APB4 protocol
 ====================  ==========================================================
 
-6 Limits
+6 Workloads
+===========
+
+6.1 Kernels
+-----------
+
+The workloads are loop kernels in C and RISC-V assembly, listed below. Each
+is built with ``riscv64-unknown-elf-gcc -O2`` for rv64gc, run on Spike with
+``--log-commits``, and turned into a stream of conditional branches by
+``dv/workload/kx_stream.py``. A trip is given as the number of executions
+in the loop direction before the exit, which is the trip that an entry
+learns.
+
+================  ==========================================================
+Kernel            Loops
+================  ==========================================================
+``loop_trips``    Counted loops with trips of 2, 4, 8, 15, 99 and 999, each
+                  inside a loop of visits
+``loop_long``     A counted loop with a trip of 15,999
+``loop_limit``    Counted loops with trips of 16,383, the largest count, and
+                  16,384, which overflows it
+``loop_nest``     Filter, matrix product and forward solve, whose inner trip
+                  grows with the row, and their set-up loops. One backward
+                  branch of the filter leaves its loop when taken.
+``loop_break``    Row scan with a break, table search with an early return,
+                  a sum that breaks on a budget in one pass of four
+================  ==========================================================
+
+6.2 Loop sites, entries and exits
+---------------------------------
+
+A loop site is a backward conditional branch. Its loop direction is the
+direction that it takes more often over the whole stream, or taken on a tie,
+and an exit is an execution in the other direction. A loop-exit
+misprediction is an exit whose final direction differs from its outcome.
+
+An entry into the loop of a site begins at its first execution, and again at
+the next execution after the loop was left. The loop is left at an exit, at
+a return from the function that holds the site, and at an execution, in the
+same function, of an enclosing backward branch (target below the site's
+target and PC above the site). The last two cases are the early breaks and
+returns, which leave through a forward branch. They end an entry but are not
+exits, because the loop predictor never predicts the forward branch that
+takes them. Back edges that share one target belong to one loop and do not
+end each other's entries. Calls and returns are recognised by the link
+register (``x1`` or ``x5``).
+
+6.3 Length rule
+---------------
+
+An entry with a constant trip overrides only after nine exits: the
+mispredicted exit that allocates it, the exit that sets its trip, and seven
+identical trips to full confidence. To keep that training cost within a
+tenth of a site's exits, every loop site of every kernel is entered at least
+100 times. A site whose longest trip exceeds 1,000 needs only 30 entries,
+because at 100 entries such a kernel would grow past a million branches per
+site. The pass loop that repeats the work of a kernel is entered once and is
+the one site exempt from the rule. ``kx_stream.py`` checks the rule on every
+stream and fails the kernel when a site breaks it.
+
+Warm-up is the first 10% of each kernel's branches. Those branches are
+replayed and compared but not counted in the figures.
+
+6.4 Replay
+----------
+
+The stream is replayed on thread 0 through the top-level testbench, with
+gshare (4,096 counters, 10 history bits) as the main predictor. gshare is
+trained in program order, so its predictions do not depend on the replay's
+timing. A block holds one or two branches of one 32-byte region and ends at
+a taken branch. Blocks are fetched in 95% of the cycles, up to 48 in flight,
+and commit 2 to 14 cycles after their response, two lanes in 80% of the
+cycles. A mispredicted block is redirected 1 to 7 cycles after its response,
+and until then fetch continues on the wrong path, from where the branch went
+after it last took the other direction.
+
+Every response, every commit result and the entry state at quiet points
+(every 25,000 cycles) are compared with the reference model, so the replay
+passes only when the design matched the model on the whole stream. The
+figures are counted from the responses in commit order. gshare alone is
+counted straight from the stream, because it never sees the loop predictor.
+
+6.5 Miss causes
+---------------
+
+Each missed exit after warm-up is given one cause, taken from the state that
+its prediction saw. The count of an exit is the number of executions in the
+loop direction since the site's previous exit, which is the count that its
+entry learns, also across an early break. The causes are listed below, and
+the replay fails when their sum differs from the missed exits.
+
+==================  ==========================================================
+Cause               State at the prediction
+==================  ==========================================================
+``no_entry``        No entry, and the site has had none and no attempt of it
+                    was refused
+``replaced``        No entry, because another site's allocation took it
+``overflow``        No entry, because a taken commit at count 16,383
+                    invalidated it
+``no_token``        No entry, and the last attempt found the bucket empty
+``no_candidate``    No entry, and the last attempt only aged the candidates
+``training``        Hit with confidence below 7, and the exit's count equals
+                    the site's previous count
+``trip_changed``    Hit with confidence below 7, and the exit's count differs
+                    from the site's previous count
+``gated_useful``    Confidence 7 and no override, usefulness counter negative
+``gated_conf``      Confidence 7 and no override, main confidence at or above
+                    ``CONF_LIMIT``
+``gated_enable``    Confidence 7 and no override, ``OVR_EN`` clear
+``wrong_dir``       Override in the wrong direction
+==================  ==========================================================
+
+The replay prints one ``SITE`` line per loop site with its loop direction,
+trips, entries, exits, the exit mispredictions of gshare alone and with the
+loop predictor, and the count of each cause, all after warm-up. A site is
+constant when every entry ends at its own exit with one trip. Its
+``settled`` count holds the missed exits after the site's tenth exit, and
+for a constant site any settled miss is a finding against the design or the
+specification. The ``FIGURE`` lines give the totals per kernel, and
+``kx_totals.awk`` adds them up over the kernels.
+
+6.6 Runs
+--------
+
+``make test`` replays the first 60,000 branches of every kernel, and ``make
+test-workload-full`` replays the whole streams, outside continuous
+integration because it takes longer than the budget. Both compare every
+override and committed count with the model, and a missing stream, a
+time-out or a mismatch fails the kernel. The accuracy targets are measured
+by ``make test-workload-full``. ``make -f dv/workload/workload.mk
+model-replay`` runs the streams through the model and gshare alone, with each
+block committed eight blocks after its prediction, for quick studies.
+
+7 Limits
 ========
 
 The checks below are partial or skipped, each for the stated reason.
@@ -155,9 +288,8 @@ The checks below are partial or skipped, each for the stated reason.
 * A quota drop while the same set is in T1 is reached only by the random
   phase of ``mode_same_cycle`` and the ``+mode_changes`` runs, not by a
   directed placement.
-* The workload figures are computed from the model's responses. A missed
-  figure is printed as a miss and does not fail the replay, which passes when
-  the design matched the model.
+* A missed workload figure is printed as a miss and does not fail the
+  replay, which passes when the design matched the model.
 * The kx_spec unit testbench does not compile ``kx_spec_chk``, which binds
   into kx_top and needs kx_table.
 * The testbench builds keep Verilator warnings non-fatal, because the RTL
