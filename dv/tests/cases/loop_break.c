@@ -2,7 +2,7 @@
  * loop_break.c : loops that leave early through a break or a return
  * ========================================================================== */
 
-#define PASSES  12
+#define PASSES  100
 #define ROWS    24
 #define COLS    32
 #define TABLE   48
@@ -57,6 +57,19 @@ static int __attribute__((noinline)) budget_sum(int n, int budget)
     return sum;
 }
 
+/* One row in six holds a negative value, and one key in four is absent
+ * from a table of distinct values. Set up again on every pass. */
+static void __attribute__((noinline)) fill(void)
+{
+    for (int r = 0; r < ROWS; r++)
+        for (int c = 0; c < COLS; c++)
+            grid[r][c] = (r % 6 == 5 && c == (r * 5) % COLS) ? -1 : r + c;
+    for (int i = 0; i < TABLE; i++)
+        table[i] = (i * 29) % TABLE;
+    for (int k = 0; k < KEYS; k++)
+        keys[k] = (k % 4 == 3) ? TABLE + k : (k * 7) % TABLE;
+}
+
 /* --------------------------------------------------------------------------
  * Main
  * -------------------------------------------------------------------------- */
@@ -65,18 +78,8 @@ int main(void)
 {
     int check = 0;
 
-    /* One row in six holds a negative value */
-    for (int r = 0; r < ROWS; r++)
-        for (int c = 0; c < COLS; c++)
-            grid[r][c] = (r % 6 == 5 && c == (r * 5) % COLS) ? -1 : r + c;
-
-    /* Table of distinct values, and keys of which one in four is absent */
-    for (int i = 0; i < TABLE; i++)
-        table[i] = (i * 29) % TABLE;
-    for (int k = 0; k < KEYS; k++)
-        keys[k] = (k % 4 == 3) ? TABLE + k : (k * 7) % TABLE;
-
     for (int pass = 0; pass < PASSES; pass++) {
+        fill();
         check += scan_rows(rows, cols);
         for (int k = 0; k < KEYS; k++)
             check += find(table_size, keys[k]);

@@ -2,7 +2,7 @@
  * loop_nest.c : nested loops of a filter, a matrix product and a solve
  * ========================================================================== */
 
-#define PASSES  10
+#define PASSES  100
 #define ROWS    16
 #define COLS    20
 #define TAPS    3
@@ -72,14 +72,9 @@ static void __attribute__((noinline)) solve(int n)
     }
 }
 
-/* --------------------------------------------------------------------------
- * Main
- * -------------------------------------------------------------------------- */
-
-int main(void)
+/* Fresh operands on every pass, so the set-up loops run as often as the kernels */
+static void __attribute__((noinline)) fill(void)
 {
-    int check = 0;
-
     for (int y = 0; y < ROWS; y++)
         for (int x = 0; x < COLS + TAPS; x++)
             image[y][x] = next_value();
@@ -93,12 +88,22 @@ int main(void)
         for (int j = 0; j < TRI; j++)
             lower[i][j] = next_value() & 3;
     }
+}
+
+/* --------------------------------------------------------------------------
+ * Main
+ * -------------------------------------------------------------------------- */
+
+int main(void)
+{
+    int check = 0;
 
     for (int pass = 0; pass < PASSES; pass++) {
+        fill();
         filter(rows, cols, taps);
         matmul(order);
         solve(tri);
-        check += filtered[pass][pass] + mat_c[pass % ORDER][7 - pass % ORDER] + sol[pass];
+        check += filtered[pass % ROWS][pass % COLS] + mat_c[pass % ORDER][7 - pass % ORDER] + sol[pass % TRI];
     }
     sink = check;
     return 0;

@@ -2,7 +2,7 @@
 # loop_trips.S : counted loops with trip counts from 3 to 1,000
 # ==========================================================================
 
-  .equ PASSES, 12
+  .equ PASSES, 100
 
 # Inner loop of \trip iterations, entered \visits times
   .macro counted trip, visits, count, outer
