@@ -22,6 +22,15 @@ function ratio(num, den) {
     add("gshare")
 }
 
+/^FIGURE workload_/ && / pass=causes / {
+    runs["causes"]++
+    add("causes")
+    if (!keys)
+        for (i = 5; i <= NF; i++)
+            if (split($i, pair, "=") == 2)
+                key[++keys] = pair[1]
+}
+
 END {
     complete = runs["loop"] == kernels && runs["gshare"] == kernels
     overrides = total["loop", "overrides"]
@@ -40,4 +49,10 @@ END {
     format = format " exit_mispredict_reduction=%s target=0.9000 %s\n"
     printf format, runs["gshare"], kernels, total["loop", "exits"], with_loop, alone,
            ratio(alone - with_loop, alone), met ? "met" : "missed"
+
+    line = sprintf("FIGURE workload_total pass=causes kernels=%d/%d exit_mispredicts=%d", runs["causes"], kernels,
+                   total["causes", "exit_mispredicts"])
+    for (i = 1; i <= keys; i++)
+        line = line sprintf(" %s=%d", key[i], total["causes", key[i]])
+    print line
 }
