@@ -15,7 +15,7 @@ YOSYS      ?= yosys
 
 VLT_LINT   := $(VERILATOR) --lint-only -Wall --top-module $(TOP)
 
-.PHONY: all lint elab test test-model test-unit test-top test-workload ci ci-lint ci-elab clean
+.PHONY: all lint elab test test-model test-unit test-top test-workload test-workload-full ci ci-lint ci-elab clean
 
 all: lint elab
 
@@ -84,6 +84,11 @@ test-workload: test-top
 	-@$(MAKE) --no-print-directory -f dv/workload/workload.mk test
 	@test -f $(BUILD)/workload/results.txt || echo "FAIL workload_flow no results" > $(BUILD)/workload/results.txt
 	$(call collect,$(BUILD)/workload/results.txt,workload)
+
+# Whole streams, outside continuous integration, with results left in the
+# workload folder only
+test-workload-full:
+	@$(MAKE) --no-print-directory -f dv/workload/workload.mk test WL_LIMIT=0 WL_TIMEOUT=3600
 
 # ----------------------------------------------------------------------------
 # Continuous integration

@@ -13,13 +13,14 @@ WL_TB_BIN   := $(WL_TB_BUILD)/obj/kx_tb
 WL_JOBS     ?= 4
 WL_SEED     ?= 1
 WL_TIMEOUT  ?= 900
+WL_LIMIT    ?= 60000
 
 RV_CC       ?= riscv64-unknown-elf-gcc
 SPIKE       ?= spike
 DTC         ?= dtc
 PYTHON      ?= python3
 
-WL_KERNELS  := loop_trips loop_long loop_nest loop_break
+WL_KERNELS  := loop_limit loop_long loop_break loop_trips loop_nest
 
 # -fno-tree-loop-distribute-patterns keeps gcc from turning a kernel loop into
 # a call to memset or memcpy, which the image does not link.
@@ -31,7 +32,7 @@ WL_START    := $(WL_DIR)/kx_crt0.S $(WL_DIR)/kx_kernel.ld
 WL_STREAMS  := $(addprefix $(WL_BUILD)/,$(addsuffix .stream,$(WL_KERNELS)))
 WL_RESULTS  := $(addprefix $(WL_RUN)/,$(addsuffix .result,$(WL_KERNELS)))
 
-.PHONY: test tools streams results
+.PHONY: test tools streams results model-replay
 .DELETE_ON_ERROR:
 .SECONDARY:
 
@@ -59,8 +60,9 @@ test:
 	     done > $(WL_BUILD)/results.txt; \
 	 fi
 	@cat $(WL_RUN)/*.log 2>/dev/null | grep '^FIGURE ' > $(WL_BUILD)/figures.txt || true
+	@cat $(WL_RUN)/*.log 2>/dev/null | grep '^SITE ' > $(WL_BUILD)/sites.txt || true
 	@awk -v kernels=$(words $(WL_KERNELS)) -f $(WL_DIR)/kx_totals.awk $(WL_BUILD)/figures.txt >> $(WL_BUILD)/figures.txt
-	@cat $(WL_BUILD)/figures.txt $(WL_BUILD)/results.txt
+	@cat $(WL_BUILD)/sites.txt $(WL_BUILD)/figures.txt $(WL_BUILD)/results.txt
 	@pass=$$(grep -c '^PASS ' $(WL_BUILD)/results.txt); \
 	 fail=$$(grep -c '^FAIL ' $(WL_BUILD)/results.txt); \
 	 echo "$$pass passed, $$fail failed"; \
@@ -113,7 +115,7 @@ $(WL_BUILD)/%.stream: $(WL_BUILD)/%.commits $(WL_DIR)/kx_stream.py
 $(WL_RUN)/%.result: $(WL_BUILD)/%.stream $(WL_TB_BIN)
 	@mkdir -p $(WL_RUN)
 	@name=workload_$*_s$(WL_SEED); log=$(WL_RUN)/$*.log; \
-	 timeout $(WL_TIMEOUT) $(WL_TB_BIN) +test=workload +stream=$< +seed=$(WL_SEED) +verilator+seed+$(WL_SEED) \
+	 timeout $(WL_TIMEOUT) $(WL_TB_BIN) +test=workload +stream=$< +limit=$(WL_LIMIT) +seed=$(WL_SEED) +verilator+seed+$(WL_SEED) \
 	     +verilator+rand+reset+2 +verilator+error+limit+100 > $$log 2>&1; rc=$$?; \
 	 line=$$(grep -E '^(PASS|FAIL) ' $$log | head -1); \
 	 simerr=$$(grep -m 1 -E '^(\[[0-9]+\] )?%Error' $$log); \
@@ -121,3 +123,19 @@ $(WL_RUN)/%.result: $(WL_BUILD)/%.stream $(WL_TB_BIN)
 	 elif [ -n "$$simerr" ]; then line="FAIL $$name simulator error: $$simerr"; \
 	 elif [ $$rc -ne 0 ] || [ -z "$$line" ]; then line="FAIL $$name exit code $$rc without a verdict"; fi; \
 	 echo "$$line" > $@
+
+# --------------------------------------------------------------------------
+# Model-only replay
+# --------------------------------------------------------------------------
+
+WL_REPLAY_BIN  := $(WL_BUILD)/kx_replay
+WL_REPLAY_SRCS := $(WL_ROOT)/dv/model/kx_replay.c $(WL_ROOT)/dv/model/kx_model.c $(WL_ROOT)/dv/model/kx_gshare.c
+
+$(WL_REPLAY_BIN): $(WL_REPLAY_SRCS) $(wildcard $(WL_ROOT)/dv/model/*.h)
+	@mkdir -p $(dir $@)
+	gcc -std=c99 -O2 -Wall -I$(WL_ROOT)/dv/model $(WL_REPLAY_SRCS) -o $@
+
+# The same streams through the reference model and gshare without the
+# design, with every block committed eight blocks after its prediction
+model-replay: $(WL_STREAMS) $(WL_REPLAY_BIN)
+	@for k in $(WL_KERNELS); do $(WL_REPLAY_BIN) $$k $(WL_BUILD)/$$k.stream -sites || exit 1; done
