@@ -240,8 +240,8 @@ Cause               State at the prediction
 ``no_entry``        No entry, and the site has had none and no attempt of it
                     was refused
 ``replaced``        No entry, because another site's allocation took it
-``overflow``        No entry, because a taken commit at count 16,383
-                    invalidated it
+``overflow``        The exit's count passes 16,383, or the entry was lost to a
+                    taken commit at count 16,383
 ``no_token``        No entry, and the last attempt found the bucket empty
 ``no_candidate``    No entry, and the last attempt only aged the candidates
 ``training``        Hit with confidence below 7, and the exit's count equals

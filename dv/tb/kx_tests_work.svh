@@ -13,6 +13,7 @@ bit              stream_back      [$];
 bit              stream_exit      [$];
 bit              stream_entry     [$];
 bit              stream_new_trip  [$];
+bit              stream_over      [$];
 int              stream_site      [$];
 int              stream_alt       [$];
 bit              stream_main_dir  [$];
@@ -154,8 +155,8 @@ int              entry_site        [ENTRIES];
 
 // Trips seen in the stream, counted in loop-direction executions per entry.
 // The count that an entry learns runs from one exit to the next, also across
-// an early break, and an exit whose count differs from the site's previous
-// one has a new trip.
+// an early break. An exit whose count differs from the site's previous one
+// has a new trip, and one whose count passes the limit cannot be predicted.
 function void sites_from_stream();
   int n = site_pc.size();
   int since [] = new[n];
@@ -184,6 +185,7 @@ function void sites_from_stream();
   foreach (stream_pc[i]) begin
     int s = stream_site[i];
     stream_new_trip.push_back(1'b0);
+    stream_over.push_back(1'b0);
     if (s < 0) continue;
     if (stream_entry[i]) begin
       site_run[s] = 0;
@@ -195,6 +197,7 @@ function void sites_from_stream();
       site_all_exits[s]++;
       site_dir[s] = !stream_taken[i];
       stream_new_trip[i] = last[s] >= 0 && since[s] != last[s];
+      stream_over[i]     = since[s] > COUNT_MAX;
       last[s]  = since[s];
       since[s] = 0;
     end else begin
@@ -266,8 +269,10 @@ function void sites_commit(kx_obs_t o, int k);
 endfunction
 
 // Cause of a missed exit, from the state that its prediction saw
-function int sites_cause(bit override_, int entry, int conf, int useful, int main_conf, int cause_last, bit new_trip);
+function int sites_cause(bit override_, int entry, int conf, int useful, int main_conf, int cause_last, bit new_trip,
+                         bit over);
   if (override_) return CAUSE_WRONG_DIR;
+  if (over) return CAUSE_OVERFLOW;
   if (entry < 0) return cause_last;
   if (conf < 7) return new_trip ? CAUSE_TRIP_CHANGED : CAUSE_TRAINING;
   if (useful < 0) return CAUSE_GATED_USEFUL;
@@ -475,7 +480,8 @@ function void replay_site(int i, int s, int k, bit override_, bit final_dir, int
   site_miss_loop[site]++;
   if (site_exits_seen[site] > SITE_SETTLE_EXITS) site_settled_miss[site]++;
   cause = sites_cause(override_, replay_q[i].seen_entry[s], replay_q[i].seen_conf[s], replay_q[i].seen_useful,
-                      int'(replay_q[i].main_conf[2*s +: 2]), replay_q[i].seen_cause[s], stream_new_trip[k]);
+                      int'(replay_q[i].main_conf[2*s +: 2]), replay_q[i].seen_cause[s], stream_new_trip[k],
+                      stream_over[k]);
   site_cause[site][cause]++;
   kernel_cause[cause]++;
 endfunction
