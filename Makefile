@@ -102,7 +102,7 @@ ci-elab:
 	 else tail -20 $(BUILD)/elab.log; echo "FAIL elab see $(BUILD)/elab.log" > $(RESULTS)/elab.txt; fi
 	@cat $(RESULTS)/elab.txt
 
-ci: ci-lint ci-elab test
+ci: ci-lint ci-elab test ci-coverage ci-formal ci-mutants
 	@cat $(RESULTS)/*.txt | awk '/^PASS /{p++} /^FAIL /{f++} /^KNOWN /{k++} \
 	     END { printf "%d passed, %d failed, %d known failures\n", p, f, k }'
 
@@ -110,6 +110,13 @@ ci: ci-lint ci-elab test
 # Synthesis and timing (outside continuous integration)
 # ----------------------------------------------------------------------------
 include syn/synth.mk
+
+# ----------------------------------------------------------------------------
+# Coverage, formal proofs and mutants
+# ----------------------------------------------------------------------------
+include dv/cover/cover.mk
+include dv/formal/formal.mk
+include dv/mutants/mutants.mk
 
 clean:
 	rm -rf $(BUILD)
