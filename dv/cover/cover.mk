@@ -39,6 +39,9 @@ endef
 
 coverage-build:
 	@rm -rf $(COV_DATA) && mkdir -p $(COV_DATA) $(COV_TB) $(COV_UNIT)/full $(COV_UNIT)/small
+	@# the test makefile does not know the cover module, so its changes force a rebuild
+	@if [ -n "$$(find $(COV_SRCS) dv/cover/cover.mk -newer $(COV_TB)/obj/kx_tb 2>/dev/null)" ]; then \
+	  rm -f $(COV_TB)/obj/kx_tb; fi
 	@$(MAKE) --no-print-directory -f dv/tb/tb.mk TB_BUILD=$(COV_TB) TB_JOBS=$(COV_JOBS) \
 	  TB_VFLAGS='$(COV_TB_FLAGS)' tb-build
 	$(call cov_launcher,$(COV_TB)/obj/kx_tb,tb,$(COV_TB)/kx_tb_cov)
