@@ -4,7 +4,7 @@
 
 FV_BUILD   := $(BUILD)/formal
 FV_SBY     := dv/formal/kx_formal.sby
-FV_TASKS   ?= bmc
+FV_TASKS   ?= log_bmc share_bmc
 FV_TIMEOUT ?= 1500
 
 .PHONY: formal

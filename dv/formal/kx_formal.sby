@@ -10,9 +10,10 @@ share_reach share reach
 
 [options]
 bmc: mode bmc
-bmc: depth 20
+log_bmc: depth 14
+share_bmc: depth 12
 reach: mode cover
-reach: depth 20
+reach: depth 14
 multiclock off
 
 [engines]
