@@ -110,6 +110,7 @@ ci: ci-lint ci-elab test
 # Synthesis and timing (outside continuous integration)
 # ----------------------------------------------------------------------------
 include syn/synth.mk
+include syn/pnr.mk
 
 clean:
 	rm -rf $(BUILD)
