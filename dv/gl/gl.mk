@@ -1,0 +1,32 @@
+# ============================================================================
+# gl.mk : Gate-level checks of the layout-size netlist
+# ============================================================================
+
+FLOW_HOME  ?= /opt/orfs/flow
+GL_ROOT    := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+GL_BUILD   := $(GL_ROOT)/build/gl
+GL_NETLIST ?= $(GL_ROOT)/build/pnr/results/asap7/kx_top/base/1_2_yosys.v
+GL_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+IVERILOG   ?= iverilog
+VVP        ?= vvp
+
+GL_RESET_MODELS := $(wildcard $(GL_CELLS)/*RVT*.v) $(GL_CELLS)/empty.v
+
+.PHONY: gl-reset
+
+# ----------------------------------------------------------------------------
+# Reset from unknown state in Icarus
+# ----------------------------------------------------------------------------
+# Icarus reports the edge-sensitive ifnone paths of the flop models as not
+# supported and ignores them. Only the exit code and the PASS line count.
+gl-reset:
+	@mkdir -p $(GL_BUILD)
+	@test -f $(GL_NETLIST) || { echo "FAIL gl_reset no netlist $(GL_NETLIST)"; exit 1; }
+	@test -n "$(filter %SEQ_RVT_TT_220101.v,$(GL_RESET_MODELS))" || \
+	  { echo "FAIL gl_reset no cell models in $(GL_CELLS)"; exit 1; }
+	$(IVERILOG) -g2005 -I$(GL_ROOT)/rtl -s gl_reset_tb -o $(GL_BUILD)/reset.vvp \
+	  $(GL_ROOT)/dv/gl/gl_reset_tb.v $(GL_NETLIST) $(GL_RESET_MODELS) > $(GL_BUILD)/reset_build.log 2>&1 || \
+	  { cat $(GL_BUILD)/reset_build.log; echo "FAIL gl_reset build"; exit 1; }
+	@status=0; timeout 600 $(VVP) -n $(GL_BUILD)/reset.vvp > $(GL_BUILD)/reset.log 2>&1 || status=$$?; \
+	grep -E '^(ERROR|PASS|FAIL) ' $(GL_BUILD)/reset.log; \
+	test $$status -eq 0 && grep -q '^PASS gl_reset' $(GL_BUILD)/reset.log
