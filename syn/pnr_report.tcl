@@ -2,10 +2,13 @@
 # pnr_report.tcl : Layout figures and sign-off conditions
 # ============================================================================
 
+package require json
+
 fconfigure stdout -buffering line
 
 set results $::env(RESULTS_DIR)
 set reports $::env(REPORTS_DIR)
+set logs    $::env(LOG_DIR)
 set ways    4
 
 set failures {}
@@ -96,10 +99,19 @@ proc logic_cells {} {
 # ----------------------------------------------------------------------------
 # Router violations
 # ----------------------------------------------------------------------------
-# An empty report is written when the router leaves no violation.
-proc route_violations {file} {
-  set text [read_text $file]
-  return [regexp -all -line {^\s*violation type:} $text]
+# The router writes an empty report when it leaves no violation, so the count
+# is also compared with the router's own metric to catch a changed format.
+proc route_violations {report metrics_file} {
+  set count [regexp -all -line {^\s*violation type:} [read_text $report]]
+  set metrics [json::json2dict [read_text $metrics_file]]
+  set key detailedroute__route__drc_errors
+  if {![dict exists $metrics $key]} {
+    error "$key missing from $metrics_file"
+  }
+  if {[dict get $metrics $key] != $count} {
+    error "$count violations in $report, $key is [dict get $metrics $key]"
+  }
+  return $count
 }
 
 # ----------------------------------------------------------------------------
@@ -134,7 +146,7 @@ proc worst_slack {corner delay} {
 # Report
 # ----------------------------------------------------------------------------
 proc report {} {
-  global results reports
+  global results reports logs
 
   set params $::env(VERILOG_TOP_PARAMS)
   check_size $results/1_2_yosys.v $params
@@ -167,7 +179,7 @@ proc report {} {
     }
   }
 
-  set drc [route_violations $reports/5_route_drc.rpt]
+  set drc [route_violations $reports/5_route_drc.rpt $logs/5_2_route.json]
   figure "Router DRC violations" $drc
   if {$drc != 0} {
     fail "$drc router DRC violations"
