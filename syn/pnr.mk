@@ -13,7 +13,7 @@ PNR_FLOW   := $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefil
               WORK_HOME=$(abspath $(PNR_DIR)) NUM_CORES=$(PNR_CORES) TMPDIR=/tmp
 PNR_REPORT := $(PNR_FLOW) run RUN_SCRIPT=$(PNR_ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=kx_report
 
-.PHONY: pnr pnr-synth pnr-report pnr-clean
+.PHONY: pnr pnr-synth pnr-report pnr-clean gl
 
 # ----------------------------------------------------------------------------
 # Layout
@@ -33,3 +33,13 @@ pnr-report:
 
 pnr-clean:
 	rm -rf $(PNR_DIR)
+
+# ----------------------------------------------------------------------------
+# Gate-level checks of the layout-size netlist
+# ----------------------------------------------------------------------------
+# Both checks run after a failure, so one pass reports them all.
+gl: pnr-synth
+	@status=0; \
+	$(MAKE) --no-print-directory -f dv/gl/gl.mk gl-reset || status=1; \
+	$(MAKE) --no-print-directory -f dv/gl/gl.mk gl-top || status=1; \
+	exit $$status

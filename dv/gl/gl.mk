@@ -10,9 +10,18 @@ GL_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 IVERILOG   ?= iverilog
 VVP        ?= vvp
 
-GL_RESET_MODELS := $(wildcard $(GL_CELLS)/*RVT*.v) $(GL_CELLS)/empty.v
+YOSYS      ?= yosys
 
-.PHONY: gl-reset
+GL_RESET_MODELS := $(wildcard $(GL_CELLS)/*RVT*.v) $(GL_CELLS)/empty.v
+GL_LIB_DIR      := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GL_LIBS         := $(GL_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                   $(GL_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                   $(GL_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                   $(GL_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                   $(GL_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+GL_FLAT         := $(GL_BUILD)/kx_top_flat.v
+
+.PHONY: gl-reset gl-flat
 
 # ----------------------------------------------------------------------------
 # Reset from unknown state in Icarus
@@ -30,3 +39,17 @@ gl-reset:
 	@status=0; timeout 600 $(VVP) -n $(GL_BUILD)/reset.vvp > $(GL_BUILD)/reset.log 2>&1 || status=$$?; \
 	grep -E '^(ERROR|PASS|FAIL) ' $(GL_BUILD)/reset.log; \
 	test $$status -eq 0 && grep -q '^PASS gl_reset' $(GL_BUILD)/reset.log
+
+# ----------------------------------------------------------------------------
+# Netlist in generic gates for Verilator
+# ----------------------------------------------------------------------------
+# Verilator cannot read the UDP flops of the cell models, so every cell is
+# replaced by its Liberty function and the netlist is flattened.
+gl-flat: $(GL_FLAT)
+
+$(GL_FLAT): $(GL_NETLIST)
+	@mkdir -p $(GL_BUILD)
+	@for lib in $(GL_LIBS); do test -f $$lib || { echo "FAIL gl_flat no $$lib"; exit 1; }; done
+	TMPDIR=/tmp $(YOSYS) -q -l $(GL_BUILD)/flat.log -p "$(foreach lib,$(GL_LIBS),read_liberty -ignore_miss_func $(lib);) \
+	  read_verilog $(GL_NETLIST); hierarchy -check -top kx_top; flatten -noscopeinfo; opt_clean; \
+	  check -assert; write_verilog -noattr $@"
