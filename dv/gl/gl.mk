@@ -21,7 +21,7 @@ GL_LIBS         := $(GL_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                    $(GL_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 GL_FLAT         := $(GL_BUILD)/kx_top_flat.v
 
-.PHONY: gl-reset gl-flat
+.PHONY: gl-reset gl-flat gl-top
 
 # ----------------------------------------------------------------------------
 # Reset from unknown state in Icarus
@@ -53,3 +53,22 @@ $(GL_FLAT): $(GL_NETLIST)
 	TMPDIR=/tmp $(YOSYS) -q -l $(GL_BUILD)/flat.log -p "$(foreach lib,$(GL_LIBS),read_liberty -ignore_miss_func $(lib);) \
 	  read_verilog $(GL_NETLIST); hierarchy -check -top kx_top; flatten -noscopeinfo; opt_clean; \
 	  check -assert; write_verilog -noattr $@"
+
+# ----------------------------------------------------------------------------
+# Top-level random test on the netlist
+# ----------------------------------------------------------------------------
+# The bench is built at the layout size, reads the ports alone and passes no
+# parameter to the DUT, because the netlist has none.
+GL_TB_TESTS   ?= random__1
+GL_DEBUG_REGS ?= 1
+
+# A bench without these options would test the RTL instead, so their absence
+# fails the check, and so does a missing results file.
+gl-top: $(GL_FLAT)
+	@grep -q 'TB_DUT_SRCS' $(GL_ROOT)/dv/tb/tb.mk && grep -q 'TB_PORTS_ONLY' $(GL_ROOT)/dv/tb/tb.mk || \
+	  { echo "FAIL gl_top the bench has no ports-only or DUT source option"; exit 1; }
+	@rm -f $(GL_BUILD)/tb/results.txt
+	@$(MAKE) --no-print-directory -C $(GL_ROOT) -f dv/tb/tb.mk test TB_NAME=gl/tb \
+	  TB_SIZE=small TB_PORTS_ONLY=1 TB_DUT_PARAMS=0 TB_DEBUG_REGS=$(GL_DEBUG_REGS) \
+	  TB_DUT_SRCS=$(GL_FLAT) TB_TESTS="$(GL_TB_TESTS)"
+	@test -f $(GL_BUILD)/tb/results.txt || { echo "FAIL gl_top no results"; exit 1; }
