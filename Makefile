@@ -115,6 +115,7 @@ ci: ci-lint ci-elab test ci-coverage ci-formal ci-mutants
 # Synthesis and timing (outside continuous integration)
 # ----------------------------------------------------------------------------
 include syn/synth.mk
+include syn/pnr.mk
 
 # ----------------------------------------------------------------------------
 # Coverage, formal proofs and mutants

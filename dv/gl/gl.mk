@@ -1,0 +1,74 @@
+# ============================================================================
+# gl.mk : Gate-level checks of the layout-size netlist
+# ============================================================================
+
+FLOW_HOME  ?= /opt/orfs/flow
+GL_ROOT    := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+GL_BUILD   := $(GL_ROOT)/build/gl
+GL_NETLIST ?= $(GL_ROOT)/build/pnr/results/asap7/kx_top/base/1_2_yosys.v
+GL_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+IVERILOG   ?= iverilog
+VVP        ?= vvp
+
+YOSYS      ?= yosys
+
+GL_RESET_MODELS := $(wildcard $(GL_CELLS)/*RVT*.v) $(GL_CELLS)/empty.v
+GL_LIB_DIR      := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GL_LIBS         := $(GL_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                   $(GL_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                   $(GL_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                   $(GL_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                   $(GL_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+GL_FLAT         := $(GL_BUILD)/kx_top_flat.v
+
+.PHONY: gl-reset gl-flat gl-top
+
+# ----------------------------------------------------------------------------
+# Reset from unknown state in Icarus
+# ----------------------------------------------------------------------------
+# Icarus reports the edge-sensitive ifnone paths of the flop models as not
+# supported and ignores them. Only the exit code and the PASS line count.
+gl-reset:
+	@mkdir -p $(GL_BUILD)
+	@test -f $(GL_NETLIST) || { echo "FAIL gl_reset no netlist $(GL_NETLIST)"; exit 1; }
+	@test -n "$(filter %SEQ_RVT_TT_220101.v,$(GL_RESET_MODELS))" || \
+	  { echo "FAIL gl_reset no cell models in $(GL_CELLS)"; exit 1; }
+	$(IVERILOG) -g2005 -I$(GL_ROOT)/rtl -s gl_reset_tb -o $(GL_BUILD)/reset.vvp \
+	  $(GL_ROOT)/dv/gl/gl_reset_tb.v $(GL_NETLIST) $(GL_RESET_MODELS) > $(GL_BUILD)/reset_build.log 2>&1 || \
+	  { cat $(GL_BUILD)/reset_build.log; echo "FAIL gl_reset build"; exit 1; }
+	@status=0; timeout 600 $(VVP) -n $(GL_BUILD)/reset.vvp > $(GL_BUILD)/reset.log 2>&1 || status=$$?; \
+	grep -E '^(ERROR|PASS|FAIL) ' $(GL_BUILD)/reset.log; \
+	test $$status -eq 0 && grep -q '^PASS gl_reset' $(GL_BUILD)/reset.log
+
+# ----------------------------------------------------------------------------
+# Netlist in generic gates for Verilator
+# ----------------------------------------------------------------------------
+# Verilator cannot read the UDP flops of the cell models, so every cell is
+# replaced by its Liberty function and the netlist is flattened.
+gl-flat: $(GL_FLAT)
+
+$(GL_FLAT): $(GL_NETLIST)
+	@mkdir -p $(GL_BUILD)
+	@for lib in $(GL_LIBS); do test -f $$lib || { echo "FAIL gl_flat no $$lib"; exit 1; }; done
+	TMPDIR=/tmp $(YOSYS) -q -l $(GL_BUILD)/flat.log -p "$(foreach lib,$(GL_LIBS),read_liberty -ignore_miss_func $(lib);) \
+	  read_verilog $(GL_NETLIST); hierarchy -check -top kx_top; flatten -noscopeinfo; opt_clean; \
+	  check -assert; write_verilog -noattr $@"
+
+# ----------------------------------------------------------------------------
+# Top-level random test on the netlist
+# ----------------------------------------------------------------------------
+# The bench is built at the layout size, reads the ports alone and passes no
+# parameter to the DUT, because the netlist has none.
+GL_TB_TESTS   ?= random__1
+GL_DEBUG_REGS ?= 1
+
+# A bench without these options would test the RTL instead, so their absence
+# fails the check, and so does a missing results file.
+gl-top: $(GL_FLAT)
+	@grep -q 'TB_DUT_SRCS' $(GL_ROOT)/dv/tb/tb.mk && grep -q 'TB_PORTS_ONLY' $(GL_ROOT)/dv/tb/tb.mk || \
+	  { echo "FAIL gl_top the bench has no ports-only or DUT source option"; exit 1; }
+	@rm -f $(GL_BUILD)/tb/results.txt
+	@$(MAKE) --no-print-directory -C $(GL_ROOT) -f dv/tb/tb.mk test TB_NAME=gl/tb \
+	  TB_SIZE=small TB_PORTS_ONLY=1 TB_DUT_PARAMS=0 TB_DEBUG_REGS=$(GL_DEBUG_REGS) \
+	  TB_DUT_SRCS=$(GL_FLAT) TB_TESTS="$(GL_TB_TESTS)"
+	@test -f $(GL_BUILD)/tb/results.txt || { echo "FAIL gl_top no results"; exit 1; }
