@@ -29,16 +29,26 @@ Stage  Work
 P0     Accept; kx_iso writes the block domain; fold set and tag of both slots;
        capture thread domain and control fields into P1
 P1     Two kx_table lookup reads and two kx_spec count reads of the slot sets,
-       tag compare, hit way; sample the usefulness gate; register into P2
-P2     Forward the previous cycle's landed bumps by entry and generation, chain
-       slot 1 to slot 0, loop direction, override, late main selection,
-       response, record and bump requests to kx_spec
+       tag compare, hit way, stored count against trip; set match against
+       the T2 writes of the cycle; sample the usefulness gate; register
+       into P2
+P2     For a matched set, tag compare again on the written row; forward the
+       previous cycle's landed bumps by entry and generation, chain slot 1
+       to slot 0, loop direction, override, late main selection, response,
+       record and bump requests to kx_spec
 =====  =======================================================================
+
+For a matched set P2 takes hit, way, generation, trip, confidence and count
+from the written row, and a way that the write allocated counts 0. The P1
+result is used only when the set did not match. The count, its advance and
+the loop direction are formed for the P1 result and for every way of both
+written rows in parallel, so the lookup and the forwarding only select.
 
 2.2 Commit
 ----------
 
-The commit pipeline has three stages per lane.
+The commit pipeline has three stages per lane. Both lanes move through it
+together, and lane 1 acts on the state that lane 0 leaves.
 
 =====  =======================================================================
 Stage  Work
@@ -46,10 +56,46 @@ Stage  Work
 C      Acceptance; kx_spec retires the head record (or orphan) and advances
        the head; kx_iso reads the block domain; fold set and tag
 T1     kx_spec reads the retired record and the entry's committed count;
-       kx_table training read of the commit's set; lookahead for lane 1
-T2     Learning, usefulness, allocation, ageing, tokens; row writes to
-       kx_table, count writes and kills to kx_spec; observation outputs
+       kx_table training read of the commit's set; tag match per way,
+       record trip, confidence and generation test on the read row; set
+       match against the row writes of the cycle and entry match against
+       its count writes
+T2     Substitution of the T1 cycle's writes; learning; candidate ways,
+       victim and token use for every decision variant; lane 1 for every
+       lane 0 outcome; row writes to kx_table, count writes and kills to
+       kx_spec; usefulness; observation outputs
 =====  =======================================================================
+
+The row of a set is carried from one T2 to the next through the row
+writes. When two commit pairs meet on one set in consecutive cycles, the
+younger pair works on the row that the older pair wrote, so the path from
+the write copies of kx_table (``wq_*``) through both lanes back into
+kx_table is a one-cycle recurrence. The committed count and the token
+buckets form shorter recurrences of the same kind. The recurrence is kept
+within the clock by the measures below.
+
+1. Values that depend only on the read row are formed in T1 and
+   registered: the tag match of each way, the trip and confidence of the
+   record's way and the record's generation test. For a substituted row
+   the same values are formed in T2 from the registered copies alongside,
+   so the substitution itself costs one select.
+2. The committed count is taken from kx_train's registered copy of its
+   last count writes when the entry matches, lane 1's write over lane
+   0's. The limit compares of the copy are registered with it, and the
+   advances by one and by two are formed for every source ahead of the
+   select.
+3. Lane 1 on lane 0's entry derives its count, trip, confidence and
+   compares from lane 0's inputs and compares, not from lane 0's result.
+4. The attempt, the candidate ways and the victim of each lane are
+   evaluated for every combination of the lane overflows (an overflow
+   clears the valid bit of the record's way) from valid bits that are
+   ready early, and the overflows only select. kx_share answers the
+   queries of all variants in parallel (``cq_*``).
+5. Lane 1 is evaluated for every lane 0 outcome (allocation of each way,
+   ageing, neither) with the bucket state that the outcome leaves
+   (``tk_ready1``), and lane 0's outcome selects one result.
+6. The candidate rule for the other thread's ways above its quota is not
+   built (section 4.5).
 
 2.3 Rewind
 ----------
@@ -88,7 +134,7 @@ from ``wq_*`` of kx_table, which are registered copies of the previous
 cycle's training writes as kx_train issued them (before the flush of that
 cycle) together with the ways that each write allocated. When both lanes
 wrote the matched set, lane 1's row is taken, because lane 1's row is built
-on lane 0's.
+on lane 0's, and lane 1's allocated ways then include lane 0's.
 
 A prediction accepted in cycle ``d`` must see every commit accepted before
 ``d``. The commit accepted in ``d - 2`` or earlier has landed before the
@@ -122,7 +168,9 @@ latter itself from the substituted row: a record is not live when its way
 was allocated by the substituted write or its generation differs from the
 substituted row's. The committed count of the record's entry is read
 without write-through as well, and kx_train substitutes the value that its
-own previous T2 wrote to that entry.
+own previous T2 wrote to that entry, lane 1's value when both lanes wrote
+it. Both substitutions give the same result when the read already contains
+the write, so kx_train does not depend on whether kx_spec forwards it.
 
 When both lanes write one set, lane 1's row is built on lane 0's T2 row
 (all four ways), and every candidate input of lane 1 is taken after lane 0.
@@ -232,7 +280,9 @@ Port                   Width                  Dir  Meaning
 ``tw_set``             2*SET_W                in
 ``tw_row_valid`` ...   2*WAYS etc.            in   Full row: valid, thread, domain,
                                                    tag, trip, conf, age, gen
-``tw_alloc``           2*WAYS                 in   Ways that the write allocates
+``tw_alloc``           2*WAYS                 in   Ways allocated in the written row
+                                                   (lane 1's includes lane 0's
+                                                   on one set)
 ``wq_valid``           2                      out  Registered ``tw_valid``
 ``wq_set``             2*SET_W                out  Registered ``tw_set``
 ``wq_row_*``           as ``tw_row_*``        out  Registered rows, before the flush
@@ -391,7 +441,8 @@ Port                     Width               Dir  Meaning
 ``t2_*``                 as 4.2              out  Count writes and kills
 ``fl_*``                 as 4.1              in   Decoded flush
 ``dbg_set``              SET_W               in   Set of the debug read entry
-``cd_*``, ``tk_*``       as 4.5              -    kx_share ports
+``cd_*``, ``cq_*``       as 4.5              -    kx_share candidate queries
+``tk_*``                 as 4.5              -    kx_share token ports
 ``useful_next``          2*USE_W             out  Usefulness after this cycle's T2
 ``useful``               2*USE_W             out  Current usefulness
 ``ovr_inc``              2*2                 out  T2 overrides per thread (0 to 2)
@@ -415,17 +466,24 @@ Port                     Width               Dir  Meaning
 ``tok_wr``               1                   in   TOKEN written this cycle
 ``ent_valid``            ENTRIES             in   kx_table
 ``ent_thread``           ENTRIES             in
-``cd_thread``            2                   in   Candidate query per lane
-``cd_valid``             2*WAYS              in   Row valid bits (lane 1: after lane 0)
-``cd_owner``             2*WAYS              in   Row thread bits
+``cd_thread``            2                   in   Query of each lane's actual row, for
+``cd_valid``             2*WAYS              in   the bound checker (lane 1 after
+``cd_owner``             2*WAYS              in   lane 0)
 ``cd_mask``              2*WAYS              out  Candidate ways
 ``cd_quota``             2*3                 out  Effective quotas of the commits
+``cq_thread``            QUERIES             in   Queries of the decision variants
+``cq_valid``             QUERIES*WAYS        in   (section 2.2), ``QUERIES`` =
+``cq_owner``             QUERIES*WAYS        in   2 + 4 * (WAYS + 1)
+``cq_mask``              QUERIES*WAYS        out  Candidate ways per query
 ``tk_commit``            2                   in   Lane holds a commit
 ``tk_thread``            2                   in
 ``tk_attempt``           2                   in   Allocation attempt per lane
-``tk_grant``             2                   out  A token was available (lane 1 after
+``tk_grant``             2                   out  A token was taken (lane 1 after
                                                   lane 0)
 ``tk_level``             2*4                 out  Bucket level seen by each lane
+``tk_ready1``            2                   out  Lane 1's bucket is not empty when
+                                                  lane 0 took no token (bit 0) or
+                                                  one (bit 1)
 ``tokens``               2*4                 out  Bucket levels
 ``occupancy``            2*9                 out  Valid entries per thread, registered
 =======================  ==================  ===  ======================================
@@ -433,8 +491,17 @@ Port                     Width               Dir  Meaning
 kx_share applies the quota fields and token fields as captured at the
 commit's acceptance, by delaying its own copies to the stage that uses
 them. A ``tok_wr`` of cycle ``c`` is delayed in the same way and applied
-after the grants and refills of the commits accepted in ``c``. kx_train may
-add candidate queries for its lookahead, reported with its ports.
+after the grants and refills of the commits accepted in ``c``.
+
+The queries of kx_train are packed as follows. Queries 0 and 1 are lane 0's
+row without and with lane 0's overflow. Query ``2 + 4 * k + v`` is lane 1's
+row after lane 0 allocated way ``k`` (``k`` = ``WAYS`` for no allocation),
+with ``v`` = 2 * lane 0 overflow + lane 1 overflow. A query's candidates are
+the invalid ways and the ways of the querying thread while that thread holds
+fewer ways than its quota, and its own ways otherwise. The rule of interface
+section 9.2 for the other thread's ways above its quota cannot fire, because
+every quota drop flushes the thread, and kx_train_chk asserts that no queried
+row holds more ways of the other thread than its quota.
 
 4.6 kx_iso
 ----------

@@ -163,6 +163,8 @@ module kx_pred #(
   reg [SLOTS*WAYS*CNT_W-1:0] p2_row_count_reg;
   reg [SLOTS*LANES-1:0] p2_row_hit_reg;
   reg                     p2_same_set_reg;
+  reg                     p2_same_way_reg;
+  reg [        SLOTS-1:0] p2_stored_loop_reg;
 
   reg [        SLOTS-1:0] fwd_valid_reg;
   reg [SLOTS*ENTRY_W-1:0] fwd_entry_reg;
@@ -303,6 +305,15 @@ module kx_pred #(
 
   wire p1_useful_ok = !useful_next[p1_thread_reg*`KX_USE_W+`KX_USE_W-1];
 
+  // Stored count compare of the P1 result, ahead of P2
+  wire [SLOTS-1:0] p1_stored_loop;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_stored
+      assign p1_stored_loop[slot] = (p1_count[slot*CNT_W+:CNT_W] != p1_trip[slot*CNT_W+:CNT_W]);
+    end
+  endgenerate
+
   // Slot sets written by this cycle's T2, substituted in P2
   wire [SLOTS*LANES-1:0] p1_row_hit;
 
@@ -348,140 +359,201 @@ module kx_pred #(
       p2_row_count_reg  <= cr_spec;
       p2_row_hit_reg    <= p1_row_hit;
       p2_same_set_reg   <= (p1_set_reg[0+:SET_W] == p1_set_reg[SET_W+:SET_W]);
+      p2_same_way_reg   <= (p1_entry[0+:WAY_W] == p1_entry[ENTRY_W+:WAY_W]);
+      p2_stored_loop_reg <= p1_stored_loop;
     end
   end
 
   // --------------------------------------------------------------------------
-  // P2 row substitution
+  // P2 row substitution and count select
   // --------------------------------------------------------------------------
   // A set that the T2 of the P1 cycle wrote is looked up again in P2 on the
   // written row, lane 1's over lane 0's. A way that the write allocated
-  // reads a speculative count of 0.
+  // reads a speculative count of 0. The count, its advance and the loop
+  // direction are evaluated for the P1 result and for every way of both
+  // written rows in parallel, and the lookup and the forwarding matches only
+  // select among them.
+  localparam CANDIDATES = 1 + LANES * WAYS;
+
   wire [        SLOTS-1:0] sub_hit;
   wire [SLOTS*ENTRY_W-1:0] sub_entry;
   wire [        SLOTS-1:0] sub_gen;
-  wire [  SLOTS*CNT_W-1:0] sub_trip;
-  wire [  SLOTS*CNT_W-1:0] sub_count;
   wire [        SLOTS-1:0] sub_confident;
+  wire [  SLOTS*CNT_W-1:0] sub_count;
+  wire [  SLOTS*CNT_W-1:0] sub_count_inc;
+  wire [        SLOTS-1:0] sub_loop;
+  wire [        SLOTS-1:0] sub_zero_loop;
+  wire [SLOTS*CANDIDATES-1:0] sub_pick;
+
+  wire [CNT_W-1:0] bump_0 = fwd_count_reg[0+:CNT_W];
+  wire [CNT_W-1:0] bump_1 = fwd_count_reg[CNT_W+:CNT_W];
+  wire [CNT_W-1:0] bump_0_inc = kx_adv(bump_0, 1'b1);
+  wire [CNT_W-1:0] bump_1_inc = kx_adv(bump_1, 1'b1);
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_sub
       wire use_1 = p2_row_hit_reg[slot*LANES+1];
       wire use_0 = p2_row_hit_reg[slot*LANES+0] && !use_1;
       wire [SET_W-1:0] set = p2_entry_reg[slot*ENTRY_W+WAY_W+:SET_W];
+      wire [ WAYS*CNT_W-1:0] read_count = p2_row_count_reg[slot*WAYS*CNT_W+:WAYS*CNT_W];
 
-      wire [ LANES-1:0] lane_hit;
-      wire [LANES*WAY_W-1:0] lane_way;
-      wire [ LANES-1:0] lane_gen;
-      wire [LANES*CNT_W-1:0] lane_trip;
-      wire [LANES*CNT_W-1:0] lane_count;
-      wire [ LANES-1:0] lane_confident;
+      // Candidate 0 is the P1 result, candidate 1 + lane * WAYS + way a way
+      // of a written row
+      wire [CANDIDATES-1:0] pick;
+      wire [CANDIDATES*WAY_W-1:0] cand_way;
+      wire [CANDIDATES-1:0] cand_gen;
+      wire [CANDIDATES-1:0] cand_confident;
+      wire [CANDIDATES*CNT_W-1:0] cand_count;
+      wire [CANDIDATES*CNT_W-1:0] cand_count_inc;
+      wire [CANDIDATES-1:0] cand_loop;
+      wire [CANDIDATES-1:0] cand_zero_loop;
+      wire [LANES-1:0] lane_hit;
+
+      assign pick[0] = !use_1 && !use_0;
+      assign cand_way[0+:WAY_W] = p2_entry_reg[slot*ENTRY_W+:WAY_W];
+      assign cand_gen[0] = p2_gen_reg[slot];
+      assign cand_confident[0] = p2_confident_reg[slot];
 
       genvar writer;
       for (writer = 0; writer < LANES; writer = writer + 1) begin : g_writer
-        wire [ WAYS-1:0] match;
-        wire [WAY_W-1:0] way;
+        wire [WAYS-1:0] match;
+        wire [WAYS-1:0] first;
+        wire lane_pick = (writer == 1) ? use_1 : use_0;
 
         for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin : g_way
           localparam FIELD = writer * WAYS + way_index;
+          localparam CAND = 1 + FIELD;
+          localparam [WAY_W-1:0] WAY = way_index;
 
           assign match[way_index] = wq_row_valid[FIELD] &&
                                     (wq_row_thread[FIELD] == p2_thread_reg) &&
                                     (wq_row_domain[FIELD*DOM_W+:DOM_W] == p2_domain_reg) &&
                                     (wq_row_tag[FIELD*TAG_W+:TAG_W] == p2_tag_reg[slot*TAG_W+:TAG_W]);
+
+          // Lowest matching way
+          if (way_index == 0) begin : g_lowest
+            assign first[way_index] = match[way_index];
+          end else begin : g_higher
+            assign first[way_index] = match[way_index] && !(|match[way_index-1:0]);
+          end
+
+          assign pick[CAND] = lane_pick && first[way_index];
+          assign cand_way[CAND*WAY_W+:WAY_W] = WAY;
+          assign cand_gen[CAND] = wq_row_gen[FIELD];
+          assign cand_confident[CAND] = (wq_row_conf[FIELD*CONF_W+:CONF_W] == `KX_CONF_MAX);
         end
 
-        assign way = match[0] ? 2'd0 : match[1] ? 2'd1 : match[2] ? 2'd2 : 2'd3;
-
-        wire [       WAYS-1:0] row_gen = wq_row_gen[writer*WAYS+:WAYS];
-        wire [       WAYS-1:0] row_alloc = wq_alloc[writer*WAYS+:WAYS];
-        wire [ WAYS*CNT_W-1:0] row_trip = wq_row_trip[writer*WAYS*CNT_W+:WAYS*CNT_W];
-        wire [WAYS*CONF_W-1:0] row_conf = wq_row_conf[writer*WAYS*CONF_W+:WAYS*CONF_W];
-        wire [ WAYS*CNT_W-1:0] row_count = p2_row_count_reg[slot*WAYS*CNT_W+:WAYS*CNT_W];
-
-        assign lane_hit[writer] = p2_present_reg[slot] && (|match);
-        assign lane_way[writer*WAY_W+:WAY_W] = way;
-        assign lane_gen[writer] = row_gen[way];
-        assign lane_trip[writer*CNT_W+:CNT_W] = row_trip[way*CNT_W+:CNT_W];
-        assign lane_count[writer*CNT_W+:CNT_W] = row_alloc[way] ? {CNT_W{1'b0}} :
-                                                                  row_count[way*CNT_W+:CNT_W];
-        assign lane_confident[writer] = (row_conf[way*CONF_W+:CONF_W] == `KX_CONF_MAX);
+        assign lane_hit[writer] = |match;
       end
 
-      assign sub_hit[slot] = use_1 ? (p2_en_reg && lane_hit[1]) :
-                             use_0 ? (p2_en_reg && lane_hit[0]) : p2_hit_reg[slot];
-      assign sub_entry[slot*ENTRY_W+:ENTRY_W] = {
-        set,
-        use_1 ? lane_way[WAY_W+:WAY_W] : use_0 ? lane_way[0+:WAY_W] :
-                p2_entry_reg[slot*ENTRY_W+:WAY_W]
-      };
-      assign sub_gen[slot] = use_1 ? lane_gen[1] : use_0 ? lane_gen[0] : p2_gen_reg[slot];
-      assign sub_trip[slot*CNT_W+:CNT_W] = use_1 ? lane_trip[CNT_W+:CNT_W] :
-                                           use_0 ? lane_trip[0+:CNT_W] :
-                                                   p2_trip_reg[slot*CNT_W+:CNT_W];
-      assign sub_count[slot*CNT_W+:CNT_W] = use_1 ? lane_count[CNT_W+:CNT_W] :
-                                            use_0 ? lane_count[0+:CNT_W] :
-                                                    p2_count_reg[slot*CNT_W+:CNT_W];
-      assign sub_confident[slot] = use_1 ? lane_confident[1] :
-                                   use_0 ? lane_confident[0] : p2_confident_reg[slot];
+      genvar cand;
+      for (cand = 0; cand < CANDIDATES; cand = cand + 1) begin : g_cand
+        localparam FIELD = cand - 1;
+        localparam FIELD_WAY = (cand == 0) ? 0 : FIELD % WAYS;
+
+        wire [CNT_W-1:0] trip;
+        wire [CNT_W-1:0] stored;
+
+        if (cand == 0) begin : g_read
+          assign trip   = p2_trip_reg[slot*CNT_W+:CNT_W];
+          assign stored = p2_count_reg[slot*CNT_W+:CNT_W];
+        end else begin : g_written
+          assign trip   = wq_row_trip[FIELD*CNT_W+:CNT_W];
+          assign stored = wq_alloc[FIELD] ? {CNT_W{1'b0}} : read_count[FIELD_WAY*CNT_W+:CNT_W];
+        end
+
+        wire [ENTRY_W-1:0] entry = {set, cand_way[cand*WAY_W+:WAY_W]};
+        wire forward_0 = fwd_valid_reg[0] && (fwd_entry_reg[0+:ENTRY_W] == entry) &&
+                         (fwd_gen_reg[0] == cand_gen[cand]);
+        wire forward_1 = fwd_valid_reg[1] && (fwd_entry_reg[ENTRY_W+:ENTRY_W] == entry) &&
+                         (fwd_gen_reg[1] == cand_gen[cand]);
+
+        wire [CNT_W-1:0] stored_inc = kx_adv(stored, 1'b1);
+        wire stored_loop;
+
+        if (cand == 0) begin : g_read_stored
+          assign stored_loop = p2_stored_loop_reg[slot];
+        end else begin : g_written_stored
+          assign stored_loop = (stored != trip);
+        end
+        wire bump_0_loop = (bump_0 != trip);
+        wire bump_1_loop = (bump_1 != trip);
+
+        assign cand_count[cand*CNT_W+:CNT_W] = forward_1 ? bump_1 : forward_0 ? bump_0 : stored;
+        assign cand_count_inc[cand*CNT_W+:CNT_W] = forward_1 ? bump_1_inc :
+                                                   forward_0 ? bump_0_inc : stored_inc;
+        assign cand_loop[cand] = forward_1 ? bump_1_loop : forward_0 ? bump_0_loop : stored_loop;
+        assign cand_zero_loop[cand] = (trip != {CNT_W{1'b0}});
+      end
+
+      // One-hot select among the candidates
+      reg [WAY_W-1:0] way_sel;
+      reg             gen_sel;
+      reg             confident_sel;
+      reg [CNT_W-1:0] count_sel;
+      reg [CNT_W-1:0] count_inc_sel;
+      reg             loop_sel;
+      reg             zero_loop_sel;
+      integer         index;
+
+      always @* begin
+        way_sel       = {WAY_W{1'b0}};
+        gen_sel       = 1'b0;
+        confident_sel = 1'b0;
+        count_sel     = {CNT_W{1'b0}};
+        count_inc_sel = {CNT_W{1'b0}};
+        loop_sel      = 1'b0;
+        zero_loop_sel = 1'b0;
+        for (index = 0; index < CANDIDATES; index = index + 1) begin
+          way_sel       = way_sel | ({WAY_W{pick[index]}} & cand_way[index*WAY_W+:WAY_W]);
+          gen_sel       = gen_sel | (pick[index] & cand_gen[index]);
+          confident_sel = confident_sel | (pick[index] & cand_confident[index]);
+          count_sel     = count_sel | ({CNT_W{pick[index]}} & cand_count[index*CNT_W+:CNT_W]);
+          count_inc_sel = count_inc_sel |
+                          ({CNT_W{pick[index]}} & cand_count_inc[index*CNT_W+:CNT_W]);
+          loop_sel      = loop_sel | (pick[index] & cand_loop[index]);
+          zero_loop_sel = zero_loop_sel | (pick[index] & cand_zero_loop[index]);
+        end
+      end
+
+      assign sub_hit[slot] = use_1 ? (p2_en_reg && p2_present_reg[slot] && lane_hit[1]) :
+                             use_0 ? (p2_en_reg && p2_present_reg[slot] && lane_hit[0]) :
+                                     p2_hit_reg[slot];
+      assign sub_entry[slot*ENTRY_W+:ENTRY_W] = {set, way_sel};
+      assign sub_gen[slot] = gen_sel;
+      assign sub_confident[slot] = confident_sel;
+      assign sub_count[slot*CNT_W+:CNT_W] = count_sel;
+      assign sub_count_inc[slot*CNT_W+:CNT_W] = count_inc_sel;
+      assign sub_loop[slot] = loop_sel;
+      assign sub_zero_loop[slot] = zero_loop_sel;
+      assign sub_pick[slot*CANDIDATES+:CANDIDATES] = pick;
     end
   endgenerate
 
-  wire sub_same_entry = sub_hit[0] && sub_hit[1] && p2_same_set_reg &&
-                        (sub_entry[0+:WAY_W] == sub_entry[ENTRY_W+:WAY_W]);
+  // Slot 1 on the entry of slot 0 is live only after a not-taken slot 0,
+  // which leaves the count at 0.
+  // Both slots on one set substitute the same row, so a chain is either two
+  // P1 hits on one way or both slots picking one written way.
+  wire [CANDIDATES-1:0] both_pick = sub_pick[0+:CANDIDATES] & sub_pick[CANDIDATES+:CANDIDATES];
+  wire chain = p2_same_set_reg &&
+               ((both_pick[0] && p2_hit_reg[0] && p2_hit_reg[1] && p2_same_way_reg) ||
+                (p2_en_reg && p2_present_reg[0] && p2_present_reg[1] &&
+                 (|both_pick[CANDIDATES-1:1])));
 
-  // --------------------------------------------------------------------------
-  // P2 count select
-  // --------------------------------------------------------------------------
-  // The stored count and both forwarded bumps are advanced and compared with
-  // the trip in parallel, and the entry match only selects among them.
+  wire [CNT_W-1:0] zero_inc = kx_adv({CNT_W{1'b0}}, 1'b1);
+
   wire [SLOTS*CNT_W-1:0] count;
   wire [SLOTS*CNT_W-1:0] count_inc;
   wire [      SLOTS-1:0] loop_dir;
 
-  generate
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_count
-      wire [ENTRY_W-1:0] entry = sub_entry[slot*ENTRY_W+:ENTRY_W];
-      wire [CNT_W-1:0] trip = sub_trip[slot*CNT_W+:CNT_W];
-      wire [CNT_W-1:0] stored = sub_count[slot*CNT_W+:CNT_W];
-      wire [CNT_W-1:0] bump_0 = fwd_count_reg[0+:CNT_W];
-      wire [CNT_W-1:0] bump_1 = fwd_count_reg[CNT_W+:CNT_W];
+  assign count[0+:CNT_W]         = sub_count[0+:CNT_W];
+  assign count_inc[0+:CNT_W]     = sub_count_inc[0+:CNT_W];
+  assign loop_dir[0]             = sub_loop[0];
+  assign count[CNT_W+:CNT_W]     = chain ? {CNT_W{1'b0}} : sub_count[CNT_W+:CNT_W];
+  assign count_inc[CNT_W+:CNT_W] = chain ? zero_inc : sub_count_inc[CNT_W+:CNT_W];
+  assign loop_dir[1]             = chain ? sub_zero_loop[1] : sub_loop[1];
 
-      wire forward_0 = fwd_valid_reg[0] && (fwd_entry_reg[0+:ENTRY_W] == entry) &&
-                       (fwd_gen_reg[0] == sub_gen[slot]);
-      wire forward_1 = fwd_valid_reg[1] && (fwd_entry_reg[ENTRY_W+:ENTRY_W] == entry) &&
-                       (fwd_gen_reg[1] == sub_gen[slot]);
-
-      // Slot 1 on the entry of slot 0 is live only after a not-taken slot 0,
-      // which leaves the count at 0.
-      wire chain;
-      if (slot == 0) begin : g_first
-        assign chain = 1'b0;
-      end else begin : g_second
-        assign chain = sub_same_entry;
-      end
-
-      wire [CNT_W-1:0] stored_inc = kx_adv(stored, 1'b1);
-      wire [CNT_W-1:0] bump_0_inc = kx_adv(bump_0, 1'b1);
-      wire [CNT_W-1:0] bump_1_inc = kx_adv(bump_1, 1'b1);
-      wire [CNT_W-1:0] zero_inc = kx_adv({CNT_W{1'b0}}, 1'b1);
-
-      wire stored_loop = (stored != trip);
-      wire bump_0_loop = (bump_0 != trip);
-      wire bump_1_loop = (bump_1 != trip);
-      wire zero_loop = (trip != {CNT_W{1'b0}});
-
-      assign count[slot*CNT_W+:CNT_W] = chain ? {CNT_W{1'b0}} :
-                                        forward_1 ? bump_1 :
-                                        forward_0 ? bump_0 : stored;
-      assign count_inc[slot*CNT_W+:CNT_W] = chain ? zero_inc :
-                                            forward_1 ? bump_1_inc :
-                                            forward_0 ? bump_0_inc : stored_inc;
-      assign loop_dir[slot] = chain ? zero_loop :
-                              forward_1 ? bump_1_loop :
-                              forward_0 ? bump_0_loop : stored_loop;
-    end
-  endgenerate
+  wire unused_zero_loop = sub_zero_loop[0];
 
   // --------------------------------------------------------------------------
   // P2 override and final direction

@@ -5,7 +5,8 @@
 `include "kx_params.vh"
 
 module kx_share #(
-    parameter SETS = `KX_SETS
+    parameter SETS    = `KX_SETS,
+    parameter QUERIES = 2 + 4 * (`KX_WAYS + 1)
 ) (
     input wire clk,
     input wire rst_n,
@@ -28,10 +29,11 @@ module kx_share #(
     output wire [`KX_LANES*`KX_WAYS-1:0] cd_mask,
     output wire [     `KX_THREADS*3-1:0] cd_quota,
 
-    // Lane 1 candidate query per lane 0 allocation (T2)
-    input  wire [(`KX_WAYS+1)*`KX_WAYS-1:0] ca_valid,
-    input  wire [(`KX_WAYS+1)*`KX_WAYS-1:0] ca_owner,
-    output wire [(`KX_WAYS+1)*`KX_WAYS-1:0] ca_mask,
+    // Candidate queries of the decision variants (T2)
+    input  wire [         QUERIES-1:0] cq_thread,
+    input  wire [QUERIES*`KX_WAYS-1:0] cq_valid,
+    input  wire [QUERIES*`KX_WAYS-1:0] cq_owner,
+    output wire [QUERIES*`KX_WAYS-1:0] cq_mask,
 
     // Tokens (T2)
     input  wire [  `KX_LANES-1:0] tk_commit,
@@ -65,9 +67,7 @@ module kx_share #(
   // Copies are taken every cycle, so the T2 copy is the value of the
   // acceptance cycle of the commits now in T2.
   reg [`KX_THREADS-1:0] active_t1_reg;
-  reg [`KX_THREADS-1:0] active_t2_reg;
   reg [            5:0] quota_t1_reg;
-  reg [            5:0] quota_t2_reg;
   reg [    LEVEL_W-1:0] depth_t1_reg;
   reg [    LEVEL_W-1:0] depth_t2_reg;
   reg [   REFILL_W-1:0] refill_t1_reg;
@@ -78,9 +78,7 @@ module kx_share #(
   always @(posedge clk) begin
     if (!rst_n) begin
       active_t1_reg <= CTRL_RESET[5:4];
-      active_t2_reg <= CTRL_RESET[5:4];
       quota_t1_reg  <= {QUOTA_RESET[6:4], QUOTA_RESET[2:0]};
-      quota_t2_reg  <= {QUOTA_RESET[6:4], QUOTA_RESET[2:0]};
       depth_t1_reg  <= TOKEN_RESET[3:0];
       depth_t2_reg  <= TOKEN_RESET[3:0];
       refill_t1_reg <= TOKEN_RESET[15:8];
@@ -89,9 +87,7 @@ module kx_share #(
       fill_t2_reg   <= 1'b0;
     end else begin
       active_t1_reg <= ctrl_active;
-      active_t2_reg <= active_t1_reg;
       quota_t1_reg  <= quota;
-      quota_t2_reg  <= quota_t1_reg;
       depth_t1_reg  <= tok_depth;
       depth_t2_reg  <= depth_t1_reg;
       refill_t1_reg <= tok_refill;
@@ -104,16 +100,30 @@ module kx_share #(
   // --------------------------------------------------------------------------
   // Effective quotas
   // --------------------------------------------------------------------------
+  // Taken from the T1 copies and registered, so the T2 value is that of the
+  // commits now in T2.
+  reg [`KX_THREADS*QUOTA_W-1:0] quota_eff_t1;
   reg [`KX_THREADS*QUOTA_W-1:0] quota_eff;
   integer thread;
 
   always @* begin
     for (thread = 0; thread < `KX_THREADS; thread = thread + 1) begin
-      if (active_t2_reg[1-thread] && (quota_t2_reg[thread*QUOTA_W+:QUOTA_W] < WAYS)) begin
-        quota_eff[thread*QUOTA_W+:QUOTA_W] = quota_t2_reg[thread*QUOTA_W+:QUOTA_W];
+      if (active_t1_reg[1-thread] && (quota_t1_reg[thread*QUOTA_W+:QUOTA_W] < WAYS)) begin
+        quota_eff_t1[thread*QUOTA_W+:QUOTA_W] = quota_t1_reg[thread*QUOTA_W+:QUOTA_W];
       end else begin
-        quota_eff[thread*QUOTA_W+:QUOTA_W] = WAYS;
+        quota_eff_t1[thread*QUOTA_W+:QUOTA_W] = WAYS;
       end
+    end
+  end
+
+  localparam [QUOTA_W-1:0] RESET_Q0 = QUOTA_RESET[2:0];
+  localparam [QUOTA_W-1:0] RESET_Q1 = QUOTA_RESET[6:4];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quota_eff <= {RESET_Q1, RESET_Q0};
+    end else begin
+      quota_eff <= quota_eff_t1;
     end
   end
 
@@ -122,33 +132,28 @@ module kx_share #(
   // --------------------------------------------------------------------------
   // Candidate ways
   // --------------------------------------------------------------------------
-  localparam CHOICES = WAYS + 1;
-
+  // The clause of the other thread's ways above its quota is left out. Every
+  // quota drop flushes the thread, so no thread holds more ways of a set than
+  // its effective quota at any transaction boundary, and kx_train_chk asserts
+  // that for every queried row.
   function [WAYS-1:0] candidates;
     input [WAYS-1:0] row_valid;
     input [WAYS-1:0] row_owner;
     input row_query;
     input [LIMIT_W-1:0] limit;
     reg [WAYS-1:0] own_ways;
-    reg [WAYS-1:0] other_ways;
     reg [COUNT_W-1:0] own_count;
-    reg [COUNT_W-1:0] other_count;
     reg [QUOTA_W-1:0] own_quota;
-    reg [QUOTA_W-1:0] other_quota;
     integer way;
     begin
-      own_ways    = row_valid & ~(row_owner ^ {WAYS{row_query}});
-      other_ways  = row_valid & (row_owner ^ {WAYS{row_query}});
-      own_count   = {COUNT_W{1'b0}};
-      other_count = {COUNT_W{1'b0}};
+      own_ways  = row_valid & ~(row_owner ^{WAYS{row_query}});
+      own_count = {COUNT_W{1'b0}};
       for (way = 0; way < WAYS; way = way + 1) begin
-        own_count   = own_count + {{COUNT_W - 1{1'b0}}, own_ways[way]};
-        other_count = other_count + {{COUNT_W - 1{1'b0}}, other_ways[way]};
+        own_count = own_count + {{COUNT_W - 1{1'b0}}, own_ways[way]};
       end
-      own_quota   = row_query ? limit[QUOTA_W+:QUOTA_W] : limit[0+:QUOTA_W];
-      other_quota = row_query ? limit[0+:QUOTA_W] : limit[QUOTA_W+:QUOTA_W];
+      own_quota = row_query ? limit[QUOTA_W+:QUOTA_W] : limit[0+:QUOTA_W];
       if (own_count < own_quota) begin
-        candidates = ~row_valid | own_ways | ((other_count > other_quota) ? other_ways : {WAYS{1'b0}});
+        candidates = ~row_valid | own_ways;
       end else begin
         candidates = own_ways;
       end
@@ -167,13 +172,13 @@ module kx_share #(
     end
   endgenerate
 
-  // Lane 1 rows are queried for every lane 0 outcome in parallel, and
-  // kx_train picks one once lane 0 has allocated.
-  genvar choice;
+  // kx_train queries the rows of every decision variant in parallel and
+  // selects one once the overflows and lane 0's outcome are known.
+  genvar query;
   generate
-    for (choice = 0; choice < CHOICES; choice = choice + 1) begin : g_choice
-      assign ca_mask[choice*WAYS+:WAYS] = candidates(
-          ca_valid[choice*WAYS+:WAYS], ca_owner[choice*WAYS+:WAYS], cd_thread[1], quota_eff
+    for (query = 0; query < QUERIES; query = query + 1) begin : g_variant
+      assign cq_mask[query*WAYS+:WAYS] = candidates(
+          cq_valid[query*WAYS+:WAYS], cq_owner[query*WAYS+:WAYS], cq_thread[query], quota_eff
       );
     end
   endgenerate

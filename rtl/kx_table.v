@@ -45,22 +45,22 @@ module kx_table #(
     input wire [           `KX_LANES*`KX_WAYS-1:0] tw_alloc,
 
     // Training writes of the last cycle, before its flush
-    output reg  [                    `KX_LANES-1:0] wq_valid,
-    output reg  [       `KX_LANES*$clog2(SETS)-1:0] wq_set,
-    output reg  [           `KX_LANES*`KX_WAYS-1:0] wq_row_valid,
-    output reg  [           `KX_LANES*`KX_WAYS-1:0] wq_row_thread,
-    output reg  [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] wq_row_domain,
-    output reg  [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] wq_row_tag,
-    output reg  [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] wq_row_trip,
-    output reg  [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] wq_row_conf,
-    output reg  [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] wq_row_age,
-    output reg  [           `KX_LANES*`KX_WAYS-1:0] wq_row_gen,
-    output reg  [           `KX_LANES*`KX_WAYS-1:0] wq_alloc,
+    output reg [                    `KX_LANES-1:0] wq_valid,
+    output reg [       `KX_LANES*$clog2(SETS)-1:0] wq_set,
+    output reg [           `KX_LANES*`KX_WAYS-1:0] wq_row_valid,
+    output reg [           `KX_LANES*`KX_WAYS-1:0] wq_row_thread,
+    output reg [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] wq_row_domain,
+    output reg [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] wq_row_tag,
+    output reg [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] wq_row_trip,
+    output reg [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] wq_row_conf,
+    output reg [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] wq_row_age,
+    output reg [           `KX_LANES*`KX_WAYS-1:0] wq_row_gen,
+    output reg [           `KX_LANES*`KX_WAYS-1:0] wq_alloc,
 
     // Decoded flush
-    input wire                 [`KX_THREADS-1:0] fl_threads,
-    input wire fl_dom_valid,
-    input wire [`KX_DOM_W-1:0] fl_domain,
+    input wire [`KX_THREADS-1:0] fl_threads,
+    input wire                   fl_dom_valid,
+    input wire [  `KX_DOM_W-1:0] fl_domain,
 
     // Current entry state
     output wire [           SETS*`KX_WAYS-1:0] ent_valid,
@@ -141,13 +141,13 @@ module kx_table #(
     for (port = 0; port < READ_PORTS; port = port + 1) begin : g_read
       wire [SET_W-1:0] set = read_set[port*SET_W+:SET_W];
 
-      assign read_valid[port*WAYS+:WAYS]             = valid_reg[set];
-      assign read_thread[port*WAYS+:WAYS]            = thread_reg[set];
-      assign read_gen[port*WAYS+:WAYS]               = gen_reg[set];
-      assign read_domain[port*DOM_ROW_W+:DOM_ROW_W]  = domain_reg[set];
-      assign read_tag[port*TAG_ROW_W+:TAG_ROW_W]     = tag_reg[set];
-      assign read_trip[port*CNT_ROW_W+:CNT_ROW_W]    = trip_reg[set];
-      assign read_conf[port*CONF_ROW_W+:CONF_ROW_W]  = conf_reg[set];
+      assign read_valid[port*WAYS+:WAYS]            = valid_reg[set];
+      assign read_thread[port*WAYS+:WAYS]           = thread_reg[set];
+      assign read_gen[port*WAYS+:WAYS]              = gen_reg[set];
+      assign read_domain[port*DOM_ROW_W+:DOM_ROW_W] = domain_reg[set];
+      assign read_tag[port*TAG_ROW_W+:TAG_ROW_W]    = tag_reg[set];
+      assign read_trip[port*CNT_ROW_W+:CNT_ROW_W]   = trip_reg[set];
+      assign read_conf[port*CONF_ROW_W+:CONF_ROW_W] = conf_reg[set];
 
       // Age is read by the training lanes only
       if (port >= `KX_SLOTS) begin : g_age
@@ -174,6 +174,32 @@ module kx_table #(
   assign tr_age    = read_age;
 
   // --------------------------------------------------------------------------
+  // Flush match of the written rows
+  // --------------------------------------------------------------------------
+  wire [WAYS-1:0] write_hit_0;
+  wire [WAYS-1:0] write_hit_1;
+
+  genvar hit_way;
+  generate
+    for (hit_way = 0; hit_way < WAYS; hit_way = hit_way + 1) begin : g_write_hit
+      assign write_hit_0[hit_way] = kx_flush_hit(
+          fl_threads,
+          fl_dom_valid,
+          fl_domain,
+          write_thread_0[hit_way],
+          write_domain_0[hit_way*`KX_DOM_W+:`KX_DOM_W]
+      );
+      assign write_hit_1[hit_way] = kx_flush_hit(
+          fl_threads,
+          fl_dom_valid,
+          fl_domain,
+          write_thread_1[hit_way],
+          write_domain_1[hit_way*`KX_DOM_W+:`KX_DOM_W]
+      );
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
   // Next state per set
   // --------------------------------------------------------------------------
   genvar set_index;
@@ -194,15 +220,23 @@ module kx_table #(
                                             write_0 ? write_domain_0 : domain_reg[set_index];
       wire [AGE_ROW_W-1:0] age_written = write_1 ? write_age_1 :
                                          write_0 ? write_age_0 : age_reg[set_index];
-      wire [WAYS-1:0] flushed;
 
-      // Flush after the write
+      // Flush after the write, matched on each source row ahead of the select
+      wire [WAYS-1:0] hit_held;
+
       for (way = 0; way < WAYS; way = way + 1) begin : g_way
-        assign flushed[way] = valid_written[way] && kx_flush_hit(fl_threads, fl_dom_valid, fl_domain,
-            thread_written[way],
-            domain_written[way*`KX_DOM_W+:`KX_DOM_W]
+        assign hit_held[way] = kx_flush_hit(
+            fl_threads,
+            fl_dom_valid,
+            fl_domain,
+            thread_reg[set_index][way],
+            domain_reg[set_index][way*`KX_DOM_W+:`KX_DOM_W]
         );
       end
+
+      wire [WAYS-1:0] flushed = write_1 ? (write_valid_1 & write_hit_1) :
+                                write_0 ? (write_valid_0 & write_hit_0) :
+                                          (valid_reg[set_index] & hit_held);
 
       always @(posedge clk) begin
         if (!rst_n) begin

@@ -220,9 +220,12 @@ module kx_top #(
   wire [           `KX_LANES*WAYS-1:0] cd_owner;
   wire [           `KX_LANES*WAYS-1:0] cd_mask;
   wire [      `KX_THREADS*QUOTA_W-1:0] cd_quota;
-  wire [            (WAYS+1)*WAYS-1:0] ca_valid;
-  wire [            (WAYS+1)*WAYS-1:0] ca_owner;
-  wire [            (WAYS+1)*WAYS-1:0] ca_mask;
+  localparam QUERIES = 2 + 4 * (WAYS + 1);
+
+  wire [                  QUERIES-1:0] cq_thread;
+  wire [             QUERIES*WAYS-1:0] cq_valid;
+  wire [             QUERIES*WAYS-1:0] cq_owner;
+  wire [             QUERIES*WAYS-1:0] cq_mask;
   wire [                `KX_LANES-1:0] tk_commit;
   wire [                `KX_LANES-1:0] tk_thread;
   wire [                `KX_LANES-1:0] tk_attempt;
@@ -508,7 +511,8 @@ module kx_top #(
   kx_train #(
       .SETS     (SETS),
       .FTQ_DEPTH(FTQ_DEPTH),
-      .LOG_DEPTH(LOG_DEPTH)
+      .LOG_DEPTH(LOG_DEPTH),
+      .QUERIES  (QUERIES)
   ) u_train (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -579,9 +583,10 @@ module kx_top #(
       .cd_owner           (cd_owner),
       .cd_mask            (cd_mask),
       .cd_quota           (cd_quota),
-      .ca_valid           (ca_valid),
-      .ca_owner           (ca_owner),
-      .ca_mask            (ca_mask),
+      .cq_thread          (cq_thread),
+      .cq_valid           (cq_valid),
+      .cq_owner           (cq_owner),
+      .cq_mask            (cq_mask),
       .tk_commit          (tk_commit),
       .tk_thread          (tk_thread),
       .tk_attempt         (tk_attempt),
@@ -608,7 +613,8 @@ module kx_top #(
   // Quotas and token buckets
   // --------------------------------------------------------------------------
   kx_share #(
-      .SETS(SETS)
+      .SETS   (SETS),
+      .QUERIES(QUERIES)
   ) u_share (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -624,9 +630,10 @@ module kx_top #(
       .cd_owner   (cd_owner),
       .cd_mask    (cd_mask),
       .cd_quota   (cd_quota),
-      .ca_valid   (ca_valid),
-      .ca_owner   (ca_owner),
-      .ca_mask    (ca_mask),
+      .cq_thread  (cq_thread),
+      .cq_valid   (cq_valid),
+      .cq_owner   (cq_owner),
+      .cq_mask    (cq_mask),
       .tk_commit  (tk_commit),
       .tk_thread  (tk_thread),
       .tk_attempt (tk_attempt),

@@ -7,7 +7,8 @@
 module kx_train #(
     parameter SETS      = `KX_SETS,
     parameter FTQ_DEPTH = `KX_FTQ_DEPTH,
-    parameter LOG_DEPTH = `KX_LOG_DEPTH
+    parameter LOG_DEPTH = `KX_LOG_DEPTH,
+    parameter QUERIES   = 2 + 4 * (`KX_WAYS + 1)
 ) (
     input wire clk,
     input wire rst_n,
@@ -83,28 +84,29 @@ module kx_train #(
     output wire [                 `KX_LANES-1:0] t2_alloc_valid,
 
     // Flush of the T1 cycle
-    input wire                 [`KX_THREADS-1:0] fl_threads,
-    input wire fl_dom_valid,
-    input wire [`KX_DOM_W-1:0] fl_domain,
+    input wire [`KX_THREADS-1:0] fl_threads,
+    input wire                   fl_dom_valid,
+    input wire [  `KX_DOM_W-1:0] fl_domain,
 
     // Debug read set for lane 1
     input wire [$clog2(SETS)-1:0] dbg_set,
 
     // Sharing (T2)
-    output wire [            `KX_LANES-1:0] cd_thread,
-    output wire [   `KX_LANES*`KX_WAYS-1:0] cd_valid,
-    output wire [   `KX_LANES*`KX_WAYS-1:0] cd_owner,
-    input  wire [   `KX_LANES*`KX_WAYS-1:0] cd_mask,
-    input  wire [        `KX_THREADS*3-1:0] cd_quota,
-    output wire [(`KX_WAYS+1)*`KX_WAYS-1:0] ca_valid,
-    output wire [(`KX_WAYS+1)*`KX_WAYS-1:0] ca_owner,
-    input  wire [(`KX_WAYS+1)*`KX_WAYS-1:0] ca_mask,
-    output wire [            `KX_LANES-1:0] tk_commit,
-    output wire [            `KX_LANES-1:0] tk_thread,
-    output wire [            `KX_LANES-1:0] tk_attempt,
-    input  wire [            `KX_LANES-1:0] tk_grant,
-    input  wire [          `KX_LANES*4-1:0] tk_level,
-    input  wire [                      1:0] tk_ready1,
+    output wire [         `KX_LANES-1:0] cd_thread,
+    output wire [`KX_LANES*`KX_WAYS-1:0] cd_valid,
+    output wire [`KX_LANES*`KX_WAYS-1:0] cd_owner,
+    input  wire [`KX_LANES*`KX_WAYS-1:0] cd_mask,
+    input  wire [     `KX_THREADS*3-1:0] cd_quota,
+    output wire [           QUERIES-1:0] cq_thread,
+    output wire [  QUERIES*`KX_WAYS-1:0] cq_valid,
+    output wire [  QUERIES*`KX_WAYS-1:0] cq_owner,
+    input  wire [  QUERIES*`KX_WAYS-1:0] cq_mask,
+    output wire [         `KX_LANES-1:0] tk_commit,
+    output wire [         `KX_LANES-1:0] tk_thread,
+    output wire [         `KX_LANES-1:0] tk_attempt,
+    input  wire [         `KX_LANES-1:0] tk_grant,
+    input  wire [       `KX_LANES*4-1:0] tk_level,
+    input  wire [                   1:0] tk_ready1,
 
     // Usefulness and override counts
     output wire [`KX_THREADS*`KX_USE_W-1:0] useful_next,
@@ -147,11 +149,11 @@ module kx_train #(
   // --------------------------------------------------------------------------
   // Unused inputs
   // --------------------------------------------------------------------------
-  // Pointer, slot and old count are consumed by kx_spec, the quota copy, the
-  // bucket levels and lane 1's direct candidate mask only by the bound
-  // checker, and LOG_DEPTH is kept for a uniform parameter list.
+  // Pointer, slot and old count are consumed by kx_spec, the quota copy, lane
+  // 1's bucket level and the candidate masks of the actual rows only by the
+  // bound checker, and LOG_DEPTH is kept for a uniform parameter list.
   wire unused_inputs = ^{
-    s_cmt_ftq, s_cmt_slot, t1_rec_old, cd_quota, tk_level, cd_mask[WAYS+:WAYS], LOG_DEPTH[0]
+    s_cmt_ftq, s_cmt_slot, t1_rec_old, cd_quota, tk_level[4+:4], cd_mask, LOG_DEPTH[0]
   };
 
   // --------------------------------------------------------------------------
@@ -218,10 +220,13 @@ module kx_train #(
   reg [LANES*DOM_W-1:0] t2_domain_reg;
   reg [LANES*ENTRY_W-1:0] t2_rec_entry_reg;
   reg [LANES*CNT_W-1:0] t2_count_reg;
+  reg [LANES*CNT_W-1:0] t2_rec_trip_reg;
+  reg [LANES*CONF_W-1:0] t2_rec_conf_reg;
   reg [LANES-1:0] t2_count_full_reg;
   reg t2_count_almost_reg;
   reg [LANES*WAYS-1:0] t2_way_match_reg;
   reg [LANES*LANES-1:0] t2_row_hit_reg;
+  reg [LANES*LANES-1:0] t2_row_take_reg;
   reg [LANES*LANES-1:0] t2_count_hit_reg;
   reg t2_same_set_reg;
   reg t2_same_entry_reg;
@@ -254,17 +259,19 @@ module kx_train #(
   assign tr_commit = c_valid_reg;
   assign tr_set = {c_valid_reg[1] ? c_set_reg[SET_W+:SET_W] : dbg_set, c_set_reg[0+:SET_W]};
 
-  wire [     LANES-1:0] t1_rec_ok;
-  wire [     LANES-1:0] t1_gen_ok;
-  wire [     LANES-1:0] t1_useful_up;
-  wire [     LANES-1:0] t1_useful_down;
-  wire [     LANES-1:0] t1_ovr;
-  wire [     LANES-1:0] t1_ovr_ok;
-  wire [     LANES-1:0] t1_age_rise;
-  wire [     LANES-1:0] t1_attempt_enable;
-  wire [LANES*WAYS-1:0] t1_way_match;
-  wire [LANES*LANES-1:0] t1_row_hit;
-  wire [LANES*LANES-1:0] t1_count_hit;
+  wire [       LANES-1:0] t1_rec_ok;
+  wire [       LANES-1:0] t1_gen_ok;
+  wire [       LANES-1:0] t1_useful_up;
+  wire [       LANES-1:0] t1_useful_down;
+  wire [       LANES-1:0] t1_ovr;
+  wire [       LANES-1:0] t1_ovr_ok;
+  wire [       LANES-1:0] t1_age_rise;
+  wire [       LANES-1:0] t1_attempt_enable;
+  wire [  LANES*WAYS-1:0] t1_way_match;
+  wire [ LANES*LANES-1:0] t1_row_hit;
+  wire [ LANES*LANES-1:0] t1_count_hit;
+  wire [ LANES*CNT_W-1:0] t1_rec_trip;
+  wire [LANES*CONF_W-1:0] t1_rec_conf;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_t1
@@ -282,6 +289,11 @@ module kx_train #(
       // generation test on the read row is used only without a substitution.
       assign t1_rec_ok[lane] = retire && !t1_rec_dead[lane] && (rec_set == cmt_set);
       assign t1_gen_ok[lane] = (row_gen[rec_way] == t1_rec_gen[lane]);
+      wire [ WAYS*CNT_W-1:0] row_trip = tr_trip[lane*WAYS*CNT_W+:WAYS*CNT_W];
+      wire [WAYS*CONF_W-1:0] row_conf = tr_conf[lane*WAYS*CONF_W+:WAYS*CONF_W];
+
+      assign t1_rec_trip[lane*CNT_W+:CNT_W] = row_trip[rec_way*CNT_W+:CNT_W];
+      assign t1_rec_conf[lane*CONF_W+:CONF_W] = row_conf[rec_way*CONF_W+:CONF_W];
 
       assign t1_useful_up[lane] = retire && t1_rec_confident[lane] && disagree && loop_right;
       assign t1_useful_down[lane] = retire && t1_rec_confident[lane] && disagree && !loop_right;
@@ -377,10 +389,13 @@ module kx_train #(
     t2_domain_reg         <= t1_domain;
     t2_rec_entry_reg      <= t1_rec_entry;
     t2_count_reg          <= t1_commit_count;
+    t2_rec_trip_reg       <= t1_rec_trip;
+    t2_rec_conf_reg       <= t1_rec_conf;
     t2_count_full_reg     <= t1_count_full;
     t2_count_almost_reg   <= t1_count_almost;
     t2_way_match_reg      <= t1_way_match;
     t2_row_hit_reg        <= t1_row_hit;
+    t2_row_take_reg       <= t1_row_hit & {LANES{t2_valid_reg}};
     t2_count_hit_reg      <= t1_count_hit;
     t2_same_set_reg       <= t1_same_set;
     t2_same_entry_reg     <= t1_same_entry;
@@ -402,103 +417,97 @@ module kx_train #(
   // --------------------------------------------------------------------------
   // T2 substitution of the T1 cycle's writes
   // --------------------------------------------------------------------------
-  // A row written in the T1 cycle replaces the row read then, lane 1's write
-  // over lane 0's. Matches, generation and counts of the written rows are
-  // evaluated from the registered copies alongside the read row's, so the
-  // substitution costs one select.
-  wire [LANES*WAYS-1:0] in_row_valid;
-  wire [LANES*WAYS-1:0] in_row_thread;
-  wire [LANES*WAYS*DOM_W-1:0] in_row_domain;
-  wire [LANES*WAYS*TAG_W-1:0] in_row_tag;
-  wire [LANES*WAYS*CNT_W-1:0] in_row_trip;
+  wire [       LANES*WAYS-1:0] in_row_valid;
+  wire [       LANES*WAYS-1:0] in_row_thread;
+  wire [ LANES*WAYS*DOM_W-1:0] in_row_domain;
+  wire [ LANES*WAYS*TAG_W-1:0] in_row_tag;
+  wire [ LANES*WAYS*CNT_W-1:0] in_row_trip;
   wire [LANES*WAYS*CONF_W-1:0] in_row_conf;
-  wire [LANES*WAYS*AGE_W-1:0] in_row_age;
-  wire [LANES*WAYS-1:0] in_row_gen;
-  wire [LANES*WAYS-1:0] in_way_match;
-  wire [LANES-1:0] in_live;
-  wire [LANES*CNT_W-1:0] in_count;
-  wire [LANES-1:0] in_count_full;
-  wire in_count_almost;
+  wire [ LANES*WAYS*AGE_W-1:0] in_row_age;
+  wire [       LANES*WAYS-1:0] in_row_gen;
+  wire [       LANES*WAYS-1:0] in_way_match;
+  wire [            LANES-1:0] in_live;
+  wire [      LANES*CNT_W-1:0] in_count;
+  wire [      LANES*CNT_W-1:0] in_count_inc;
+  wire [            CNT_W-1:0] in_count_inc2;
+  wire [      LANES*CNT_W-1:0] in_rec_trip;
+  wire [     LANES*CONF_W-1:0] in_rec_conf;
+  wire [            LANES-1:0] in_count_full;
+  wire                         in_count_almost;
+
+
+  kx_train_sub u_sub (
+      .wq_valid         (wq_valid),
+      .wq_row_valid     (wq_row_valid),
+      .wq_row_thread    (wq_row_thread),
+      .wq_row_domain    (wq_row_domain),
+      .wq_row_tag       (wq_row_tag),
+      .wq_row_trip      (wq_row_trip),
+      .wq_row_conf      (wq_row_conf),
+      .wq_row_age       (wq_row_age),
+      .wq_row_gen       (wq_row_gen),
+      .wq_alloc         (wq_alloc),
+      .row_hit          (t2_row_hit_reg),
+      .row_take         (t2_row_take_reg),
+      .count_hit        (t2_count_hit_reg),
+      .cmt_thread       (t2_thread_reg),
+      .cmt_domain       (t2_domain_reg),
+      .cmt_tag          (t2_tag_reg),
+      .rec_ok           (t2_rec_ok_reg),
+      .rec_gen          (t2_rec_gen_reg),
+      .rec_way          ({t2_rec_entry_reg[ENTRY_W+:WAY_W], t2_rec_entry_reg[0+:WAY_W]}),
+      .read_valid       (t2_row_valid_reg),
+      .read_thread      (t2_row_thread_reg),
+      .read_domain      (t2_row_domain_reg),
+      .read_tag         (t2_row_tag_reg),
+      .read_trip        (t2_row_trip_reg),
+      .read_conf        (t2_row_conf_reg),
+      .read_age         (t2_row_age_reg),
+      .read_gen         (t2_row_gen_reg),
+      .read_match       (t2_way_match_reg),
+      .read_gen_ok      (t2_gen_ok_reg),
+      .read_rec_trip    (t2_rec_trip_reg),
+      .read_rec_conf    (t2_rec_conf_reg),
+      .read_count_in    (t2_count_reg),
+      .read_count_full  (t2_count_full_reg),
+      .read_count_almost(t2_count_almost_reg),
+      .last_we          (t2_last_we_reg),
+      .last_count       (t2_last_count_reg),
+      .last_full        (t2_last_full_reg),
+      .last_almost      (t2_last_almost_reg),
+      .row_valid        (in_row_valid),
+      .row_thread       (in_row_thread),
+      .row_domain       (in_row_domain),
+      .row_tag          (in_row_tag),
+      .row_trip         (in_row_trip),
+      .row_conf         (in_row_conf),
+      .row_age          (in_row_age),
+      .row_gen          (in_row_gen),
+      .way_match        (in_way_match),
+      .live             (in_live),
+      .rec_trip         (in_rec_trip),
+      .rec_conf         (in_rec_conf),
+      .count            (in_count),
+      .count_inc        (in_count_inc),
+      .count_inc2       (in_count_inc2),
+      .count_full       (in_count_full),
+      .count_almost     (in_count_almost)
+  );
+
+  // Count and trip compares of both lanes
+  wire [LANES-1:0] trip_equal;
+  wire [LANES-1:0] count_ge_trip;
 
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_sub
-      wire [WAY_W-1:0] rec_way = t2_rec_entry_reg[lane*ENTRY_W+:WAY_W];
-      wire use_1 = wq_valid[1] && t2_row_hit_reg[lane*LANES+1];
-      wire use_0 = wq_valid[0] && t2_row_hit_reg[lane*LANES+0] && !use_1;
-      wire count_1 = t2_last_we_reg[1] && t2_count_hit_reg[lane*LANES+1];
-      wire count_0 = t2_last_we_reg[0] && t2_count_hit_reg[lane*LANES+0] && !count_1;
-
-      wire [WAYS-1:0] match_1;
-      wire [WAYS-1:0] match_0;
-      genvar way;
-      for (way = 0; way < WAYS; way = way + 1) begin : g_match
-        assign match_1[way] =
-            (wq_row_thread[WAYS+way] == t2_thread_reg[lane]) &&
-            (wq_row_domain[(WAYS+way)*DOM_W+:DOM_W] == t2_domain_reg[lane*DOM_W+:DOM_W]) &&
-            (wq_row_tag[(WAYS+way)*TAG_W+:TAG_W] == t2_tag_reg[lane*TAG_W+:TAG_W]);
-        assign match_0[way] =
-            (wq_row_thread[way] == t2_thread_reg[lane]) &&
-            (wq_row_domain[way*DOM_W+:DOM_W] == t2_domain_reg[lane*DOM_W+:DOM_W]) &&
-            (wq_row_tag[way*TAG_W+:TAG_W] == t2_tag_reg[lane*TAG_W+:TAG_W]);
-      end
-
-      // A record whose way the write allocated, or whose generation the write
-      // changed, was killed in the T1 cycle.
-      wire [WAYS-1:0] gen_1 = wq_row_gen[WAYS+:WAYS];
-      wire [WAYS-1:0] gen_0 = wq_row_gen[0+:WAYS];
-      wire [WAYS-1:0] alloc_1 = wq_alloc[WAYS+:WAYS];
-      wire [WAYS-1:0] alloc_0 = wq_alloc[0+:WAYS];
-      wire gen_ok_1 = (gen_1[rec_way] == t2_rec_gen_reg[lane]) && !alloc_1[rec_way];
-      wire gen_ok_0 = (gen_0[rec_way] == t2_rec_gen_reg[lane]) && !alloc_0[rec_way];
-
-      wire [CNT_W-1:0] last_1 = t2_last_count_reg[CNT_W+:CNT_W];
-      wire [CNT_W-1:0] last_0 = t2_last_count_reg[0+:CNT_W];
-
-      assign in_row_valid[lane*WAYS+:WAYS] = use_1 ? wq_row_valid[WAYS+:WAYS] :
-                                             use_0 ? wq_row_valid[0+:WAYS] :
-                                                     t2_row_valid_reg[lane*WAYS+:WAYS];
-      assign in_row_thread[lane*WAYS+:WAYS] = use_1 ? wq_row_thread[WAYS+:WAYS] :
-                                              use_0 ? wq_row_thread[0+:WAYS] :
-                                                      t2_row_thread_reg[lane*WAYS+:WAYS];
-      assign in_row_domain[lane*WAYS*DOM_W+:WAYS*DOM_W] =
-          use_1 ? wq_row_domain[WAYS*DOM_W+:WAYS*DOM_W] :
-          use_0 ? wq_row_domain[0+:WAYS*DOM_W] :
-                  t2_row_domain_reg[lane*WAYS*DOM_W+:WAYS*DOM_W];
-      assign in_row_tag[lane*WAYS*TAG_W+:WAYS*TAG_W] =
-          use_1 ? wq_row_tag[WAYS*TAG_W+:WAYS*TAG_W] :
-          use_0 ? wq_row_tag[0+:WAYS*TAG_W] :
-                  t2_row_tag_reg[lane*WAYS*TAG_W+:WAYS*TAG_W];
-      assign in_row_trip[lane*WAYS*CNT_W+:WAYS*CNT_W] =
-          use_1 ? wq_row_trip[WAYS*CNT_W+:WAYS*CNT_W] :
-          use_0 ? wq_row_trip[0+:WAYS*CNT_W] :
-                  t2_row_trip_reg[lane*WAYS*CNT_W+:WAYS*CNT_W];
-      assign in_row_conf[lane*WAYS*CONF_W+:WAYS*CONF_W] =
-          use_1 ? wq_row_conf[WAYS*CONF_W+:WAYS*CONF_W] :
-          use_0 ? wq_row_conf[0+:WAYS*CONF_W] :
-                  t2_row_conf_reg[lane*WAYS*CONF_W+:WAYS*CONF_W];
-      assign in_row_age[lane*WAYS*AGE_W+:WAYS*AGE_W] =
-          use_1 ? wq_row_age[WAYS*AGE_W+:WAYS*AGE_W] :
-          use_0 ? wq_row_age[0+:WAYS*AGE_W] :
-                  t2_row_age_reg[lane*WAYS*AGE_W+:WAYS*AGE_W];
-      assign in_row_gen[lane*WAYS+:WAYS] = use_1 ? gen_1 : use_0 ? gen_0 :
-                                                           t2_row_gen_reg[lane*WAYS+:WAYS];
-      assign in_way_match[lane*WAYS+:WAYS] = use_1 ? match_1 : use_0 ? match_0 :
-                                                               t2_way_match_reg[lane*WAYS+:WAYS];
-      assign in_live[lane] = t2_rec_ok_reg[lane] &&
-                             (use_1 ? gen_ok_1 : use_0 ? gen_ok_0 : t2_gen_ok_reg[lane]);
-
-      // Committed count written by the last T2 to the record's entry
-      assign in_count[lane*CNT_W+:CNT_W] = count_1 ? last_1 : count_0 ? last_0 :
-                                                              t2_count_reg[lane*CNT_W+:CNT_W];
-      assign in_count_full[lane] = count_1 ? t2_last_full_reg[1] :
-                                   count_0 ? t2_last_full_reg[0] : t2_count_full_reg[lane];
-
-      if (lane == 0) begin : g_almost
-        assign in_count_almost = count_1 ? t2_last_almost_reg[1] :
-                                 count_0 ? t2_last_almost_reg[0] : t2_count_almost_reg;
-      end
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_compare
+      assign trip_equal[lane] = (in_count[lane*CNT_W+:CNT_W] == in_rec_trip[lane*CNT_W+:CNT_W]);
+      assign count_ge_trip[lane] = (in_count[lane*CNT_W+:CNT_W] >= in_rec_trip[lane*CNT_W+:CNT_W]);
     end
   endgenerate
+
+  wire                   trip_plus0 = (in_count_inc[0+:CNT_W] == in_rec_trip[0+:CNT_W]);
+  wire                   trip_zero0 = (in_rec_trip[0+:CNT_W] == {CNT_W{1'b0}});
+  wire                   count_zero0 = (in_count[0+:CNT_W] == {CNT_W{1'b0}});
 
   // --------------------------------------------------------------------------
   // T2 lane 0
@@ -513,7 +522,6 @@ module kx_train #(
   wire [       WAYS-1:0] lane0_gen;
 
   localparam OUTCOMES = WAYS + 2;
-  localparam OUTCOME_W = $clog2(OUTCOMES);
   localparam CHOICES = WAYS + 1;
 
   wire [       OUTCOMES*WAYS-1:0] lane0_alt_valid;
@@ -527,7 +535,7 @@ module kx_train #(
   // Lane 1's query and token ports are packed with lane 0's, so Verilator
   // sees a loop at vector granularity. No bit depends on itself.
   /* verilator lint_off UNOPTFLAT */
-  wire [           OUTCOME_W-1:0] lane0_outcome;
+  wire [            OUTCOMES-1:0] lane0_outcome;
   /* verilator lint_on UNOPTFLAT */
 
   wire [               LANES-1:0] lane_learn_we;
@@ -537,6 +545,18 @@ module kx_train #(
   wire [         LANES*WAY_W-1:0] lane_alloc_way;
   wire [               LANES-1:0] lane_kill_valid;
   wire [         LANES*WAY_W-1:0] lane_kill_way;
+
+  // Decision variants of lane 0, without and with its overflow
+  localparam [WAYS-1:0] WAY_ONE = 1;
+
+  wire [WAYS-1:0] rec0_ways = WAY_ONE << t2_rec_entry_reg[0+:WAY_W];
+  wire [WAYS-1:0] rec1_ways = WAY_ONE << t2_rec_entry_reg[ENTRY_W+:WAY_W];
+  wire lane0_overflow = in_live[0] && t2_taken_reg[0] && in_count_full[0];
+  wire [2*WAYS-1:0] lane0_var_valid = {in_row_valid[0+:WAYS] & ~rec0_ways, in_row_valid[0+:WAYS]};
+
+  assign cq_thread[1:0] = {2{t2_thread_reg[0]}};
+  assign cq_valid[0+:2*WAYS] = lane0_var_valid;
+  assign cq_owner[0+:2*WAYS] = {2{in_row_thread[0+:WAYS]}};
 
   kx_train_lane u_lane0 (
       .row_valid_in  (in_row_valid[0+:WAYS]),
@@ -557,13 +577,20 @@ module kx_train #(
       .rec_live      (in_live[0]),
       .rec_way       (t2_rec_entry_reg[0+:WAY_W]),
       .rec_count     (in_count[0+:CNT_W]),
+      .rec_count_inc (in_count_inc[0+:CNT_W]),
       .rec_count_full(in_count_full[0]),
       .rec_age_rise  (t2_age_rise_reg[0]),
+      .rec_trip      (in_rec_trip[0+:CNT_W]),
+      .rec_conf      (in_rec_conf[0+:CONF_W]),
+      .trip_equal    (trip_equal[0]),
+      .count_ge_trip (count_ge_trip[0]),
       .share_valid   (cd_valid[0+:WAYS]),
       .share_owner   (cd_owner[0+:WAYS]),
       .share_attempt (tk_attempt[0]),
-      .share_grant   (tk_grant[0]),
-      .share_mask    (cd_mask[0+:WAYS]),
+      .var_valid     (lane0_var_valid),
+      .var_mask      (cq_mask[0+:2*WAYS]),
+      .var_select    ({lane0_overflow, !lane0_overflow}),
+      .token_ready   (tk_commit[0] && (tk_level[0+:4] != 4'd0)),
       .alt_valid     (lane0_alt_valid),
       .alt_thread    (lane0_alt_thread),
       .alt_domain    (lane0_alt_domain),
@@ -594,18 +621,39 @@ module kx_train #(
   // Lane 1 on the state that lane 0 leaves
   // --------------------------------------------------------------------------
   // Lane 1 runs once for every lane 0 outcome (allocation of a way, ageing or
-  // neither), and lane 0's outcome then selects one result. Only a mux
-  // follows lane 0's pick, instead of a second candidate query and pick.
+  // neither), and lane 0's one-hot outcome then selects one result. Only a
+  // select follows lane 0's pick, instead of a second candidate query and
+  // pick.
   wire [WAY_W-1:0] rec1_way = t2_rec_entry_reg[ENTRY_W+:WAY_W];
   wire [SET_W-1:0] rec1_set = t2_rec_entry_reg[ENTRY_W+WAY_W+:SET_W];
   wire rec1_in_set0 = (rec1_set == t2_set_reg[0+:SET_W]);
 
   wire lane1_chained = lane_learn_we[0] && t2_same_entry_reg;
-  wire [CNT_W-1:0] lane1_count = lane1_chained ? lane_learn_count[0+:CNT_W] : in_count[CNT_W+:CNT_W];
+  wire [CNT_W-1:0] count0 = in_count[0+:CNT_W];
+  wire [CNT_W-1:0] trip0 = in_rec_trip[0+:CNT_W];
+  wire [CONF_W-1:0] conf0 = in_rec_conf[0+:CONF_W];
+  wire taken0 = t2_taken_reg[0];
+
+  // Lane 1 on lane 0's learned entry, derived from lane 0's own compares
+  wire [CNT_W-1:0] chain_count = taken0 ? in_count_inc[0+:CNT_W] : {CNT_W{1'b0}};
+  wire [CNT_W-1:0] chain_count_inc = taken0 ? in_count_inc2 : {{CNT_W - 1{1'b0}}, 1'b1};
+  wire [CNT_W-1:0] chain_trip = (taken0 || trip_equal[0]) ? trip0 : count0;
+  wire [CONF_W-1:0] chain_conf = taken0 ? (count_ge_trip[0] ? {CONF_W{1'b0}} : conf0) :
+                                 !trip_equal[0] ? {CONF_W{1'b0}} :
+                                 (conf0 == `KX_CONF_MAX) ? conf0 : conf0 + 1'b1;
+  wire chain_zero = trip_equal[0] ? trip_zero0 : count_zero0;
+  wire chain_equal = taken0 ? trip_plus0 : chain_zero;
+  wire chain_ge = taken0 ? (count_ge_trip[0] || trip_plus0) : chain_zero;
+
+  wire [CNT_W-1:0] lane1_count = lane1_chained ? chain_count : in_count[CNT_W+:CNT_W];
+  wire [CNT_W-1:0] lane1_count_inc = lane1_chained ? chain_count_inc : in_count_inc[CNT_W+:CNT_W];
+  wire [CNT_W-1:0] lane1_rec_trip = lane1_chained ? chain_trip : in_rec_trip[CNT_W+:CNT_W];
+  wire [CONF_W-1:0] lane1_rec_conf = lane1_chained ? chain_conf : in_rec_conf[CONF_W+:CONF_W];
+  wire lane1_equal = lane1_chained ? chain_equal : trip_equal[1];
+  wire lane1_ge = lane1_chained ? chain_ge : count_ge_trip[1];
 
   // Lane 0 leaves the count full only by a taken step from one below
-  wire             lane1_count_full = lane1_chained ? (t2_taken_reg[0] && in_count_almost)
-                                                    : in_count_full[1];
+  wire lane1_count_full = lane1_chained ? (t2_taken_reg[0] && in_count_almost) : in_count_full[1];
 
   wire share_row = t2_same_set_reg && t2_valid_reg[0];
 
@@ -629,148 +677,182 @@ module kx_train #(
   wire [OUTCOMES-1:0] try_kill_valid;
   wire [OUTCOMES*WAY_W-1:0] try_kill_way;
   wire [OUTCOMES-1:0] try_live;
-  wire [OUTCOMES-1:0] try_unused;
+  wire [OUTCOMES*WAYS-1:0] try_alloc_ways;
 
   genvar try;
   generate
     for (try = 0; try < OUTCOMES; try = try + 1) begin : g_lane1
       localparam CHOICE = (try < CHOICES) ? try : WAYS;
-      localparam TRY_INDEX = try % WAYS;
-      localparam [WAY_W-1:0] TRY_WAY = TRY_INDEX[WAY_W-1:0];
 
-      // Lane 0 kills lane 1's record by invalidating or allocating its entry
-      wire killed = (lane_inval[0] && t2_same_entry_reg) ||
-                    ((try < WAYS) && rec1_in_set0 && (rec1_way == TRY_WAY));
+      wire [4*WAYS-1:0] query_valid;
+      wire [  WAYS-1:0] query_owner;
 
-      // Way taken by lane 0 holds lane 0's triple
-      reg [WAYS-1:0] match_after;
-      integer way_index;
-
-      always @* begin
-        match_after = in_way_match[WAYS+:WAYS];
-        for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
-          if (way_index == try) begin
-            match_after[way_index] = t2_same_triple_reg;
-          end
-        end
-      end
-
-      wire [WAYS-1:0] in_valid = share_row ? lane0_alt_valid[try*WAYS+:WAYS]
-                                           : in_row_valid[WAYS+:WAYS];
-      wire [WAYS-1:0] in_thread = share_row ? lane0_alt_thread[try*WAYS+:WAYS]
-                                            : in_row_thread[WAYS+:WAYS];
-      wire [WAYS*DOM_W-1:0] in_domain = share_row ? lane0_alt_domain[try*WAYS*DOM_W+:WAYS*DOM_W]
-                                                  : in_row_domain[WAYS*DOM_W+:WAYS*DOM_W];
-      wire [WAYS*TAG_W-1:0] in_tag = share_row ? lane0_alt_tag[try*WAYS*TAG_W+:WAYS*TAG_W]
-                                               : in_row_tag[WAYS*TAG_W+:WAYS*TAG_W];
-      wire [WAYS*CNT_W-1:0] in_trip = share_row ? lane0_alt_trip[try*WAYS*CNT_W+:WAYS*CNT_W]
-                                                : in_row_trip[WAYS*CNT_W+:WAYS*CNT_W];
-      wire [WAYS*CONF_W-1:0] in_conf = share_row ? lane0_alt_conf[try*WAYS*CONF_W+:WAYS*CONF_W]
-                                                 : in_row_conf[WAYS*CONF_W+:WAYS*CONF_W];
-      wire [WAYS*AGE_W-1:0] in_age = share_row ? lane0_alt_age[try*WAYS*AGE_W+:WAYS*AGE_W]
-                                               : in_row_age[WAYS*AGE_W+:WAYS*AGE_W];
-      wire [WAYS-1:0] in_gen = share_row ? lane0_alt_gen[try*WAYS+:WAYS] : in_row_gen[WAYS+:WAYS];
-      wire [WAYS-1:0] in_match = share_row ? match_after : in_way_match[WAYS+:WAYS];
-
-      wire [OUTCOMES*WAYS-1:0] alt_valid;
-      wire [OUTCOMES*WAYS-1:0] alt_thread;
-      wire [OUTCOMES*WAYS*DOM_W-1:0] alt_domain;
-      wire [OUTCOMES*WAYS*TAG_W-1:0] alt_tag;
-      wire [OUTCOMES*WAYS*CNT_W-1:0] alt_trip;
-      wire [OUTCOMES*WAYS*CONF_W-1:0] alt_conf;
-      wire [OUTCOMES*WAYS*AGE_W-1:0] alt_age;
-      wire [OUTCOMES*WAYS-1:0] alt_gen;
-      wire [OUTCOME_W-1:0] outcome;
-
-      assign try_live[try] = in_live[1] && !killed;
-      assign try_unused[try] = ^{
-        alt_valid, alt_thread, alt_domain, alt_tag, alt_trip, alt_conf, alt_age, alt_gen, outcome
-      };
-
-      kx_train_lane u_lane1 (
-          .row_valid_in  (in_valid),
-          .row_thread_in (in_thread),
-          .row_domain_in (in_domain),
-          .row_tag_in    (in_tag),
-          .row_trip_in   (in_trip),
-          .row_conf_in   (in_conf),
-          .row_age_in    (in_age),
-          .row_gen_in    (in_gen),
-          .way_match     (in_match),
-          .cmt_valid     (t2_valid_reg[1]),
-          .cmt_thread    (t2_thread_reg[1]),
-          .cmt_domain    (t2_domain_reg[DOM_W+:DOM_W]),
-          .cmt_tag       (t2_tag_reg[TAG_W+:TAG_W]),
-          .cmt_taken     (t2_taken_reg[1]),
-          .attempt_enable(t2_attempt_enable_reg[1]),
-          .rec_live      (try_live[try]),
-          .rec_way       (rec1_way),
-          .rec_count     (lane1_count),
-          .rec_count_full(lane1_count_full),
-          .rec_age_rise  (t2_age_rise_reg[1]),
-          .share_valid   (try_share_valid[try*WAYS+:WAYS]),
-          .share_owner   (try_share_owner[try*WAYS+:WAYS]),
-          .share_attempt (try_attempt[try]),
-          .share_grant   (try_attempt[try] && tk_ready1[(try == WAYS) ? 0 : 1]),
-          .share_mask    (ca_mask[CHOICE*WAYS+:WAYS]),
-          .alt_valid     (alt_valid),
-          .alt_thread    (alt_thread),
-          .alt_domain    (alt_domain),
-          .alt_tag       (alt_tag),
-          .alt_trip      (alt_trip),
-          .alt_conf      (alt_conf),
-          .alt_age       (alt_age),
-          .alt_gen       (alt_gen),
-          .outcome       (outcome),
-          .row_valid_out (try_valid[try*WAYS+:WAYS]),
-          .row_thread_out(try_thread[try*WAYS+:WAYS]),
-          .row_domain_out(try_domain[try*WAYS*DOM_W+:WAYS*DOM_W]),
-          .row_tag_out   (try_tag[try*WAYS*TAG_W+:WAYS*TAG_W]),
-          .row_trip_out  (try_trip[try*WAYS*CNT_W+:WAYS*CNT_W]),
-          .row_conf_out  (try_conf[try*WAYS*CONF_W+:WAYS*CONF_W]),
-          .row_age_out   (try_age[try*WAYS*AGE_W+:WAYS*AGE_W]),
-          .row_gen_out   (try_gen[try*WAYS+:WAYS]),
-          .learn_we      (try_learn_we[try]),
-          .learn_count   (try_learn_count[try*CNT_W+:CNT_W]),
-          .inval         (try_inval[try]),
-          .alloc         (try_alloc[try]),
-          .alloc_way     (try_alloc_way[try*WAY_W+:WAY_W]),
-          .kill_valid    (try_kill_valid[try]),
-          .kill_way      (try_kill_way[try*WAY_W+:WAY_W])
+      kx_train_try #(
+          .TRY(try)
+      ) u_try (
+          .share_row       (share_row),
+          .lane0_valid     (lane0_alt_valid[try*WAYS+:WAYS]),
+          .lane0_thread    (lane0_alt_thread[try*WAYS+:WAYS]),
+          .lane0_domain    (lane0_alt_domain[try*WAYS*DOM_W+:WAYS*DOM_W]),
+          .lane0_tag       (lane0_alt_tag[try*WAYS*TAG_W+:WAYS*TAG_W]),
+          .lane0_trip      (lane0_alt_trip[try*WAYS*CNT_W+:WAYS*CNT_W]),
+          .lane0_conf      (lane0_alt_conf[try*WAYS*CONF_W+:WAYS*CONF_W]),
+          .lane0_age       (lane0_alt_age[try*WAYS*AGE_W+:WAYS*AGE_W]),
+          .lane0_gen       (lane0_alt_gen[try*WAYS+:WAYS]),
+          .lane0_read_valid(in_row_valid[0+:WAYS]),
+          .lane0_overflow  (lane0_overflow),
+          .lane0_inval     (lane_inval[0]),
+          .lane0_rec_ways  (rec0_ways),
+          .own_valid       (in_row_valid[WAYS+:WAYS]),
+          .own_thread      (in_row_thread[WAYS+:WAYS]),
+          .own_domain      (in_row_domain[WAYS*DOM_W+:WAYS*DOM_W]),
+          .own_tag         (in_row_tag[WAYS*TAG_W+:WAYS*TAG_W]),
+          .own_trip        (in_row_trip[WAYS*CNT_W+:WAYS*CNT_W]),
+          .own_conf        (in_row_conf[WAYS*CONF_W+:WAYS*CONF_W]),
+          .own_age         (in_row_age[WAYS*AGE_W+:WAYS*AGE_W]),
+          .own_gen         (in_row_gen[WAYS+:WAYS]),
+          .own_match       (in_way_match[WAYS+:WAYS]),
+          .same_triple     (t2_same_triple_reg),
+          .same_entry      (t2_same_entry_reg),
+          .rec_in_set0     (rec1_in_set0),
+          .cmt_valid       (t2_valid_reg[1]),
+          .cmt_thread      (t2_thread_reg[1]),
+          .cmt_domain      (t2_domain_reg[DOM_W+:DOM_W]),
+          .cmt_tag         (t2_tag_reg[TAG_W+:TAG_W]),
+          .cmt_taken       (t2_taken_reg[1]),
+          .attempt_enable  (t2_attempt_enable_reg[1]),
+          .rec_live_in     (in_live[1]),
+          .rec_way         (rec1_way),
+          .rec_ways        (rec1_ways),
+          .rec_count       (lane1_count),
+          .rec_count_inc   (lane1_count_inc),
+          .rec_count_full  (lane1_count_full),
+          .rec_age_rise    (t2_age_rise_reg[1]),
+          .rec_trip        (lane1_rec_trip),
+          .rec_conf        (lane1_rec_conf),
+          .trip_equal      (lane1_equal),
+          .count_ge_trip   (lane1_ge),
+          .query_valid     (query_valid),
+          .query_owner     (query_owner),
+          .query_mask      (cq_mask[(2+CHOICE*4)*WAYS+:4*WAYS]),
+          .token_ready     (tk_ready1[(try==WAYS)?0 : 1]),
+          .live            (try_live[try]),
+          .row_valid       (try_valid[try*WAYS+:WAYS]),
+          .row_thread      (try_thread[try*WAYS+:WAYS]),
+          .row_domain      (try_domain[try*WAYS*DOM_W+:WAYS*DOM_W]),
+          .row_tag         (try_tag[try*WAYS*TAG_W+:WAYS*TAG_W]),
+          .row_trip        (try_trip[try*WAYS*CNT_W+:WAYS*CNT_W]),
+          .row_conf        (try_conf[try*WAYS*CONF_W+:WAYS*CONF_W]),
+          .row_age         (try_age[try*WAYS*AGE_W+:WAYS*AGE_W]),
+          .row_gen         (try_gen[try*WAYS+:WAYS]),
+          .share_valid     (try_share_valid[try*WAYS+:WAYS]),
+          .share_owner     (try_share_owner[try*WAYS+:WAYS]),
+          .share_attempt   (try_attempt[try]),
+          .learn_we        (try_learn_we[try]),
+          .learn_count     (try_learn_count[try*CNT_W+:CNT_W]),
+          .inval           (try_inval[try]),
+          .alloc           (try_alloc[try]),
+          .alloc_way       (try_alloc_way[try*WAY_W+:WAY_W]),
+          .alloc_ways      (try_alloc_ways[try*WAYS+:WAYS]),
+          .kill_valid      (try_kill_valid[try]),
+          .kill_way        (try_kill_way[try*WAY_W+:WAY_W])
       );
+
+      // Outcomes 4 and 5 leave lane 1 the same row and share one query set
+      if (try < CHOICES) begin : g_query
+        assign cq_thread[2+try*4+:4] = {4{t2_thread_reg[1]}};
+        assign cq_valid[(2+try*4)*WAYS+:4*WAYS] = query_valid;
+        assign cq_owner[(2+try*4)*WAYS+:4*WAYS] = {4{query_owner}};
+      end else begin : g_shared
+        wire unused_query = ^{query_valid, query_owner};
+      end
     end
   endgenerate
 
-  // Candidate queries of the rows with different valid or owner bits
-  assign ca_valid = try_share_valid[0+:CHOICES*WAYS];
-  assign ca_owner = try_share_owner[0+:CHOICES*WAYS];
-
-  wire unused_tries = ^{try_unused, try_share_valid[CHOICES*WAYS+:WAYS], try_share_owner[CHOICES*WAYS+:WAYS]};
+  // Lane 1's grants come from the outcome's bucket state, not from tk_grant
+  wire unused_tries = ^tk_grant;
 
   // Lane 0 outcome selects lane 1
-  wire [WAYS-1:0] lane1_valid = try_valid[lane0_outcome*WAYS+:WAYS];
-  wire [WAYS-1:0] lane1_thread = try_thread[lane0_outcome*WAYS+:WAYS];
-  wire [WAYS*DOM_W-1:0] lane1_domain = try_domain[lane0_outcome*WAYS*DOM_W+:WAYS*DOM_W];
-  wire [WAYS*TAG_W-1:0] lane1_tag = try_tag[lane0_outcome*WAYS*TAG_W+:WAYS*TAG_W];
-  wire [WAYS*CNT_W-1:0] lane1_trip = try_trip[lane0_outcome*WAYS*CNT_W+:WAYS*CNT_W];
-  wire [WAYS*CONF_W-1:0] lane1_conf = try_conf[lane0_outcome*WAYS*CONF_W+:WAYS*CONF_W];
-  wire [WAYS*AGE_W-1:0] lane1_age = try_age[lane0_outcome*WAYS*AGE_W+:WAYS*AGE_W];
-  wire lane1_live = try_live[lane0_outcome];
+  localparam ROW_BITS = WAYS * (2 + DOM_W + TAG_W + CNT_W + CONF_W + AGE_W);
+  localparam RESULT_W = ROW_BITS + 4 * WAYS + CNT_W + 2 * WAY_W + 6;
 
-  assign cd_valid[WAYS+:WAYS]           = try_share_valid[lane0_outcome*WAYS+:WAYS];
-  assign cd_owner[WAYS+:WAYS]           = try_share_owner[lane0_outcome*WAYS+:WAYS];
-  assign tk_attempt[1]                  = try_attempt[lane0_outcome];
-  assign lane_learn_we[1]               = try_learn_we[lane0_outcome];
-  assign lane_learn_count[CNT_W+:CNT_W] = try_learn_count[lane0_outcome*CNT_W+:CNT_W];
-  assign lane_inval[1]                  = try_inval[lane0_outcome];
-  assign lane_alloc[1]                  = try_alloc[lane0_outcome];
-  assign lane_alloc_way[WAY_W+:WAY_W]   = try_alloc_way[lane0_outcome*WAY_W+:WAY_W];
-  assign lane_kill_valid[1]             = try_kill_valid[lane0_outcome];
-  assign lane_kill_way[WAY_W+:WAY_W]    = try_kill_way[lane0_outcome*WAY_W+:WAY_W];
+  wire [OUTCOMES*RESULT_W-1:0] try_results;
 
-  assign cd_thread                      = t2_thread_reg;
-  assign tk_commit                      = t2_valid_reg;
-  assign tk_thread                      = t2_thread_reg;
+  generate
+    for (try = 0; try < OUTCOMES; try = try + 1) begin : g_result
+      assign try_results[try*RESULT_W+:RESULT_W] = {
+        try_valid[try*WAYS+:WAYS],
+        try_thread[try*WAYS+:WAYS],
+        try_domain[try*WAYS*DOM_W+:WAYS*DOM_W],
+        try_tag[try*WAYS*TAG_W+:WAYS*TAG_W],
+        try_trip[try*WAYS*CNT_W+:WAYS*CNT_W],
+        try_conf[try*WAYS*CONF_W+:WAYS*CONF_W],
+        try_age[try*WAYS*AGE_W+:WAYS*AGE_W],
+        try_gen[try*WAYS+:WAYS],
+        try_share_valid[try*WAYS+:WAYS],
+        try_share_owner[try*WAYS+:WAYS],
+        try_alloc_ways[try*WAYS+:WAYS],
+        try_live[try],
+        try_attempt[try],
+        try_learn_we[try],
+        try_learn_count[try*CNT_W+:CNT_W],
+        try_inval[try],
+        try_alloc[try],
+        try_alloc_way[try*WAY_W+:WAY_W],
+        try_kill_valid[try],
+        try_kill_way[try*WAY_W+:WAY_W]
+      };
+    end
+  endgenerate
+
+  wire [RESULT_W-1:0] lane1_result;
+
+  kx_train_select #(
+      .WIDTH  (RESULT_W),
+      .CHOICES(OUTCOMES)
+  ) u_lane1_select (
+      .select(lane0_outcome),
+      .data  (try_results),
+      .result(lane1_result)
+  );
+
+  wire [WAYS-1:0] lane1_valid;
+  wire [WAYS-1:0] lane1_thread;
+  wire [WAYS*DOM_W-1:0] lane1_domain;
+  wire [WAYS*TAG_W-1:0] lane1_tag;
+  wire [WAYS*CNT_W-1:0] lane1_trip;
+  wire [WAYS*CONF_W-1:0] lane1_conf;
+  wire [WAYS*AGE_W-1:0] lane1_age;
+  wire [WAYS-1:0] lane1_gen;
+  wire [WAYS-1:0] lane1_alloc_ways;
+  wire lane1_live;
+
+  assign {
+    lane1_valid,
+    lane1_thread,
+    lane1_domain,
+    lane1_tag,
+    lane1_trip,
+    lane1_conf,
+    lane1_age,
+    lane1_gen,
+    cd_valid[WAYS+:WAYS],
+    cd_owner[WAYS+:WAYS],
+    lane1_alloc_ways,
+    lane1_live,
+    tk_attempt[1],
+    lane_learn_we[1],
+    lane_learn_count[CNT_W+:CNT_W],
+    lane_inval[1],
+    lane_alloc[1],
+    lane_alloc_way[WAY_W+:WAY_W],
+    lane_kill_valid[1],
+    lane_kill_way[WAY_W+:WAY_W]
+  } = lane1_result;
+
+  assign cd_thread = t2_thread_reg;
+  assign tk_commit = t2_valid_reg;
+  assign tk_thread = t2_thread_reg;
 
   // --------------------------------------------------------------------------
   // Row writes with the T1 flush
@@ -791,7 +873,9 @@ module kx_train #(
 
       reg [OUTCOMES*WAYS-1:0] flushed_valid;
       reg [OUTCOMES*WAYS-1:0] flushed_gen;
+      reg [OUTCOMES*2*WAYS-1:0] flushed_rows;
       integer row_way;
+      integer row_outcome;
 
       always @* begin
         flushed_valid = row_valid;
@@ -808,26 +892,34 @@ module kx_train #(
             flushed_gen[row_way]   = ~row_gen[row_way];
           end
         end
+        for (row_outcome = 0; row_outcome < OUTCOMES; row_outcome = row_outcome + 1) begin
+          flushed_rows[row_outcome*2*WAYS+:2*WAYS] = {
+            flushed_valid[row_outcome*WAYS+:WAYS], flushed_gen[row_outcome*WAYS+:WAYS]
+          };
+        end
       end
 
-      assign write_valid[lane*WAYS+:WAYS] = flushed_valid[lane0_outcome*WAYS+:WAYS];
-      assign write_gen[lane*WAYS+:WAYS]   = flushed_gen[lane0_outcome*WAYS+:WAYS];
+      kx_train_select #(
+          .WIDTH  (2 * WAYS),
+          .CHOICES(OUTCOMES)
+      ) u_write_select (
+          .select(lane0_outcome),
+          .data  (flushed_rows),
+          .result({write_valid[lane*WAYS+:WAYS], write_gen[lane*WAYS+:WAYS]})
+      );
     end
   endgenerate
 
   // Ways allocated in each written row. Lane 1's row carries lane 0's
   // allocation too when both lanes write one set.
-  localparam [WAYS-1:0] WAY_ONE = 1;
+  wire [WAYS-1:0] lane0_alloc_ways = lane0_outcome[WAYS-1:0];
 
-  wire [WAYS-1:0] lane0_alloc_ways = lane_alloc[0] ? (WAY_ONE << lane_alloc_way[0+:WAY_W])
-                                                   : {WAYS{1'b0}};
-  wire [WAYS-1:0] lane1_alloc_ways = lane_alloc[1] ? (WAY_ONE << lane_alloc_way[WAY_W+:WAY_W])
-                                                   : {WAYS{1'b0}};
-
-  assign tw_alloc = {lane1_alloc_ways | (share_row ? lane0_alloc_ways : {WAYS{1'b0}}), lane0_alloc_ways};
+  assign tw_alloc = {
+    lane1_alloc_ways | (share_row ? lane0_alloc_ways : {WAYS{1'b0}}), lane0_alloc_ways
+  };
 
   // Rows before the flush are read by the bound checker only
-  wire unused_rows = ^{lane0_valid, lane1_valid, lane0_gen};
+  wire unused_rows = ^{lane0_valid, lane1_valid, lane0_gen, lane1_gen};
 
   assign tw_valid      = t2_valid_reg;
   assign tw_set        = t2_set_reg;

@@ -4,7 +4,9 @@
 
 `include "kx_params.vh"
 
-module kx_train_lane (
+module kx_train_lane #(
+    parameter VARIANTS = 2
+) (
     // Row entering this lane
     input wire [           `KX_WAYS-1:0] row_valid_in,
     input wire [           `KX_WAYS-1:0] row_thread_in,
@@ -25,18 +27,28 @@ module kx_train_lane (
     input wire                 attempt_enable,
 
     // Retired record
-    input wire                 rec_live,
-    input wire [`KX_WAY_W-1:0] rec_way,
-    input wire [`KX_CNT_W-1:0] rec_count,
-    input wire                 rec_count_full,
-    input wire                 rec_age_rise,
+    input wire                  rec_live,
+    input wire [ `KX_WAY_W-1:0] rec_way,
+    input wire [ `KX_CNT_W-1:0] rec_count,
+    input wire [ `KX_CNT_W-1:0] rec_count_inc,
+    input wire                  rec_count_full,
+    input wire                  rec_age_rise,
+    input wire [ `KX_CNT_W-1:0] rec_trip,
+    input wire [`KX_CONF_W-1:0] rec_conf,
+    input wire                  trip_equal,
+    input wire                  count_ge_trip,
+
+    // Decision variants: valid bits after learning and their candidate ways
+    // for every combination of overflows, and the one that holds
+    input wire [VARIANTS*`KX_WAYS-1:0] var_valid,
+    input wire [VARIANTS*`KX_WAYS-1:0] var_mask,
+    input wire [         VARIANTS-1:0] var_select,
+    input wire                         token_ready,
 
     // Sharing
     output wire [`KX_WAYS-1:0] share_valid,
     output wire [`KX_WAYS-1:0] share_owner,
     output wire                share_attempt,
-    input  wire                share_grant,
-    input  wire [`KX_WAYS-1:0] share_mask,
 
     // Row leaving this lane for each outcome
     output reg  [           (`KX_WAYS+2)*`KX_WAYS-1:0] alt_valid,
@@ -47,7 +59,7 @@ module kx_train_lane (
     output reg  [(`KX_WAYS+2)*`KX_WAYS*`KX_CONF_W-1:0] alt_conf,
     output reg  [ (`KX_WAYS+2)*`KX_WAYS*`KX_AGE_W-1:0] alt_age,
     output reg  [           (`KX_WAYS+2)*`KX_WAYS-1:0] alt_gen,
-    output wire [              $clog2(`KX_WAYS+2)-1:0] outcome,
+    output wire [                        `KX_WAYS+1:0] outcome,
 
     // Row leaving this lane
     output wire [           `KX_WAYS-1:0] row_valid_out,
@@ -76,19 +88,14 @@ module kx_train_lane (
   localparam DOM_W = `KX_DOM_W;
   localparam TAG_W = `KX_TAG_W;
   localparam OUTCOMES = WAYS + 2;
-  localparam OUTCOME_W = $clog2(OUTCOMES);
-  localparam [OUTCOME_W-1:0] NO_ALLOC = WAYS;
   localparam AGE_DOWN_INDEX = WAYS + 1;
-  localparam [OUTCOME_W-1:0] AGE_DOWN = AGE_DOWN_INDEX;
 
   // --------------------------------------------------------------------------
   // Learning
   // --------------------------------------------------------------------------
-  wire [ CNT_W-1:0] rec_trip = row_trip_in[rec_way*CNT_W+:CNT_W];
-  wire [CONF_W-1:0] rec_conf = row_conf_in[rec_way*CONF_W+:CONF_W];
+  // Trip, confidence and their compares with the count arrive precomputed
   wire [ AGE_W-1:0] rec_age = row_age_in[rec_way*AGE_W+:AGE_W];
 
-  wire              trip_equal = (rec_count == rec_trip);
   wire              conf_full = (rec_conf == `KX_CONF_MAX);
   wire              age_full = (rec_age == `KX_AGE_MAX);
 
@@ -103,9 +110,9 @@ module kx_train_lane (
     new_conf  = rec_conf;
     new_count = {CNT_W{1'b0}};
     if (cmt_taken) begin
-      new_count = rec_count + 1'b1;
+      new_count = rec_count_inc;
       // count + 1 exceeds the trip exactly when count >= trip
-      if (rec_count >= rec_trip) begin
+      if (count_ge_trip) begin
         new_conf = {CONF_W{1'b0}};
       end
     end else if (trip_equal) begin
@@ -146,15 +153,6 @@ module kx_train_lane (
   end
 
   // --------------------------------------------------------------------------
-  // Allocation attempt
-  // --------------------------------------------------------------------------
-  wire triple_present = |(learned_valid & way_match);
-
-  assign share_valid   = learned_valid;
-  assign share_owner   = row_thread_in;
-  assign share_attempt = cmt_valid && attempt_enable && !triple_present;
-
-  // --------------------------------------------------------------------------
   // Victim pick
   // --------------------------------------------------------------------------
   reg [WAYS-1:0] age_zero;
@@ -166,34 +164,78 @@ module kx_train_lane (
     end
   end
 
-  // Lane 1 queries kx_share with the row that lane 0 leaves, and the query
-  // and grant ports are packed per lane, so Verilator sees a loop at vector
-  // granularity. No bit depends on itself.
-  /* verilator lint_off UNOPTFLAT */
-  wire [WAYS-1:0] invalid_pick = share_mask & ~learned_valid;
-  wire [WAYS-1:0] zero_pick = share_mask & learned_valid & age_zero;
-  wire [WAYS-1:0] pick_vector = (|invalid_pick) ? invalid_pick : zero_pick;
-
-  reg [`KX_WAY_W-1:0] pick_way;
+  // Attempt and pick are evaluated for every variant from early valid bits,
+  // and the late overflows only select one. The lowest-numbered way wins.
+  reg [VARIANTS-1:0] var_attempt;
+  reg [VARIANTS-1:0] var_any;
+  reg [VARIANTS*`KX_WAY_W-1:0] var_way;
+  reg [VARIANTS*WAYS-1:0] var_hot;
+  reg [WAYS-1:0] lower_taken;
+  reg [WAYS-1:0] valid_v;
+  reg [WAYS-1:0] mask_v;
+  reg [WAYS-1:0] invalid_pick;
+  reg [WAYS-1:0] pick_vector;
+  integer variant;
   integer pick_index;
 
-  // Lowest-numbered way wins
   always @* begin
-    pick_way = {`KX_WAY_W{1'b0}};
-    for (pick_index = WAYS - 1; pick_index >= 0; pick_index = pick_index - 1) begin
-      if (pick_vector[pick_index]) begin
-        pick_way = pick_index[`KX_WAY_W-1:0];
+    for (variant = 0; variant < VARIANTS; variant = variant + 1) begin
+      valid_v = var_valid[variant*WAYS+:WAYS];
+      mask_v = var_mask[variant*WAYS+:WAYS];
+      invalid_pick = mask_v & ~valid_v;
+      pick_vector = (|invalid_pick) ? invalid_pick : (mask_v & valid_v & age_zero);
+      var_attempt[variant] = cmt_valid && attempt_enable && !(|(valid_v & way_match));
+      var_any[variant] = |pick_vector;
+      var_way[variant*`KX_WAY_W+:`KX_WAY_W] = {`KX_WAY_W{1'b0}};
+      for (pick_index = WAYS - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+        if (pick_vector[pick_index]) begin
+          var_way[variant*`KX_WAY_W+:`KX_WAY_W] = pick_index[`KX_WAY_W-1:0];
+        end
       end
+      lower_taken = {WAYS{1'b0}};
+      for (pick_index = 1; pick_index < WAYS; pick_index = pick_index + 1) begin
+        lower_taken[pick_index] = lower_taken[pick_index-1] | pick_vector[pick_index-1];
+      end
+      var_hot[variant*WAYS+:WAYS] = pick_vector & ~lower_taken;
     end
   end
 
-  wire token_used = share_attempt && share_grant;
+  reg                     attempt_sel;
+  reg                     any_sel;
+  reg     [`KX_WAY_W-1:0] way_sel;
+  reg     [     WAYS-1:0] mask_sel;
+  reg     [     WAYS-1:0] hot_sel;
+  integer                 choice;
+
+  always @* begin
+    attempt_sel = 1'b0;
+    any_sel     = 1'b0;
+    way_sel     = {`KX_WAY_W{1'b0}};
+    mask_sel    = {WAYS{1'b0}};
+    hot_sel     = {WAYS{1'b0}};
+    for (choice = 0; choice < VARIANTS; choice = choice + 1) begin
+      attempt_sel = attempt_sel | (var_select[choice] & var_attempt[choice]);
+      any_sel = any_sel | (var_select[choice] & var_any[choice]);
+      way_sel = way_sel | ({`KX_WAY_W{var_select[choice]}} & var_way[choice*`KX_WAY_W+:`KX_WAY_W]);
+      mask_sel = mask_sel | ({WAYS{var_select[choice]}} & var_mask[choice*WAYS+:WAYS]);
+      hot_sel = hot_sel | ({WAYS{var_select[choice]}} & var_hot[choice*WAYS+:WAYS]);
+    end
+  end
+
+  assign share_valid   = learned_valid;
+  assign share_owner   = row_thread_in;
+  assign share_attempt = attempt_sel;
+
+  // The bucket state and the attempts share vectors in kx_share, so lint
+  // sees a loop at vector granularity. No bit depends on itself.
+  /* verilator lint_off UNOPTFLAT */
+  wire token_used = attempt_sel && token_ready;
   /* verilator lint_on UNOPTFLAT */
 
-  assign alloc     = token_used && (|pick_vector);
-  assign alloc_way = pick_way;
+  assign alloc     = token_used && any_sel;
+  assign alloc_way = way_sel;
 
-  wire age_down = token_used && !(|pick_vector);
+  wire age_down = token_used && !any_sel;
 
   // --------------------------------------------------------------------------
   // Row after allocation or ageing
@@ -222,7 +264,7 @@ module kx_train_lane (
       next_age    = learned_age;
       next_gen    = learned_gen;
       for (write_way = 0; write_way < WAYS; write_way = write_way + 1) begin
-        if ((row_outcome == AGE_DOWN_INDEX) && share_mask[write_way] && !age_zero[write_way]) begin
+        if ((row_outcome == AGE_DOWN_INDEX) && mask_sel[write_way] && !age_zero[write_way]) begin
           next_age[write_way*AGE_W+:AGE_W] = learned_age[write_way*AGE_W+:AGE_W] - 1'b1;
         end
         if (row_outcome == write_way) begin
@@ -247,29 +289,93 @@ module kx_train_lane (
     end
   end
 
-  assign outcome        = alloc ? {1'b0, alloc_way} : (age_down ? AGE_DOWN : NO_ALLOC);
+  // One-hot outcome: allocation of way w, neither, ageing
+  assign outcome = {age_down, !token_used, {WAYS{alloc}} & hot_sel};
 
-  assign row_valid_out  = alt_valid[outcome*WAYS+:WAYS];
-  assign row_thread_out = alt_thread[outcome*WAYS+:WAYS];
-  assign row_domain_out = alt_domain[outcome*WAYS*DOM_W+:WAYS*DOM_W];
-  assign row_tag_out    = alt_tag[outcome*WAYS*TAG_W+:WAYS*TAG_W];
-  assign row_trip_out   = alt_trip[outcome*WAYS*CNT_W+:WAYS*CNT_W];
-  assign row_conf_out   = alt_conf[outcome*WAYS*CONF_W+:WAYS*CONF_W];
-  assign row_age_out    = alt_age[outcome*WAYS*AGE_W+:WAYS*AGE_W];
-  assign row_gen_out    = alt_gen[outcome*WAYS+:WAYS];
+  kx_train_select #(
+      .WIDTH  (WAYS),
+      .CHOICES(OUTCOMES)
+  ) u_valid_out (
+      .select(outcome),
+      .data  (alt_valid),
+      .result(row_valid_out)
+  );
+
+  kx_train_select #(
+      .WIDTH  (WAYS),
+      .CHOICES(OUTCOMES)
+  ) u_thread_out (
+      .select(outcome),
+      .data  (alt_thread),
+      .result(row_thread_out)
+  );
+
+  kx_train_select #(
+      .WIDTH  (WAYS * DOM_W),
+      .CHOICES(OUTCOMES)
+  ) u_domain_out (
+      .select(outcome),
+      .data  (alt_domain),
+      .result(row_domain_out)
+  );
+
+  kx_train_select #(
+      .WIDTH  (WAYS * TAG_W),
+      .CHOICES(OUTCOMES)
+  ) u_tag_out (
+      .select(outcome),
+      .data  (alt_tag),
+      .result(row_tag_out)
+  );
+
+  kx_train_select #(
+      .WIDTH  (WAYS * CNT_W),
+      .CHOICES(OUTCOMES)
+  ) u_trip_out (
+      .select(outcome),
+      .data  (alt_trip),
+      .result(row_trip_out)
+  );
+
+  kx_train_select #(
+      .WIDTH  (WAYS * CONF_W),
+      .CHOICES(OUTCOMES)
+  ) u_conf_out (
+      .select(outcome),
+      .data  (alt_conf),
+      .result(row_conf_out)
+  );
+
+  kx_train_select #(
+      .WIDTH  (WAYS * AGE_W),
+      .CHOICES(OUTCOMES)
+  ) u_age_out (
+      .select(outcome),
+      .data  (alt_age),
+      .result(row_age_out)
+  );
+
+  kx_train_select #(
+      .WIDTH  (WAYS),
+      .CHOICES(OUTCOMES)
+  ) u_gen_out (
+      .select(outcome),
+      .data  (alt_gen),
+      .result(row_gen_out)
+  );
 
   // --------------------------------------------------------------------------
   // Results
   // --------------------------------------------------------------------------
-  assign learn_we       = rec_live && !overflow;
-  assign learn_count    = overflow ? rec_count : new_count;
-  assign inval          = overflow;
+  assign learn_we    = rec_live && !overflow;
+  assign learn_count = overflow ? rec_count : new_count;
+  assign inval       = overflow;
 
   // One kill per lane. When an overflow and an allocation of another way meet,
   // the allocation takes the kill, and the inverted generation of the
   // invalidated way keeps its records from writing until a later allocation
   // of that way kills them.
-  assign kill_valid     = alloc || overflow;
-  assign kill_way       = alloc ? alloc_way : rec_way;
+  assign kill_valid  = alloc || overflow;
+  assign kill_way    = alloc ? alloc_way : rec_way;
 
 endmodule

@@ -195,6 +195,22 @@ module kx_train_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) lane_alloc[lane] |-> !duplicate)
     else $error("kx_train_chk: lane %0d allocation duplicates a triple", lane);
 
+    // The other thread never holds more ways than its quota, which is why
+    // kx_share leaves out the candidate clause for that case
+    logic [2:0] other_count;
+    logic [2:0] other_quota;
+
+    assign other_count = ways_of(
+        cd_valid[lane*WAYS+:WAYS], cd_owner[lane*WAYS+:WAYS], !cd_thread[lane]
+    );
+    assign other_quota = cd_quota[(!cd_thread[lane])*3+:3];
+
+    a_other_within_quota :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     tk_commit[lane] |-> (other_count <= other_quota))
+    else $error("kx_train_chk: lane %0d row holds %0d ways of the other thread, quota %0d",
+                lane, other_count, other_quota);
+
     // Tokens
     a_token_level :
     assert property (@(posedge clk) disable iff (!rst_n)
