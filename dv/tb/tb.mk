@@ -149,7 +149,7 @@ $(TB_RUN)/%.result: $(TB_BIN)
 	@mkdir -p $(TB_RUN)
 	@name=$(word 1,$(subst __, ,$*)); seed=$(word 2,$(subst __, ,$*)); \
 	 extra=$(if $(filter mc,$(word 3,$(subst __, ,$*))),+mode_changes); \
-	 label=$$name$(if $(filter mc,$(word 3,$(subst __, ,$*))),_mc); \
+	 label=$${name}$(if $(filter mc,$(word 3,$(subst __, ,$*))),_mc); \
 	 log=$(TB_RUN)/$*.log; \
 	 timeout $(TB_TIMEOUT) $(TB_BIN) +test=$$name +seed=$$seed $$extra $(TB_PLUSARGS) +verilator+seed+$$seed \
 	     +verilator+rand+reset+2 +verilator+error+limit+100 > $$log 2>&1; rc=$$?; \

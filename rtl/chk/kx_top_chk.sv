@@ -128,9 +128,17 @@ module kx_top_chk #(
   // A block is marked delivered by its response, keyed by its linear pointer
   // position, and cleared when that pointer is accepted again or a redirect
   // squashes it. A fully committed block stays marked, because a redirect may
-  // name the block just older than the oldest block in flight.
+  // name the block just older than the oldest block in flight. A redirect
+  // squashes the positions that lie nearer to the thread's latest accepted
+  // pointer than its point does, because plain modulo order cannot tell the
+  // block before the oldest from the youngest when 48 blocks are in flight.
   localparam POSITIONS = 2 * FTQ_DEPTH;
   logic [POSITIONS-1:0] delivered_q[`KX_THREADS];
+  logic [FTQ_PTR_W-1:0] latest_pos_q[`KX_THREADS];
+
+  function automatic int back_distance(input int latest, input int position);
+    return (latest - position + POSITIONS) % POSITIONS;
+  endfunction
 
   wire [FTQ_PTR_W-1:0] rdr_pos = kx_ptr_lin(s_rdr_ftq);
   wire [FTQ_PTR_W-1:0] req_pos = kx_ptr_lin(s_req_ftq);
@@ -141,21 +149,21 @@ module kx_top_chk #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int thread = 0; thread < `KX_THREADS; thread++) begin
-        delivered_q[thread] <= '0;
+        delivered_q[thread]  <= '0;
+        latest_pos_q[thread] <= '0;
       end
     end else begin
       if (accept && ({1'b0, s_req_ftq[FTQ_IDX_W-1:0]} < FTQ_LIMIT)) begin
         delivered_q[s_req_thread][req_pos] <= 1'b0;
+        latest_pos_q[s_req_thread]         <= req_pos;
       end
       if (m_rsp_valid && ({1'b0, m_rsp_ftq[FTQ_IDX_W-1:0]} < FTQ_LIMIT)) begin
         delivered_q[m_rsp_thread][rsp_pos] <= 1'b1;
       end
       if (s_rdr_valid && live_q) begin
         for (int position = 0; position < POSITIONS; position++) begin
-          logic [FTQ_PTR_W-1:0] pointer;
-          pointer = (position >= FTQ_DEPTH) ?
-              {1'b1, FTQ_IDX_W'(position - FTQ_DEPTH)} : {1'b0, FTQ_IDX_W'(position)};
-          if (kx_ptr_younger(pointer, s_rdr_ftq)) begin
+          if (back_distance(int'(latest_pos_q[s_rdr_thread]), position) <
+              back_distance(int'(latest_pos_q[s_rdr_thread]), int'(rdr_pos))) begin
             delivered_q[s_rdr_thread][position] <= 1'b0;
           end
         end
@@ -169,9 +177,9 @@ module kx_top_chk #(
   // --------------------------------------------------------------------------
   // Quota
   // --------------------------------------------------------------------------
-  // A drop evicts at the end of the cycle after its write, and one cycle
-  // later in the sets that a commit in T1 rewrites, so the entry state is
-  // held to the effective quota of two cycles earlier.
+  // A drop flushes the thread in the cycle after its write, and the commits
+  // accepted up to the write still land their rows one cycle later, so the
+  // entry state is held to the effective quota of two cycles earlier.
   logic [QUOTA_W-1:0] eff_quota [`KX_THREADS];
   logic [QUOTA_W-1:0] quota_d1_q[`KX_THREADS];
   logic [QUOTA_W-1:0] quota_d2_q[`KX_THREADS];
