@@ -134,8 +134,9 @@ Test                      Purpose
 ``quota_flush``           Quota drops by CTRL and by QUOTA with a live commit and
                           an allocating commit of the flushed thread in the
                           write cycle and the cycle before, a prediction in the
-                          write cycle, with and without a rewind across the
-                          write; and thread 0 alone with ages 1, 2, 2, 3, the
+                          write cycle and one in the next, with and without a
+                          rewind across the write and a flush in the next
+                          cycle; and thread 0 alone with ages 1, 2, 2, 3, the
                           age of way 1 raised by a commit in the write cycle of
                           the CTRL write that activates thread 1
 ``random`` (mode)         Random runs with ``+mode_changes``, which also lower

@@ -1293,8 +1293,10 @@ endfunction
 // commit on way 0 and an allocating commit of a fresh tag are accepted
 // rec_lag and new_lag cycles before the write completes, a prediction on
 // way 1 in the write cycle, and with rewind a walk of 60 records of thread 0
-// runs across the write.
-task quota_flush_case(bit by_quota, int rec_lag, int new_lag, bit rewind);
+// runs across the write. A second prediction on way 1 follows in the cycle
+// after the write, which the mode-change flush precedes, and with
+// flush_after a domain flush of domain 0 is accepted in that cycle too.
+task quota_flush_case(bit by_quota, int rec_lag, int new_lag, bit rewind, bit flush_after = 1'b0);
   kx_obs_t         o;
   longint unsigned way_blk [4];
   longint unsigned new_blk;
@@ -1357,8 +1359,24 @@ task quota_flush_case(bit by_quota, int rec_lag, int new_lag, bit rewind);
   req_taken = acc_req;
   if (acc_req) s_pos[0] = (s_pos[0] + 1) % LOG_DEPTH;
   if (!rewind && !acc_req) err("quota_flush: the prediction of the write cycle was not accepted");
-  figure($sformatf("quota_flush by=%s rec_lag=%0d new_lag=%0d rewind=%0d removed=%0d prediction=%0d",
-                   by_quota ? "QUOTA" : "CTRL", rec_lag, new_lag, rewind, removed, req_taken));
+
+  // Cycle after the write
+  cy.req_valid      = 1'b1;
+  cy.req_thread     = 1'b0;
+  cy.req_ftq        = ftq_of_pos(s_pos[0]);
+  cy.req_blk        = way_blk[1];
+  cy.req_slot_valid = 2'b01;
+  cy.req_slot_off   = 8'h04;
+  cy.req_main_dir   = 2'b00;
+  cy.req_main_conf  = 4'(rnd(16));
+  if (flush_after) s_flush(1, 0, 0);
+  step();
+  if (acc_req) begin
+    s_pos[0] = (s_pos[0] + 1) % LOG_DEPTH;
+    if (rsp_pipe[2'(now + 1)].hit != 2'b00) err("quota_flush: model hit a flushed entry in the cycle after the write");
+  end
+  figure($sformatf("quota_flush by=%s rec_lag=%0d new_lag=%0d rewind=%0d flush_after=%0d removed=%0d prediction=%0d",
+                   by_quota ? "QUOTA" : "CTRL", rec_lag, new_lag, rewind, flush_after, removed, req_taken));
   if (removed == 0) err("quota_flush: the model flushed nothing on the write");
   wait_ready();
   quiet_check();
@@ -1469,6 +1487,8 @@ task test_quota_flush();
   for (int by_quota = 0; by_quota < 2; by_quota++)
     for (int rewind = 0; rewind < 2; rewind++)
       foreach (lags[i]) quota_flush_case(1'(by_quota), lags[i][0], lags[i][1], 1'(rewind));
+  quota_flush_case(1'b0, 1, 0, 1'b0, 1'b1);
+  quota_flush_case(1'b1, 1, 0, 1'b0, 1'b1);
   quota_flush_ages();
   debug_all();
 endtask
