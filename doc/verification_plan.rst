@@ -239,6 +239,12 @@ The checks below are partial or skipped, each for the stated reason.
   for 64 sets.
 * With ``TB_DEBUG_REGS=0`` no access to 0x030 to 0x03C is checked, and no
   entry is read through the debug registers.
+* In the ``quota_flush`` cases with a rewind across the write, ready is low
+  in the write cycle, so no prediction is accepted there.
+* ``reset_first_cycle`` places the setup phase of its APB write in the last
+  reset cycle and the access phase in the first cycle. A setup phase in the
+  first cycle followed by an access phase in the second is not driven,
+  because the specification leaves open whether that transfer completes.
 * The workload figures are computed from the model's responses. A missed
   figure is printed as a miss and does not fail the replay, which passes when
   the design matched the model.
