@@ -134,8 +134,9 @@ Test                      Purpose
 ``quota_flush``           Quota drops by CTRL and by QUOTA with a live commit and
                           an allocating commit of the flushed thread in the
                           write cycle and the cycle before, a prediction in the
-                          write cycle, with and without a rewind across the
-                          write; and thread 0 alone with ages 1, 2, 2, 3, the
+                          write cycle and one in the next, with and without a
+                          rewind across the write and a flush in the next
+                          cycle; and thread 0 alone with ages 1, 2, 2, 3, the
                           age of way 1 raised by a commit in the write cycle of
                           the CTRL write that activates thread 1
 ``random`` (mode)         Random runs with ``+mode_changes``, which also lower
@@ -371,6 +372,12 @@ The checks below are partial or skipped, each for the stated reason.
   for 64 sets.
 * With ``TB_DEBUG_REGS=0`` no access to 0x030 to 0x03C is checked, and no
   entry is read through the debug registers.
+* In the ``quota_flush`` cases with a rewind across the write, ready is low
+  in the write cycle, so no prediction is accepted there.
+* ``reset_first_cycle`` places the setup phase of its APB write in the last
+  reset cycle and the access phase in the first cycle. A setup phase in the
+  first cycle followed by an access phase in the second is not driven,
+  because the specification leaves open whether that transfer completes.
 * A missed workload figure is printed as a miss and does not fail the
   replay, which passes when the design matched the model.
 * The kx_spec unit testbench does not compile ``kx_spec_chk``, which binds
