@@ -90,9 +90,9 @@ module kx_cover #(
   logic [ENTRY_W-1:0] count_entry;
   logic [`KX_CNT_W-1:0] count_expected;
   logic redirect_event, apb_done, apb_write_done, quiet_after_rewind;
-  logic [5:0] ctrl_value;
+  logic [ 5:0] ctrl_value;
   logic [10:0] quota_value;
-  logic [7:0] domain_value;
+  logic [ 7:0] domain_value;
 
   kx_shadow #(
       .SETS     (SETS),
@@ -108,20 +108,33 @@ module kx_cover #(
   // --------------------------------------------------------------------------
   a_log_fifo :
   assert property (@(posedge clk) disable iff (!active) obs_cmt_valid != 2'b00 |-> fifo_ok)
-  else $error("log order: retire %b orphan %b differ from the shadow log", obs_cmt_retire, obs_cmt_orphan);
+  else
+    $error(
+        "log order: retire %b orphan %b differ from the shadow log", obs_cmt_retire, obs_cmt_orphan
+    );
   a_count :
   assert property (@(posedge clk) disable iff (!active) quiet |-> count_ok)
   else
-    $error("count: entry %0d spec %0d, commit %0d advanced by its live records gives %0d",
-           count_entry, obs_spec[count_entry*`KX_CNT_W+:`KX_CNT_W],
-           obs_commit[count_entry*`KX_CNT_W+:`KX_CNT_W], count_expected);
+    $error(
+        "count: entry %0d spec %0d, commit %0d advanced by its live records gives %0d",
+        count_entry,
+        obs_spec[count_entry*`KX_CNT_W+:`KX_CNT_W],
+        obs_commit[count_entry*`KX_CNT_W+:`KX_CNT_W],
+        count_expected
+    );
   a_quota :
   assert property (@(posedge clk) disable iff (!active) quiet |-> quota_ok);
   a_unique :
   assert property (@(posedge clk) disable iff (!active) unique_ok);
   a_isolation :
   assert property (@(posedge clk) disable iff (!active) m_rsp_valid |-> isolation_ok)
-  else $error("isolation: thread %0d ftq %0d hit %b without an own entry", m_rsp_thread, m_rsp_ftq, m_rsp_hit);
+  else
+    $error(
+        "isolation: thread %0d ftq %0d hit %b without an own entry",
+        m_rsp_thread,
+        m_rsp_ftq,
+        m_rsp_hit
+    );
   a_progress :
   assert property (@(posedge clk) disable iff (!active) !s_req_ready |-> progress_ok);
 
@@ -186,30 +199,46 @@ module kx_cover #(
   // --------------------------------------------------------------------------
   // Log, rewind and commit
   // --------------------------------------------------------------------------
-  c_log_full_t0 : cover property (@(posedge clk) active && log_full[0]);
-  c_log_full_t1 : cover property (@(posedge clk) active && log_full[1]);
+  c_log_full_t0 :
+  cover property (@(posedge clk) active && log_full[0]);
+  c_log_full_t1 :
+  cover property (@(posedge clk) active && log_full[1]);
   c_full_rewind :
   cover property (@(posedge clk) active && redirect_event && removed_count == LOG_DEPTH);
-  c_pending_t0 : cover property (@(posedge clk) active && redirect_pending[0]);
-  c_pending_t1 : cover property (@(posedge clk) active && redirect_pending[1]);
-  c_orphan : cover property (@(posedge clk) active && |(obs_cmt_valid & obs_cmt_orphan));
-  c_quiet_after_rewind : cover property (@(posedge clk) quiet_after_rewind);
+  c_pending_t0 :
+  cover property (@(posedge clk) active && redirect_pending[0]);
+  c_pending_t1 :
+  cover property (@(posedge clk) active && redirect_pending[1]);
+  c_orphan :
+  cover property (@(posedge clk) active && |(obs_cmt_valid & obs_cmt_orphan));
+  c_quiet_after_rewind :
+  cover property (@(posedge clk) quiet_after_rewind);
 
   // --------------------------------------------------------------------------
   // Flush kinds and mode changes
   // --------------------------------------------------------------------------
-  c_flush_thread : cover property (@(posedge clk) active && s_flush_valid && s_flush_kind == 2'd0);
-  c_flush_domain : cover property (@(posedge clk) active && s_flush_valid && s_flush_kind == 2'd1);
-  c_flush_all : cover property (@(posedge clk) active && s_flush_valid && s_flush_kind == 2'd2);
-  c_flush_ignored : cover property (@(posedge clk) active && s_flush_valid && s_flush_kind == 2'd3);
+  c_flush_thread :
+  cover property (@(posedge clk) active && s_flush_valid && s_flush_kind == 2'd0);
+  c_flush_domain :
+  cover property (@(posedge clk) active && s_flush_valid && s_flush_kind == 2'd1);
+  c_flush_all :
+  cover property (@(posedge clk) active && s_flush_valid && s_flush_kind == 2'd2);
+  c_flush_ignored :
+  cover property (@(posedge clk) active && s_flush_valid && s_flush_kind == 2'd3);
 
   wire quota_write = apb_write_done && s_apb_paddr[11:2] == (`KX_REG_QUOTA >> 2) && |s_apb_pstrb;
-  c_idle_t0 : cover property (@(posedge clk) active && apb_write_done && active_cleared[0]);
-  c_idle_t1 : cover property (@(posedge clk) active && apb_write_done && active_cleared[1]);
-  c_activate_t0 : cover property (@(posedge clk) active && active_set[0] && quota_lowered[1]);
-  c_activate_t1 : cover property (@(posedge clk) active && active_set[1] && quota_lowered[0]);
-  c_quota_lower_t0 : cover property (@(posedge clk) active && quota_write && quota_lowered[0]);
-  c_quota_lower_t1 : cover property (@(posedge clk) active && quota_write && quota_lowered[1]);
+  c_idle_t0 :
+  cover property (@(posedge clk) active && apb_write_done && active_cleared[0]);
+  c_idle_t1 :
+  cover property (@(posedge clk) active && apb_write_done && active_cleared[1]);
+  c_activate_t0 :
+  cover property (@(posedge clk) active && active_set[0] && quota_lowered[1]);
+  c_activate_t1 :
+  cover property (@(posedge clk) active && active_set[1] && quota_lowered[0]);
+  c_quota_lower_t0 :
+  cover property (@(posedge clk) active && quota_write && quota_lowered[0]);
+  c_quota_lower_t1 :
+  cover property (@(posedge clk) active && quota_write && quota_lowered[1]);
   c_quota_raise :
   cover property (@(posedge clk) active && quota_write && quota_lowered == 2'b00 &&
                   (s_apb_pwdata[2:0] > quota_value[2:0] || s_apb_pwdata[6:4] > quota_value[6:4]));
@@ -242,7 +271,8 @@ module kx_cover #(
     for (lane = 0; lane < 2; lane = lane + 1) begin
       thr = cmt_thread_q2[lane];
       if (obs_cmt_valid[lane]) begin
-        if (obs_cmt_attempt[lane] && tokens_next[thr] != 0) tokens_next[thr] = tokens_next[thr] - 1'b1;
+        if (obs_cmt_attempt[lane] && tokens_next[thr] != 0)
+          tokens_next[thr] = tokens_next[thr] - 1'b1;
         refill_next[thr] = refill_next[thr] + 1'b1;
         if (refill_next[thr] >= ((refill_limit == 0) ? 8'd1 : refill_limit)) begin
           refill_next[thr] = '0;
@@ -270,14 +300,16 @@ module kx_cover #(
       refill_limit  <= 8'd8;
       token_write_q <= '0;
     end else begin
-      tokens[0]     <= tokens_next[0];
-      tokens[1]     <= tokens_next[1];
-      refill[0]     <= refill_next[0];
-      refill[1]     <= refill_next[1];
-      depth         <= depth_next;
-      refill_limit  <= refill_limit_next;
-      token_write_q <= {token_write_q[1:0], apb_write_done &&
-                        s_apb_paddr[11:2] == (`KX_REG_TOKEN >> 2) && |s_apb_pstrb};
+      tokens[0] <= tokens_next[0];
+      tokens[1] <= tokens_next[1];
+      refill[0] <= refill_next[0];
+      refill[1] <= refill_next[1];
+      depth <= depth_next;
+      refill_limit <= refill_limit_next;
+      token_write_q <= {
+        token_write_q[1:0],
+        apb_write_done && s_apb_paddr[11:2] == (`KX_REG_TOKEN >> 2) && |s_apb_pstrb
+      };
     end
     token_data_q[0]   <= s_apb_pwdata[15:0];
     token_data_q[1]   <= token_data_q[0];
@@ -287,8 +319,10 @@ module kx_cover #(
     token_strobe_q[2] <= token_strobe_q[1];
   end
 
-  c_bucket_empty_t0 : cover property (@(posedge clk) active && tokens[0] == 0);
-  c_bucket_empty_t1 : cover property (@(posedge clk) active && tokens[1] == 0);
+  c_bucket_empty_t0 :
+  cover property (@(posedge clk) active && tokens[0] == 0);
+  c_bucket_empty_t1 :
+  cover property (@(posedge clk) active && tokens[1] == 0);
 
   // --------------------------------------------------------------------------
   // Register access types
@@ -304,18 +338,30 @@ module kx_cover #(
     if (!active || !s_apb_psel) dbg_wait_seen <= 1'b0;
     else if (s_apb_penable && !s_apb_pready) dbg_wait_seen <= 1'b1;
 
-  c_read_ro : cover property (@(posedge clk) apb_done && !s_apb_pwrite && reg_ro && !reg_dbg);
-  c_write_ro : cover property (@(posedge clk) apb_write_done && reg_ro && |s_apb_pstrb);
-  c_read_rw : cover property (@(posedge clk) apb_done && !s_apb_pwrite && reg_rw);
-  c_write_rw : cover property (@(posedge clk) apb_write_done && reg_rw && full_strobe);
-  c_write_partial : cover property (@(posedge clk) apb_write_done && reg_rw && !full_strobe && |s_apb_pstrb);
-  c_write_no_strobe : cover property (@(posedge clk) apb_write_done && s_apb_pstrb == 4'h0);
-  c_read_rwc : cover property (@(posedge clk) apb_done && !s_apb_pwrite && reg_rwc);
-  c_clear_rwc : cover property (@(posedge clk) apb_write_done && reg_rwc && |s_apb_pstrb);
-  c_read_unmapped : cover property (@(posedge clk) apb_done && !s_apb_pwrite && s_apb_pslverr);
-  c_write_unmapped : cover property (@(posedge clk) apb_write_done && s_apb_pslverr);
-  c_read_debug : cover property (@(posedge clk) apb_done && !s_apb_pwrite && reg_dbg);
-  c_read_debug_wait : cover property (@(posedge clk) apb_done && !s_apb_pwrite && reg_dbg && dbg_wait_seen);
+  c_read_ro :
+  cover property (@(posedge clk) apb_done && !s_apb_pwrite && reg_ro && !reg_dbg);
+  c_write_ro :
+  cover property (@(posedge clk) apb_write_done && reg_ro && |s_apb_pstrb);
+  c_read_rw :
+  cover property (@(posedge clk) apb_done && !s_apb_pwrite && reg_rw);
+  c_write_rw :
+  cover property (@(posedge clk) apb_write_done && reg_rw && full_strobe);
+  c_write_partial :
+  cover property (@(posedge clk) apb_write_done && reg_rw && !full_strobe && |s_apb_pstrb);
+  c_write_no_strobe :
+  cover property (@(posedge clk) apb_write_done && s_apb_pstrb == 4'h0);
+  c_read_rwc :
+  cover property (@(posedge clk) apb_done && !s_apb_pwrite && reg_rwc);
+  c_clear_rwc :
+  cover property (@(posedge clk) apb_write_done && reg_rwc && |s_apb_pstrb);
+  c_read_unmapped :
+  cover property (@(posedge clk) apb_done && !s_apb_pwrite && s_apb_pslverr);
+  c_write_unmapped :
+  cover property (@(posedge clk) apb_write_done && s_apb_pslverr);
+  c_read_debug :
+  cover property (@(posedge clk) apb_done && !s_apb_pwrite && reg_dbg);
+  c_read_debug_wait :
+  cover property (@(posedge clk) apb_done && !s_apb_pwrite && reg_dbg && dbg_wait_seen);
 
 endmodule
 
@@ -324,6 +370,4 @@ bind kx_top kx_cover #(
     .FTQ_DEPTH(FTQ_DEPTH),
     .LOG_DEPTH(LOG_DEPTH),
     .LOG_BANKS(LOG_BANKS)
-) u_kx_cover (
-    .*
-);
+) u_kx_cover (.*);

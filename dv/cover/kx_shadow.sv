@@ -88,20 +88,20 @@ module kx_shadow #(
     output logic progress_ok,
 
     // Events for cover points
-    output logic [`KX_THREADS-1:0] log_full,
+    output logic [        `KX_THREADS-1:0] log_full,
     output logic [$clog2(LOG_DEPTH+1)-1:0] removed_count,
-    output logic                   redirect_event,
-    output logic [`KX_THREADS-1:0] redirect_pending,
-    output logic [`KX_THREADS-1:0] mode_flush,
-    output logic [`KX_THREADS-1:0] quota_lowered,
-    output logic [`KX_THREADS-1:0] active_cleared,
-    output logic [`KX_THREADS-1:0] active_set,
-    output logic                   apb_done,
-    output logic                   apb_write_done,
-    output logic [            5:0] ctrl_value,
-    output logic [           10:0] quota_value,
-    output logic [            7:0] domain_value,
-    output logic                   quiet_after_rewind
+    output logic                           redirect_event,
+    output logic [        `KX_THREADS-1:0] redirect_pending,
+    output logic [        `KX_THREADS-1:0] mode_flush,
+    output logic [        `KX_THREADS-1:0] quota_lowered,
+    output logic [        `KX_THREADS-1:0] active_cleared,
+    output logic [        `KX_THREADS-1:0] active_set,
+    output logic                           apb_done,
+    output logic                           apb_write_done,
+    output logic [                    5:0] ctrl_value,
+    output logic [                   10:0] quota_value,
+    output logic [                    7:0] domain_value,
+    output logic                           quiet_after_rewind
 );
 
   localparam THREADS = `KX_THREADS;
@@ -187,12 +187,12 @@ module kx_shadow #(
   // --------------------------------------------------------------------------
   // Register shadow
   // --------------------------------------------------------------------------
-  logic [5:0] ctrl_reg;
+  logic [ 5:0] ctrl_reg;
   logic [10:0] quota_reg;
-  logic [7:0] domain_reg;
-  logic [5:0] ctrl_new;
+  logic [ 7:0] domain_reg;
+  logic [ 5:0] ctrl_new;
   logic [10:0] quota_new;
-  logic [7:0] domain_new;
+  logic [ 7:0] domain_new;
 
   always @(*) begin
     ctrl_new   = ctrl_reg;
@@ -233,11 +233,15 @@ module kx_shadow #(
   generate
     for (gt = 0; gt < THREADS; gt = gt + 1) begin : g_mode
       assign active_cleared[gt] = ctrl_reg[4+gt] && !ctrl_new[4+gt];
-      assign active_set[gt]     = !ctrl_reg[4+gt] && ctrl_new[4+gt];
-      assign quota_lowered[gt]  = eff_quota(ctrl_new, quota_new, gt) < eff_quota(ctrl_reg, quota_reg, gt);
+      assign active_set[gt] = !ctrl_reg[4+gt] && ctrl_new[4+gt];
+      assign quota_lowered[gt] = eff_quota(
+          ctrl_new, quota_new, gt
+      ) < eff_quota(
+          ctrl_reg, quota_reg, gt
+      );
     end
   endgenerate
-  wire [1:0] mode_flush_now = active ? (active_cleared | quota_lowered) : 2'b00;
+  wire  [1:0] mode_flush_now = active ? (active_cleared | quota_lowered) : 2'b00;
   logic [1:0] mode_flush_q;
   always @(posedge clk) mode_flush_q <= rst_n ? mode_flush_now : 2'b00;
   assign mode_flush = mode_flush_q;
@@ -277,18 +281,19 @@ module kx_shadow #(
   // --------------------------------------------------------------------------
   // Entry lookup and entry events
   // --------------------------------------------------------------------------
-  function automatic integer find_way(input [`KX_PC_W-1:0] pc, input thread,
-                                      input [`KX_DOM_W-1:0] domain, input [ENTRIES-1:0] valid,
-                                      input [ENTRIES-1:0] owner,
-                                      input [ENTRIES*`KX_DOM_W-1:0] domains,
-                                      input [ENTRIES*`KX_TAG_W-1:0] tags);
+  function automatic integer find_way(
+      input [`KX_PC_W-1:0] pc, input thread, input [`KX_DOM_W-1:0] domain,
+      input [ENTRIES-1:0] valid, input [ENTRIES-1:0] owner, input [ENTRIES*`KX_DOM_W-1:0] domains,
+      input [ENTRIES*`KX_TAG_W-1:0] tags);
     integer w, e;
     begin
       find_way = -1;
       for (w = `KX_WAYS - 1; w >= 0; w = w - 1) begin
         e = set_fold(pc) * `KX_WAYS + w;
         if (valid[e] && owner[e] == thread && domains[e*`KX_DOM_W+:`KX_DOM_W] == domain &&
-            tags[e*`KX_TAG_W+:`KX_TAG_W] == tag_fold(pc))
+            tags[e*`KX_TAG_W+:`KX_TAG_W] == tag_fold(
+                pc
+            ))
           find_way = e;
       end
     end
@@ -357,8 +362,9 @@ module kx_shadow #(
       // a flush in the request's P1 or P2 cycle kills the record
       if (flush_fire && flush_match(s_flush_kind, s_flush_thread, s_flush_domain, thread, domain))
         dead = 1'b1;
-      if (flush_hist_valid[0] &&
-          flush_match(flush_hist_kind[0], flush_hist_thread[0], flush_hist_domain[0], thread, domain))
+      if (flush_hist_valid[0] && flush_match(
+              flush_hist_kind[0], flush_hist_thread[0], flush_hist_domain[0], thread, domain
+          ))
         dead = 1'b1;
       if (mode_flush_q[thread] || mode_hist[0][thread]) dead = 1'b1;
       for (i = 0; i < LOG_DEPTH; i = i + 1) begin
@@ -430,7 +436,7 @@ module kx_shadow #(
     // Flushes of this cycle
     if (flush_fire) kill_matching(s_flush_kind, s_flush_thread, s_flush_domain);
     for (t = 0; t < THREADS; t = t + 1)
-      if (mode_flush_q[t]) kill_matching(`KX_FLUSH_THREAD, t[0], '0);
+    if (mode_flush_q[t]) kill_matching(`KX_FLUSH_THREAD, t[0], '0);
 
     // Response appends slot 0, then slot 1
     way0 = find_way(rsp_pc0, p_thread[1], p_domain[1], obs_valid, obs_thread, obs_domain, obs_tag);
@@ -540,18 +546,18 @@ module kx_shadow #(
   always @(*) begin
     for (e = 0; e < ENTRIES; e = e + 1) chain[e] = obs_commit[e*CNT_W+:CNT_W];
     for (t = 0; t < THREADS; t = t + 1)
-      for (i = 0; i < LOG_DEPTH; i = i + 1)
-        if (i < r_count[t] && !r_dead[t*LOG_DEPTH+i])
-          chain[r_entry[t*LOG_DEPTH+i]] = adv(chain[r_entry[t*LOG_DEPTH+i]], r_final[t*LOG_DEPTH+i]);
+    for (i = 0; i < LOG_DEPTH; i = i + 1)
+    if (i < r_count[t] && !r_dead[t*LOG_DEPTH+i])
+      chain[r_entry[t*LOG_DEPTH+i]] = adv(chain[r_entry[t*LOG_DEPTH+i]], r_final[t*LOG_DEPTH+i]);
     count_ok = 1'b1;
     count_entry = '0;
     count_expected = '0;
     for (e = ENTRIES - 1; e >= 0; e = e - 1)
-      if (obs_valid[e] && !diverged[e] && chain[e] != obs_spec[e*CNT_W+:CNT_W]) begin
-        count_ok = 1'b0;
-        count_entry = e[ENTRY_W-1:0];
-        count_expected = chain[e];
-      end
+    if (obs_valid[e] && !diverged[e] && chain[e] != obs_spec[e*CNT_W+:CNT_W]) begin
+      count_ok = 1'b0;
+      count_entry = e[ENTRY_W-1:0];
+      count_expected = chain[e];
+    end
     if (!quiet) count_ok = 1'b1;
   end
 
@@ -566,16 +572,17 @@ module kx_shadow #(
     for (s = 0; s < SETS; s = s + 1) begin
       for (t = 0; t < THREADS; t = t + 1) held[t] = '0;
       for (w = 0; w < `KX_WAYS; w = w + 1) begin
-        if (obs_valid[s*`KX_WAYS+w]) held[obs_thread[s*`KX_WAYS+w]] = held[obs_thread[s*`KX_WAYS+w]] + 1'b1;
+        if (obs_valid[s*`KX_WAYS+w])
+          held[obs_thread[s*`KX_WAYS+w]] = held[obs_thread[s*`KX_WAYS+w]] + 1'b1;
         for (w2 = w + 1; w2 < `KX_WAYS; w2 = w2 + 1)
-          if (obs_valid[s*`KX_WAYS+w] && obs_valid[s*`KX_WAYS+w2] &&
+        if (obs_valid[s*`KX_WAYS+w] && obs_valid[s*`KX_WAYS+w2] &&
               obs_thread[s*`KX_WAYS+w] == obs_thread[s*`KX_WAYS+w2] &&
               obs_domain[(s*`KX_WAYS+w)*`KX_DOM_W+:`KX_DOM_W] == obs_domain[(s*`KX_WAYS+w2)*`KX_DOM_W+:`KX_DOM_W] &&
               obs_tag[(s*`KX_WAYS+w)*`KX_TAG_W+:`KX_TAG_W] == obs_tag[(s*`KX_WAYS+w2)*`KX_TAG_W+:`KX_TAG_W])
-            unique_ok = 1'b0;
+          unique_ok = 1'b0;
       end
       for (t = 0; t < THREADS; t = t + 1)
-        if (quiet && held[t] > eff_quota(ctrl_reg, quota_reg, t)) quota_ok = 1'b0;
+      if (quiet && held[t] > eff_quota(ctrl_reg, quota_reg, t)) quota_ok = 1'b0;
     end
   end
 
@@ -623,13 +630,15 @@ module kx_shadow #(
       aftq = c_ftq[1][lane*PTR_W+:PTR_W];
       alloc_match_p1 = obs_cmt_valid[lane] && obs_cmt_attempt[lane] && obs_cmt_alloc[lane] &&
                        c_thread[1][lane] == p_thread[0] && set_fold(apc) == set_fold(pc) &&
-                       tag_fold(apc) == tag_fold(pc) &&
-                       block_domain[c_thread[1][lane]][aftq[PTR_W-2:0]] == p_domain[0];
+          tag_fold(apc) == tag_fold(pc) &&
+          block_domain[c_thread[1][lane]][aftq[PTR_W-2:0]] == p_domain[0];
     end
   endfunction
   always @(posedge clk)
-    alloc_own_q <= {alloc_match_p1(0, p1_pc1) || alloc_match_p1(1, p1_pc1),
-                    alloc_match_p1(0, p1_pc0) || alloc_match_p1(1, p1_pc0)};
+    alloc_own_q <= {
+      alloc_match_p1(0, p1_pc1) || alloc_match_p1(1, p1_pc1),
+      alloc_match_p1(0, p1_pc0) || alloc_match_p1(1, p1_pc0)
+    };
 
   assign isolation_ok = !active || !m_rsp_valid || p_thread[1] != m_rsp_thread ||
                         ((m_rsp_hit & ~(own_now | own_before | alloc_own_q)) == 2'b00);
@@ -661,7 +670,7 @@ module kx_shadow #(
 
   always @(*) begin
     for (t = 0; t < THREADS; t = t + 1)
-      p_thread_valid[t] = {p_valid[1] && p_thread[1] == t, p_valid[0] && p_thread[0] == t};
+    p_thread_valid[t] = {p_valid[1] && p_thread[1] == t, p_valid[0] && p_thread[0] == t};
   end
   wire [OCC_W+2:0] tight = r_count[s_req_thread] + 2 * (p_thread_valid[s_req_thread][0] +
                                                          p_thread_valid[s_req_thread][1]);

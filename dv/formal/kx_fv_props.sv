@@ -82,9 +82,9 @@ module kx_fv_props #(
   logic [$clog2(ENTRIES)-1:0] count_entry;
   logic [`KX_CNT_W-1:0] count_expected;
   logic redirect_event, apb_done, apb_write_done, quiet_after_rewind;
-  logic [5:0] ctrl_value;
+  logic [ 5:0] ctrl_value;
   logic [10:0] quota_value;
-  logic [7:0] domain_value;
+  logic [ 7:0] domain_value;
 
   kx_shadow #(
       .SETS     (SETS),
@@ -133,6 +133,4 @@ bind kx_top kx_fv_props #(
     .FTQ_DEPTH(FTQ_DEPTH),
     .LOG_DEPTH(LOG_DEPTH),
     .LOG_BANKS(LOG_BANKS)
-) u_fv_props (
-    .*
-);
+) u_fv_props (.*);

@@ -14,36 +14,36 @@ module kx_fv_top #(
     input logic clk,
 
     // Free inputs, constrained below to the interface's rules
-    input logic                           s_req_valid,
-    input logic                           s_req_thread,
-    input logic [                    2:0] req_pc_free,
-    input logic [          `KX_SLOTS-1:0] s_req_slot_valid,
-    input logic [                    3:0] req_off_free,
-    input logic [          `KX_SLOTS-1:0] s_main_dir,
+    input logic                             s_req_valid,
+    input logic                             s_req_thread,
+    input logic [                      2:0] req_pc_free,
+    input logic [            `KX_SLOTS-1:0] s_req_slot_valid,
+    input logic [                      3:0] req_off_free,
+    input logic [            `KX_SLOTS-1:0] s_main_dir,
     input logic [`KX_SLOTS*`KX_MCONF_W-1:0] s_main_conf,
-    input logic [`KX_LANES-1:0] s_cmt_valid,
-    input logic [`KX_LANES-1:0] s_cmt_thread,
-    input logic [`KX_LANES-1:0] s_cmt_slot,
-    input logic [`KX_LANES-1:0] s_cmt_taken,
-    input logic [`KX_LANES-1:0] s_cmt_backward,
-    input logic [`KX_LANES-1:0] s_cmt_main_dir,
-    input logic [`KX_LANES-1:0] cmt_last,
-    input logic             s_rdr_valid,
-    input logic             s_rdr_thread,
-    input logic [POS_W-1:0] rdr_back,
-    input logic             s_rdr_slot,
-    input logic             s_rdr_mispredict,
-    input logic             s_rdr_taken,
-    input logic                 s_flush_valid,
-    input logic [          1:0] s_flush_kind,
-    input logic                 s_flush_thread,
-    input logic [`KX_DOM_W-1:0] s_flush_domain,
-    input logic                        apb_start,
-    input logic                        apb_write_free,
-    input logic [                 4:0] apb_word_free,
-    input logic [  `KX_APB_DATA_W-1:0] apb_wdata_free,
-    input logic [`KX_APB_DATA_W/8-1:0] apb_strb_free,
-    input logic [                 2:0] s_apb_pprot
+    input logic [            `KX_LANES-1:0] s_cmt_valid,
+    input logic [            `KX_LANES-1:0] s_cmt_thread,
+    input logic [            `KX_LANES-1:0] s_cmt_slot,
+    input logic [            `KX_LANES-1:0] s_cmt_taken,
+    input logic [            `KX_LANES-1:0] s_cmt_backward,
+    input logic [            `KX_LANES-1:0] s_cmt_main_dir,
+    input logic [            `KX_LANES-1:0] cmt_last,
+    input logic                             s_rdr_valid,
+    input logic                             s_rdr_thread,
+    input logic [                POS_W-1:0] rdr_back,
+    input logic                             s_rdr_slot,
+    input logic                             s_rdr_mispredict,
+    input logic                             s_rdr_taken,
+    input logic                             s_flush_valid,
+    input logic [                      1:0] s_flush_kind,
+    input logic                             s_flush_thread,
+    input logic [            `KX_DOM_W-1:0] s_flush_domain,
+    input logic                             apb_start,
+    input logic                             apb_write_free,
+    input logic [                      4:0] apb_word_free,
+    input logic [       `KX_APB_DATA_W-1:0] apb_wdata_free,
+    input logic [     `KX_APB_DATA_W/8-1:0] apb_strb_free,
+    input logic [                      2:0] s_apb_pprot
 );
 
   localparam PTR_W = $clog2(FTQ_DEPTH) + 1;
@@ -134,14 +134,22 @@ module kx_fv_top #(
   wire [1:0] next1 = (same_thread && s_cmt_valid[0]) ? {1'b0, s_cmt_slot[0]} + 2'd1 :
                      next_slot[s_cmt_thread[1]][head1];
   wire [`KX_LANES*PTR_W-1:0] s_cmt_ftq = {to_ptr(head1), to_ptr(head0)};
-  wire [`KX_PC_W-1:0] cmt_pc0 = {{(`KX_BLK_W - 5) {1'b0}}, block_pc[s_cmt_thread[0]][head0][2:1], 2'b00,
-                                 block_pc[s_cmt_thread[0]][head0][0], 2'b00,
-                                 s_cmt_slot[0] ? block_off[s_cmt_thread[0]][head0][3:2] :
-                                                 block_off[s_cmt_thread[0]][head0][1:0]};
-  wire [`KX_PC_W-1:0] cmt_pc1 = {{(`KX_BLK_W - 5) {1'b0}}, block_pc[s_cmt_thread[1]][head1][2:1], 2'b00,
-                                 block_pc[s_cmt_thread[1]][head1][0], 2'b00,
-                                 s_cmt_slot[1] ? block_off[s_cmt_thread[1]][head1][3:2] :
-                                                 block_off[s_cmt_thread[1]][head1][1:0]};
+  wire [`KX_PC_W-1:0] cmt_pc0 = {
+    {(`KX_BLK_W - 5) {1'b0}},
+    block_pc[s_cmt_thread[0]][head0][2:1],
+    2'b00,
+    block_pc[s_cmt_thread[0]][head0][0],
+    2'b00,
+    s_cmt_slot[0] ? block_off[s_cmt_thread[0]][head0][3:2] : block_off[s_cmt_thread[0]][head0][1:0]
+  };
+  wire [`KX_PC_W-1:0] cmt_pc1 = {
+    {(`KX_BLK_W - 5) {1'b0}},
+    block_pc[s_cmt_thread[1]][head1][2:1],
+    2'b00,
+    block_pc[s_cmt_thread[1]][head1][0],
+    2'b00,
+    s_cmt_slot[1] ? block_off[s_cmt_thread[1]][head1][3:2] : block_off[s_cmt_thread[1]][head1][1:0]
+  };
   wire [`KX_LANES*`KX_PC_W-1:0] s_cmt_pc = {cmt_pc1, cmt_pc0};
 
   // A branch commits in its final direction, which a mispredicting redirect
@@ -212,9 +220,10 @@ module kx_fv_top #(
         end
       end
       if (m_rsp_valid) begin
-        delivered[m_rsp_thread][to_pos(m_rsp_ftq)]   <= 1'b1;
-        block_final[m_rsp_thread][to_pos(m_rsp_ftq)] <= (m_rsp_override & m_rsp_loop_dir) |
-                                                        (~m_rsp_override & s_main_dir);
+        delivered[m_rsp_thread][to_pos(m_rsp_ftq)] <= 1'b1;
+        block_final[m_rsp_thread][to_pos(
+            m_rsp_ftq
+        )] <= (m_rsp_override & m_rsp_loop_dir) | (~m_rsp_override & s_main_dir);
       end
       if (rdr_fix) block_final[s_rdr_thread][rdr_pos][s_rdr_slot] <= s_rdr_taken;
       for (t = 0; t < THREADS; t = t + 1) begin
@@ -247,8 +256,8 @@ module kx_fv_top #(
   // Addresses cover the map and one unmapped word. A transfer holds its
   // signals through the access phase until pready.
   logic s_apb_psel, s_apb_penable, s_apb_pwrite;
-  logic [`KX_APB_ADDR_W-1:0] s_apb_paddr;
-  logic [`KX_APB_DATA_W-1:0] s_apb_pwdata;
+  logic [  `KX_APB_ADDR_W-1:0] s_apb_paddr;
+  logic [  `KX_APB_DATA_W-1:0] s_apb_pwdata;
   logic [`KX_APB_DATA_W/8-1:0] s_apb_pstrb;
   always @(posedge clk) begin
     if (!rst_n) begin
