@@ -20,7 +20,8 @@ COV_UNIT_FLAGS := --binary --assert --x-initial unique --x-assign unique -Irtl \
                   --top-module tb_kx_spec -Wno-fatal -j $(COV_JOBS) --coverage-line \
                   -o Vtb_kx_spec_bin -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-.PHONY: coverage coverage-build coverage-run coverage-report
+.PHONY: coverage coverage-build coverage-run coverage-report cov-build-tb cov-build-full \
+        cov-build-small cov-run-tb cov-run-unit
 
 coverage: coverage-run
 	@$(MAKE) --no-print-directory coverage-report
@@ -37,33 +38,41 @@ define cov_launcher
 	@chmod +x $(3)
 endef
 
+# The test makefile does not know the cover module, so a change of it forces
+# a rebuild.
 coverage-build:
 	@rm -rf $(COV_DATA) && mkdir -p $(COV_DATA) $(COV_TB) $(COV_UNIT)/full $(COV_UNIT)/small
-	@# the test makefile does not know the cover module, so its changes force a rebuild
 	@if [ -n "$$(find $(COV_SRCS) dv/cover/cover.mk -newer $(COV_TB)/obj/kx_tb 2>/dev/null)" ]; then \
 	  rm -f $(COV_TB)/obj/kx_tb; fi
+	@$(MAKE) --no-print-directory -j3 cov-build-tb cov-build-full cov-build-small
+
+cov-build-tb:
 	@$(MAKE) --no-print-directory -f dv/tb/tb.mk TB_BUILD=$(COV_TB) TB_JOBS=$(COV_JOBS) \
 	  TB_VFLAGS='$(COV_TB_FLAGS)' tb-build
 	$(call cov_launcher,$(COV_TB)/obj/kx_tb,tb,$(COV_TB)/kx_tb_cov)
-	@for size in full small; do \
-	  rm -f $(COV_UNIT)/$$size/Vtb_kx_spec; \
-	  $(MAKE) --no-print-directory -f dv/unit/kx_spec/unit.mk SPEC_BUILD=$(COV_UNIT) \
-	    SPEC_VFLAGS='$(COV_UNIT_FLAGS)' $(COV_UNIT)/$$size/Vtb_kx_spec || exit 1; \
-	  test -x $(COV_UNIT)/$$size/Vtb_kx_spec_bin || { echo "coverage: unit build $$size missing"; exit 1; }; \
-	done
-	$(call cov_launcher,$(abspath $(COV_UNIT))/full/Vtb_kx_spec_bin,unit_full,$(COV_UNIT)/full/Vtb_kx_spec)
-	$(call cov_launcher,$(abspath $(COV_UNIT))/small/Vtb_kx_spec_bin,unit_small,$(COV_UNIT)/small/Vtb_kx_spec)
+
+cov-build-full cov-build-small: cov-build-%:
+	@rm -f $(COV_UNIT)/$*/Vtb_kx_spec
+	@$(MAKE) --no-print-directory -f dv/unit/kx_spec/unit.mk SPEC_BUILD=$(COV_UNIT) \
+	  SPEC_VFLAGS='$(COV_UNIT_FLAGS)' $(COV_UNIT)/$*/Vtb_kx_spec
+	@test -x $(COV_UNIT)/$*/Vtb_kx_spec_bin || { echo "FAIL coverage unit build $* missing"; exit 1; }
+	$(call cov_launcher,$(abspath $(COV_UNIT))/$*/Vtb_kx_spec_bin,unit_$*,$(COV_UNIT)/$*/Vtb_kx_spec)
 
 # ----------------------------------------------------------------------------
 # Runs of the test suite
 # ----------------------------------------------------------------------------
 # The launchers are newer than every source, so the test makefiles run them
-# without rebuilding.
+# without rebuilding. The unit runs go beside the top-level runs.
 coverage-run: coverage-build
 	@rm -rf $(COV_TB)/run
+	-@$(MAKE) --no-print-directory -j2 cov-run-tb cov-run-unit
+
+cov-run-tb:
 	-@$(MAKE) --no-print-directory -f dv/tb/tb.mk TB_BUILD=$(COV_TB) TB_BIN=$(COV_TB)/kx_tb_cov \
 	  TB_TIMEOUT=$(COV_TIMEOUT) -j$(COV_JOBS) tb-results
 	@cat $(COV_TB)/run/*.result > $(COV_BUILD)/tb_results.txt
+
+cov-run-unit:
 	-@$(MAKE) --no-print-directory -f dv/unit/kx_spec/unit.mk SPEC_BUILD=$(COV_UNIT) \
 	  SPEC_VFLAGS='$(COV_UNIT_FLAGS)' unit_spec_test > $(COV_BUILD)/unit_run.log 2>&1
 	@cp $(COV_UNIT)/results.txt $(COV_BUILD)/unit_results.txt
