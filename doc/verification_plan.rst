@@ -353,8 +353,8 @@ the times are upper figures. The targets are those of the requirements.
      - ``make coverage``
    * - Coverage run time
      - none stated
-     - 13 min 41 s with ``COV_JOBS=2``
-     - ``make coverage``
+     - 8 min 26 s with ``COV_JOBS=2``
+     - ``make ci-coverage``
    * - ``log_bmc`` at depth 14
      - pass
      - pass, 601 s
@@ -375,7 +375,14 @@ the times are upper figures. The targets are those of the requirements.
 
 The coverage, formal and mutant figures above were measured before the
 debug read, the quota drop as a flush and the reads without write-through
-were merged, and they are to be measured again on that RTL.
+were merged. On a scratch merge of that RTL with the testbench of this tree,
+``make formal`` passed both tasks (361 s and 218 s), and ``make coverage``
+measured 99.6% of lines and branches for the block, with kx_regs at 99.2% and
+98.0%, 34 of 37 cover points (``c_read_debug_wait`` hit), and no failure of a
+``kx_cover`` property in any run, ``mode_same_cycle`` included. 24 of the 44
+top-level runs failed there on testbench expectations that predate that RTL
+(PSLVERR of the debug registers, the quota drop) and on ``kx_spec_chk``, so
+these figures are to be measured again once the testbench is merged.
 
 7 Limits
 ========
