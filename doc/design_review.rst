@@ -56,10 +56,13 @@ test or run that covers it. A test name refers to ``make test``, and
      - Thread 1 is set active while thread 0 holds 4 ways of a set against a
        quota of 2, and a thread set idle keeps its ways.
      - Serious
-     - A thread set idle is flushed, and a quota drop invalidates the
-       excess ways of every set at once, lowest age first, with in-flight
-       rows brought within the same bound (interface section 9.3).
-     - ``quota_drop`` (top level)
+     - A thread set idle is flushed, and a quota drop flushes the thread
+       whose effective quota fell, as a thread flush (interface section
+       9.3). An eviction of the excess ways was built first and replaced,
+       see finding 29.
+     - ``quota_drop``, ``quota_lower``, ``idle_reach4``, ``quota_flush``,
+       ``mode_same_cycle`` and ``random`` with mode changes (top level);
+       the quota property of ``make formal``
    * - 5
      - Thread 0 allocates in cycle c and a thread 0 flush in c + 1 compares
        entries that do not yet hold the new one.
@@ -218,8 +221,9 @@ findings and their cover are listed below.
    * - 25
      - The liveness of a retired record in C, T1 and T2 was open.
      - Minor
-     - ``t1_rec_dead`` holds the kills of cycle C and the T2 kills of the
-       T1 cycle, never a later flush (microarchitecture section 2.4).
+     - ``t1_rec_dead`` holds the kills and flushes up to cycle C, and
+       kx_train finds a T2 kill of the T1 cycle from the substituted row
+       (microarchitecture section 2.4).
      - ``flush_random`` and ``flush_alloc`` (top level)
    * - 26
      - Lane 1 after an orphan, the counter access type and the ORPHAN timing
@@ -233,3 +237,117 @@ findings and their cover are listed below.
      - The table has two lookup read ports and three write ports, of which
        the two training ports read the set they modify.
      - Not applicable
+
+3 Second review of the plan
+===========================
+
+A second reading of the plan against the requirements, with no run,
+produced the three cases below. Each held for the plan as it then stood.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Cover
+   * - 28
+     - With blocks 1 to 48 of a thread in flight, a redirect at (48, 1) is
+       followed one cycle later by a redirect at (0, 1) for an exception in
+       block 1. Modulo 96, pointer 0 lies 48 positions after 48, so the
+       merge ignored the second redirect as younger. The 96 records were
+       never removed, the log stayed full and ready stayed low for good.
+     - Serious
+     - Two redirect points of a thread are ordered by their distance back
+       from the thread's youngest accepted pointer (interface sections 4.2
+       and 6.3, microarchitecture section 4.2).
+     - ``redirect_wrap`` (top level), ``redirect_wrap`` (kx_spec unit)
+   * - 29
+     - A quota drop in cycle c evicted the excess ways by age in c + 1,
+       before a commit accepted in c had raised an age in T2, so the wrong
+       way was evicted and a prediction in flight lost its bump.
+     - Serious
+     - A quota drop flushes the thread whose effective quota fell, as a
+       thread flush applied before the transactions of c + 1, so no
+       outcome depends on ages still in the pipeline (interface section
+       9.3).
+     - ``quota_flush`` (top level), with the ages 1, 2, 2, 3 case
+   * - 30
+     - The debug read waited for an idle commit lane with no bound. A
+       polling loop that commits two branches in every cycle and waits for
+       a flag that the reading master sets after its read never lets the
+       read finish.
+     - Serious
+     - After ``DBG_WAIT`` cycles the read holds prediction ready low, so
+       the blocks in flight bound the remaining wait (interface section
+       11.4).
+     - ``debug_bound`` (top level), ``kx_regs_chk``
+
+4 Review of the training redesign
+=================================
+
+Reads without write-through, quota drops as flushes, the debug read and the
+redirect order changed the architecture, so the updated specification and
+microarchitecture were reviewed again, before their RTL, by a reviewer who
+had no part in them. The findings and their cover are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Cover
+   * - 31
+     - Both lanes write one set in a cycle, lane 0 allocating way 0 and lane
+       1 way 3. P2 of the next prediction substitutes lane 1's row but only
+       lane 1's allocated ways, so way 0 keeps its old owner's speculative
+       count.
+     - Serious
+     - A way reads count 0 when either lane allocated it, and kx_train's
+       liveness check uses the same union (microarchitecture section 2.4).
+     - ``same_set_alloc`` and ``random`` (top level) with the substitution
+       checks of ``kx_table_chk``
+   * - 32
+     - The hit was decided in P1 on the row before substitution, so a
+       prediction accepted one cycle after an allocating commit missed the
+       new entry, used a replaced one, or after an overflow and an
+       allocation by the other thread used that thread's entry.
+     - Serious
+     - P2 compares valid, thread, domain and tag again on the substituted
+       row and takes trip, confidence, generation and count from it
+       (microarchitecture section 2.1).
+     - ``trip_overflow``, ``gen_collision`` and ``random`` (top level),
+       the isolation property of ``make formal``
+   * - 33
+     - With quota drops as flushes, the rule that makes the other thread's
+       ways above its quota candidates can no longer fire.
+     - Minor
+     - The rule stays in the specification as the requirements state it.
+       The RTL drops its logic and asserts that the other thread never
+       holds more than its quota (microarchitecture section 4.5).
+     - ``a_other_within_quota`` in kx_train_chk, on in every top-level run
+   * - 34
+     - The organization of the training stages that keeps the two-lane
+       recurrence within the clock was not written down.
+     - Minor
+     - Microarchitecture section 2.2 describes the stages and the
+       precomputation.
+     - ``make synth``
+   * - 35
+     - The wait of a debug read had no stated bound, about 210 cycles when
+       lane 1 commits in every cycle.
+     - Minor
+     - Interface section 11.4 states the bound and the cycles of the ready
+       hold.
+     - ``debug_bound`` (top level), ``kx_regs_chk``
+
+The review also listed rules open to two readings, which the specification
+now settles: the committed count is read from the state of the T1 cycle,
+lane 1 wins when both lanes write one entry's count, the youngest accepted
+pointer includes squashed requests, and the comparison of effective quotas
+alone triggers a mode-change flush.

@@ -194,9 +194,10 @@ sequence. When both commit lanes carry the same thread, lane 1 is the younger.
 
 The rule compares positions modulo 96, so it orders two pointers correctly
 only when they lie within 48 positions of each other. Every pointer that a
-redirect or a record carries lies within 48 positions before the youngest
-request of its thread accepted so far (section 6.3), and the order of two
-redirect points follows from their distances back from that request.
+record or a legal redirect carries (section 6.3) lies fewer than 96
+positions before the latest accepted request of its thread, squashed or
+not, so the order of two redirect points follows from their distances back
+from that request.
 
 4.3 Entry
 ---------

@@ -390,8 +390,9 @@ kx_train orders lane 1 after lane 0 for the same entry in T2. Inputs are
 ignored in the first cycle after reset.
 
 Two redirect points of one thread are ordered by their distance back from
-the youngest pointer of that thread accepted by kx_pred, which lies 0 to
-``FTQ_DEPTH`` positions after every legal point. A larger distance is older,
+the youngest pointer of that thread accepted by kx_pred, squashed or not,
+which lies fewer than ``2 * FTQ_DEPTH`` positions after every legal point.
+Distances are taken modulo ``2 * FTQ_DEPTH``. A larger distance is older,
 and on an equal pointer slot 0 is older. This order decides whether a
 redirect merges into the running walk or into the waiting register. The
 plain pointer order of ``kx_func.vh`` stays correct between a record and a
