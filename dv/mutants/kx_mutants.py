@@ -11,47 +11,93 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 REQUIRED_ROWS = 30
 MAX_WAIVED = 2
 COLUMNS = ["id", "file", "line", "control", "test", "old", "new", "waiver"]
+UNITS = {
+    "kx_table": ["rtl/kx_table.v"],
+    "kx_spec": ["rtl/kx_spec.v", "rtl/kx_spec_log.v", "rtl/kx_spec_rewind.v"],
+    "kx_pred": ["rtl/kx_pred.v"],
+    "kx_train": ["rtl/kx_train.v", "rtl/kx_train_lane.v", "rtl/kx_train_select.v",
+                 "rtl/kx_train_sub.v", "rtl/kx_train_try.v"],
+    "kx_share": ["rtl/kx_share.v"],
+    "kx_iso": ["rtl/kx_iso.v"],
+    "kx_regs": ["rtl/kx_regs.v"],
+}
+TEST_FORMAT = r"tb \w+ \d+( mc)?( small)?|unit \w+ \d+ (full|small)|eqy [\w/.]+\.eqy"
 
-# Test-suite build flags with low C++ optimisation. Modules stay apart and
-# every C++ file is compiled on its own, so ccache serves the files that a
-# one-line fault leaves unchanged.
-FAST_MAKE = "-fno-inline -MAKEFLAGS 'VM_PARALLEL_BUILDS=1 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'"
+# ----------------------------------------------------------------------------
+# Build flavours
+# ----------------------------------------------------------------------------
+# Mutant copies are compiled at -O0 with one make job each, because a copy is
+# built once and runs for seconds, so compile time dominates.
+FAST_MAKE = "-MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'"
+SMALL_DEFINES = ("+define+KX_TB_SETS=2 +define+KX_TB_FTQ_DEPTH=8 "
+                 "+define+KX_TB_LOG_DEPTH=16 +define+KX_TB_LOG_BANKS=8")
 TB_FLAGS = ("--binary --timing --assert -j 1 -Wno-fatal --x-initial unique --x-assign unique "
             "-Irtl -Idv/tb --top-module tb_top " + FAST_MAKE)
 UNIT_FLAGS = ("--binary --assert --x-initial unique --x-assign unique -Irtl --top-module tb_kx_spec "
               "-Wno-fatal -j 1 " + FAST_MAKE)
 
 
-def read_table(name):
-    rows = []
+def flavour(test):
+    words = test.split()
+    if words[0] == "tb":
+        return "tb_small" if "small" in words else "tb"
+    if words[0] == "unit":
+        return "unit_" + words[3]
+    return "eqy"
+
+
+def read_table(name, root):
     with open(name, newline="") as handle:
         lines = [text for text in handle if text.strip() and not text.lstrip().startswith("#")]
     reader = csv.DictReader(lines, skipinitialspace=True)
     if reader.fieldnames != COLUMNS:
         raise SystemExit("FAIL mutants table header is %s, expected %s" % (reader.fieldnames, COLUMNS))
+    owner = {path: unit for unit, paths in UNITS.items() for path in paths}
+    rows = []
     for row in reader:
         if None in row or any(row[key] is None for key in COLUMNS):
             raise SystemExit("FAIL mutants unparsed row %s" % row)
         if row["control"] not in ("yes", "no") or not row["line"].isdigit():
             raise SystemExit("FAIL mutants row %s: control must be yes or no and line a number" % row["id"])
-        if not re.fullmatch(r"(tb \w+ \d+( mc)?|unit \w+ \d+ (full|small))", row["test"]):
+        if not re.fullmatch(TEST_FORMAT, row["test"]):
             raise SystemExit("FAIL mutants row %s: unparsed test %r" % (row["id"], row["test"]))
+        if row["file"] not in owner:
+            raise SystemExit("FAIL mutants row %s: %s belongs to no unit" % (row["id"], row["file"]))
+        if row["old"] == row["new"]:
+            raise SystemExit("FAIL mutants row %s: old and new text are the same" % row["id"])
+        problem = check_line(root, row)
+        if problem:
+            raise SystemExit("FAIL mutants row %s: %s" % (row["id"], problem))
+        row["unit"] = owner[row["file"]]
         rows.append(row)
     return rows
 
 
+def check_line(root, row):
+    with open(os.path.join(root, row["file"])) as handle:
+        text = handle.read().split("\n")
+    number = int(row["line"])
+    if number > len(text) or text[number - 1].count(row["old"]) != 1:
+        return "old text not found exactly once on %s:%s" % (row["file"], number)
+    return None
+
+
+# ----------------------------------------------------------------------------
+# Copies and faults
+# ----------------------------------------------------------------------------
 def copy_tree(root, dest):
     if os.path.exists(dest):
         shutil.rmtree(dest)
     os.makedirs(dest)
     for part in ("rtl", "dv"):
         shutil.copytree(os.path.join(root, part), os.path.join(dest, part),
-                        ignore=shutil.ignore_patterns("build"))
+                        ignore=shutil.ignore_patterns("build", "__pycache__"))
 
 
 def apply_fault(dest, row):
@@ -59,71 +105,90 @@ def apply_fault(dest, row):
     with open(path) as handle:
         text = handle.read().split("\n")
     number = int(row["line"])
-    if number > len(text) or text[number - 1].count(row["old"]) != 1:
-        return "old text not found once on %s:%s" % (row["file"], number)
     text[number - 1] = text[number - 1].replace(row["old"], row["new"])
     with open(path, "w") as handle:
         handle.write("\n".join(text))
-    return None
 
 
-def run(command, cwd, log, timeout, env=None):
+def run(command, cwd, log, timeout, env):
     start = time.time()
     with open(log, "w") as handle:
         try:
             code = subprocess.call(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                   shell=True, timeout=timeout, env=env)
+                                   shell=True, timeout=timeout, env=env, start_new_session=True)
         except subprocess.TimeoutExpired:
             code = None
     return code, time.time() - start
 
 
-def build_and_run(dest, test, env, build_timeout, run_timeout):
-    kind, name, seed = test.split()[:3]
-    extra = test.split()[3] if len(test.split()) > 3 else ""
-    if kind == "tb":
-        code, build_time = run("make -f dv/tb/tb.mk TB_JOBS=1 TB_VFLAGS=\"%s\" tb-build" % TB_FLAGS,
-                               dest, os.path.join(dest, "build.log"), build_timeout, env)
-        binary = "build/tb/obj/kx_tb"
+# ----------------------------------------------------------------------------
+# Build and run of one copy
+# ----------------------------------------------------------------------------
+def build(dest, kind, env, timeout, model):
+    log = os.path.join(dest, "build_%s.log" % kind)
+    if kind.startswith("tb"):
+        small = kind == "tb_small"
+        flags = TB_FLAGS + (" " + SMALL_DEFINES if small else "")
+        folder = "build/tb_small" if small else "build/tb"
+        # The model library is the same in every copy and is taken from the base
+        if model and os.path.exists(model):
+            os.makedirs(os.path.join(dest, folder), exist_ok=True)
+            shutil.copytree(model, os.path.join(dest, folder, "model"), dirs_exist_ok=True)
+        command = "make -f dv/tb/tb.mk TB_SIZE=%s TB_JOBS=1 TB_VFLAGS=\"%s\" tb-build" % (
+            "small" if small else "full", flags)
+        binary = folder + "/obj/kx_tb"
     else:
-        size = extra
-        extra = ""
-        code, build_time = run("make -f dv/unit/kx_spec/unit.mk SPEC_VFLAGS=\"%s\" build/unit_spec/%s/Vtb_kx_spec"
-                               % (UNIT_FLAGS, size), dest, os.path.join(dest, "build.log"), build_timeout, env)
+        size = kind.split("_")[1]
+        command = "make -f dv/unit/kx_spec/unit.mk SPEC_VFLAGS=\"%s\" build/unit_spec/%s/Vtb_kx_spec" % (
+            UNIT_FLAGS, size)
         binary = "build/unit_spec/%s/Vtb_kx_spec" % size
+    code, seconds = run(command, dest, log, timeout, env)
+    if code is None:
+        return None, seconds, "build time-out after %d s" % timeout
     if code != 0:
-        return "build", build_time, 0.0, "build %s" % ("time-out" if code is None else "error")
-    plus = "+mode_changes" if extra == "mc" else ""
-    log = os.path.join(dest, "test.log")
-    code, run_time = run("%s +test=%s +seed=%s %s +verilator+seed+%s +verilator+rand+reset+2 "
-                         "+verilator+error+limit+100" % (binary, name, seed, plus, seed),
-                         dest, log, run_timeout, env)
+        return None, seconds, "build error, see %s" % log
+    return binary, seconds, None
+
+
+def run_test(dest, binary, test, env, timeout):
+    words = test.split()
+    name, seed = words[1], words[2]
+    plus = "+mode_changes" if "mc" in words[3:] else ""
+    log = os.path.join(dest, "test_%s_%s.log" % (name, seed))
+    code, seconds = run("%s +test=%s +seed=%s %s +verilator+seed+%s +verilator+rand+reset+2 "
+                        "+verilator+error+limit+100" % (binary, name, seed, plus, seed),
+                        dest, log, timeout, env)
     with open(log, errors="replace") as handle:
         text = handle.read()
     if code is None:
-        return "timeout", build_time, run_time, "wall-clock time-out"
-    own_fail = re.search(r"^FAIL .*", text, re.M)
-    assertion = re.search(r"%Error: .*Assertion failed.*", text)
+        return "timeout", seconds, "wall-clock time-out after %d s" % timeout
+    failed = re.search(r"^FAIL .*", text, re.M)
+    error = re.search(r"^(\[\d+\] )?%Error.*", text, re.M)
     passed = re.search(r"^PASS ", text, re.M)
-    if assertion:
-        return "fail", build_time, run_time, "assertion: " + assertion.group(0)[:120]
-    if own_fail:
-        return "fail", build_time, run_time, own_fail.group(0)[:120]
+    if failed:
+        return "fail", seconds, failed.group(0)[:140]
+    if error:
+        return "fail", seconds, error.group(0)[:140]
     if passed and code == 0:
-        return "pass", build_time, run_time, "test passed"
-    return "other", build_time, run_time, "exit code %s without a verdict" % code
+        return "pass", seconds, "test passed"
+    return "other", seconds, "exit code %s without a verdict" % code
 
 
-def mutant(root, work, row, env, build_timeout, run_timeout):
-    dest = os.path.join(work, "m%s" % row["id"])
-    copy_tree(root, dest)
-    problem = apply_fault(dest, row)
-    if problem:
-        return row, "error", 0.0, 0.0, problem
-    result, build_time, run_time, why = build_and_run(dest, row["test"], env, build_timeout, run_timeout)
-    return row, result, build_time, run_time, why
+def run_eqy(dest, script, env, timeout):
+    log = os.path.join(dest, "eqy.log")
+    code, seconds = run("TMPDIR=/tmp eqy -f %s -d build/eqy" % script, dest, log, timeout, env)
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    if code is None:
+        return "timeout", seconds, "eqy time-out after %d s" % timeout
+    if code == 0 and re.search(r"Successfully proved designs equivalent", text):
+        return "equivalent", seconds, "proved equivalent by %s" % script
+    return "other", seconds, "eqy did not prove equivalence, see %s" % log
 
 
+# ----------------------------------------------------------------------------
+# Campaign
+# ----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
@@ -134,71 +199,120 @@ def main():
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
+    start = time.time()
     root = os.getcwd()
-    rows = read_table(args.table)
-    os.makedirs(args.work, exist_ok=True)
+    rows = read_table(args.table, root)
+    work = os.path.abspath(args.work)
+    os.makedirs(work, exist_ok=True)
     env = dict(os.environ)
     if shutil.which("ccache"):
         env["OBJCACHE"] = "ccache"
-        env["CCACHE_DIR"] = os.path.abspath(os.path.join(args.work, "ccache"))
-        env["CCACHE_BASEDIR"] = os.path.abspath(args.work)
+        env["CCACHE_DIR"] = os.path.join(work, "ccache")
+        env["CCACHE_BASEDIR"] = work
         env["CCACHE_NOHASHDIR"] = "1"
+        env["CCACHE_SLOPPINESS"] = "time_macros,include_file_mtime,include_file_ctime"
+        cache = "ccache"
     else:
-        print("mutants: ccache not found, every copy is compiled in full")
-
+        print("mutants: ccache not found, every copy is compiled in full", flush=True)
+        cache = "no ccache"
     lines = []
-    start = time.time()
+    lock = threading.Lock()
 
-    # The product's own tests must pass before a failure can count as a kill
-    tests = sorted(set(row["test"] for row in rows))
-    base = os.path.join(args.work, "base")
+    def report(text):
+        with lock:
+            lines.append(text)
+            print(text, flush=True)
+
+    # Baseline on the unchanged tree, one build per flavour. A mutant counts as
+    # killed only by a test that passes here.
+    kinds = sorted(set(flavour(row["test"]) for row in rows) - {"eqy"})
+    base = os.path.join(work, "base")
     copy_tree(root, base)
-    baseline = {}
-    for test in tests:
-        result, build_time, run_time, why = build_and_run(base, test, env, args.build_timeout, args.run_timeout)
-        baseline[test] = result
-        lines.append("BASE %-32s %s build %.0f s run %.0f s" % (test, result, build_time, run_time))
-        print(lines[-1], flush=True)
-
-    killed = survived = waived = 0
+    binaries = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(mutant, root, args.work, row, env, args.build_timeout, args.run_timeout)
-                   for row in rows]
+        built = dict((kind, pool.submit(build, base, kind, env, args.build_timeout, None)) for kind in kinds)
+        for kind in kinds:
+            binary, seconds, problem = built[kind].result()
+            binaries[kind] = binary
+            report("BASE     build %-9s %4.0f s  %s" % (kind, seconds, problem or "built"))
+    models = dict((kind, os.path.join(base, "build", kind, "model")) for kind in kinds if kind.startswith("tb"))
+
+    tests = sorted(set(row["test"] for row in rows if flavour(row["test"]) != "eqy"))
+    baseline = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        runs = {}
+        for test in tests:
+            if binaries[flavour(test)]:
+                runs[test] = pool.submit(run_test, base, binaries[flavour(test)], test, env, args.run_timeout)
+        for test in tests:
+            if test in runs:
+                result, seconds, why = runs[test].result()
+            else:
+                result, seconds, why = "build", 0.0, "no baseline build"
+            baseline[test] = result
+            report("BASE     %-28s %-7s run %4.0f s  %s" % (test, result, seconds, why))
+
+    def mutant(row):
+        dest = os.path.join(work, "m%s" % row["id"])
+        copy_tree(root, dest)
+        apply_fault(dest, row)
+        kind = flavour(row["test"])
+        if kind == "eqy":
+            result, seconds, why = run_eqy(dest, row["test"].split()[1], env, args.build_timeout)
+            return row, result, seconds, 0.0, why
+        binary, build_time, problem = build(dest, kind, env, args.build_timeout, models.get(kind))
+        if problem:
+            return row, "build", build_time, 0.0, problem
+        result, run_time, why = run_test(dest, binary, row["test"], env, args.run_timeout)
+        if result != "pass" or not os.environ.get("MUT_KEEP"):
+            shutil.rmtree(os.path.join(dest, "build"), ignore_errors=True)
+        return row, result, build_time, run_time, why
+
+    counts = {"KILLED": 0, "EQUIVALENT": 0, "WAIVED": 0, "SURVIVED": 0, "INVALID": 0}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(mutant, row) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, result, build_time, run_time, why = future.result()
-            if baseline.get(row["test"]) != "pass":
+            if flavour(row["test"]) != "eqy" and baseline.get(row["test"]) != "pass":
                 verdict = "INVALID"
                 why = "named test does not pass on the product"
             elif result == "fail":
                 verdict = "KILLED"
-            elif row["waiver"]:
+            elif result == "equivalent":
+                verdict = "EQUIVALENT"
+            elif row["waiver"].strip():
                 verdict = "WAIVED"
-                why = row["waiver"]
+                why = "%s (%s)" % (row["waiver"], why)
             else:
                 verdict = "SURVIVED"
-            killed += verdict == "KILLED"
-            waived += verdict == "WAIVED"
-            survived += verdict in ("SURVIVED", "INVALID")
-            lines.append("%-8s m%-3s %s:%s %-28s build %4.0f s run %4.0f s  %s" %
-                         (verdict, row["id"], row["file"], row["line"], row["test"], build_time, run_time, why))
-            print(lines[-1], flush=True)
+            counts[verdict] += 1
+            report("%-10s m%-3s %-8s %s:%s %-24s build %4.0f s run %4.0f s  %s" %
+                   (verdict, row["id"], row["unit"], row["file"], row["line"], row["test"],
+                    build_time, run_time, why))
 
     control = sum(1 for row in rows if row["control"] == "yes")
-    summary = ("mutants: %d rows, %d in control logic, %d killed, %d waived, %d not killed, %.0f s in all" %
-               (len(rows), control, killed, waived, survived, time.time() - start))
-    lines.append(summary)
+    units = sorted(set(row["unit"] for row in rows))
+    elapsed = time.time() - start
+    summary = ("mutants: %d rows in %d units, %d in control logic, %d killed, %d equivalent, %d waived, "
+               "%d not killed, %.0f s at %d jobs with %s" %
+               (len(rows), len(units), control, counts["KILLED"], counts["EQUIVALENT"], counts["WAIVED"],
+                counts["SURVIVED"] + counts["INVALID"], elapsed, args.jobs, cache))
     verdicts = []
-    if len(rows) < REQUIRED_ROWS:
-        verdicts.append("FAIL mutants table has %d rows, %d drawn across the units are required" %
-                        (len(rows), REQUIRED_ROWS))
-    elif 2 * control < len(rows):
+    if len(rows) != REQUIRED_ROWS:
+        verdicts.append("FAIL mutants table has %d rows, %d are required" % (len(rows), REQUIRED_ROWS))
+    if 2 * control != len(rows):
         verdicts.append("FAIL mutants %d of %d rows in control logic, half are required" % (control, len(rows)))
-    if waived > MAX_WAIVED:
-        verdicts.append("FAIL mutants %d waived, at most %d allowed" % (waived, MAX_WAIVED))
-    if survived:
-        verdicts.append("FAIL mutants %d not killed" % survived)
+    if len(units) != len(UNITS):
+        verdicts.append("FAIL mutants rows cover %d of %d units" % (len(units), len(UNITS)))
+    if counts["WAIVED"] > MAX_WAIVED:
+        verdicts.append("FAIL mutants %d waived, at most %d allowed" % (counts["WAIVED"], MAX_WAIVED))
+    if counts["SURVIVED"] or counts["INVALID"]:
+        verdicts.append("FAIL mutants %d not killed, equivalent or waived" %
+                        (counts["SURVIVED"] + counts["INVALID"]))
     if not verdicts:
-        verdicts.append("PASS mutants %d of %d killed" % (killed, len(rows)))
+        verdicts.append("PASS mutants %d killed, %d equivalent, %d waived of %d in %.0f s" %
+                        (counts["KILLED"], counts["EQUIVALENT"], counts["WAIVED"], len(rows), elapsed))
+    lines.append(summary)
     lines.extend(verdicts)
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")
@@ -208,4 +322,10 @@ def main():
 
 
 if __name__ == "__main__":
-    main()
+    try:
+        main()
+    except SystemExit:
+        raise
+    except Exception as error:
+        print("FAIL mutants runner error: %r" % error)
+        sys.exit(1)

@@ -2,12 +2,17 @@
 # mutants.mk : One-line RTL faults run against their named tests
 # ============================================================================
 
-MUT_BUILD := $(BUILD)/mutants
-MUT_JOBS  ?= 2
+MUT_BUILD   := $(BUILD)/mutants
+MUT_JOBS    ?= 4
+MUT_TIMEOUT ?= 600
 
 .PHONY: mutants
 
+# Copies and their builds are removed before each campaign, and the compiler
+# cache is kept.
 mutants:
 	@mkdir -p $(MUT_BUILD)
+	@rm -rf $(MUT_BUILD)/base $(MUT_BUILD)/m[0-9]*
+	@command -v python3 > /dev/null || { echo "FAIL mutants python3 not found"; exit 1; }
 	python3 dv/mutants/kx_mutants.py --table dv/mutants/kx_mutants.csv --work $(MUT_BUILD) \
-	  --jobs $(MUT_JOBS) --out $(MUT_BUILD)/results.txt
+	  --jobs $(MUT_JOBS) --run-timeout $(MUT_TIMEOUT) --out $(MUT_BUILD)/results.txt
