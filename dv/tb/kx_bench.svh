@@ -1133,6 +1133,7 @@ class kx_bench;
   `include "kx_tests.svh"
   `include "kx_tests_iso.svh"
   `include "kx_tests_work.svh"
+  `include "kx_tests_mut.svh"
 
   // ------------------------------------------------------------------------
   // Entry

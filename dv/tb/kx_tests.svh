@@ -974,6 +974,7 @@ task dispatch();
     "random", "late_main":      cycle_limit = 120000;
     "reset_mid", "rand_init":   cycle_limit = 80000;
     "trip_overflow":            cycle_limit = 150000;
+    "mut_lane1_full":           cycle_limit = 150000;
     "flush_random", "fairness": cycle_limit = 120000;
     "quota_lower":              cycle_limit = 120000;
     "mode_same_cycle":          cycle_limit = 120000;
@@ -1017,6 +1018,10 @@ task dispatch();
     "reset_first_cycle":    test_reset_first_cycle();
     "debug_read":           test_debug_read();
     "debug_bound":          test_debug_bound();
+    "mut_orphan":           test_mut_orphan();
+    "mut_lane_pairs":       test_mut_lane_pairs();
+    "mut_conf_limit":       test_mut_conf_limit();
+    "mut_lane1_full":       test_mut_lane1_full();
     default:                err($sformatf("unknown test %s", test_name));
   endcase
 endtask

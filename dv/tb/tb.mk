@@ -70,7 +70,8 @@ TB_TESTS := random__1 random__2 random__3 random__4 random__5 \
             quota_lower__1 quota_lower__2 quota_lower__3 idle_reach4__1 \
             mode_same_cycle__1 random__1__mc random__2__mc random__3__mc \
             redirect_wrap__1 redirect_wrap__2 quota_flush__1 quota_flush__2 \
-            reset_first_cycle__1 debug_read__1 debug_read__2 debug_bound__1
+            reset_first_cycle__1 debug_read__1 debug_read__2 debug_bound__1 \
+            mut_orphan__1 mut_lane_pairs__1 mut_conf_limit__1 mut_lane1_full__1
 
 # Runs of the reduced-size and ports-only options
 TB_TESTS_OPTION := random__1 random__2
@@ -89,7 +90,7 @@ TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) -Wno-fatal \
 
 TB_SRCS := $(TB_ROOT)/dv/tb/kx_tb_pkg.sv $(TB_ROOT)/dv/tb/kx_bench.svh \
            $(TB_ROOT)/dv/tb/kx_tests.svh $(TB_ROOT)/dv/tb/kx_tests_iso.svh \
-           $(TB_ROOT)/dv/tb/kx_tests_work.svh \
+           $(TB_ROOT)/dv/tb/kx_tests_work.svh $(TB_ROOT)/dv/tb/kx_tests_mut.svh \
            $(TB_ROOT)/dv/tb/tb_top.sv
 TB_RTL  := $(wildcard $(TB_ROOT)/rtl/*.v $(TB_ROOT)/rtl/*.vh $(TB_ROOT)/rtl/chk/*.sv) \
            $(TB_ROOT)/rtl/kx.f $(TB_ROOT)/rtl/kx_chk.f
