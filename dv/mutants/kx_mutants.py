@@ -27,7 +27,7 @@ UNITS = {
     "kx_iso": ["rtl/kx_iso.v"],
     "kx_regs": ["rtl/kx_regs.v"],
 }
-TEST_FORMAT = r"tb \w+ \d+( mc)?( small)?|unit \w+ \d+ (full|small)|eqy [\w/.]+\.eqy"
+TEST_FORMAT = r"tb \w+ \d+( mc)?( small)?|unit \w+ \d+ (full|small)"
 
 # ----------------------------------------------------------------------------
 # Build flavours
@@ -47,9 +47,7 @@ def flavour(test):
     words = test.split()
     if words[0] == "tb":
         return "tb_small" if "small" in words else "tb"
-    if words[0] == "unit":
-        return "unit_" + words[3]
-    return "eqy"
+    return "unit_" + words[3]
 
 
 def read_table(name, root):
@@ -174,18 +172,6 @@ def run_test(dest, binary, test, env, timeout):
     return "other", seconds, "exit code %s without a verdict" % code
 
 
-def run_eqy(dest, script, env, timeout):
-    log = os.path.join(dest, "eqy.log")
-    code, seconds = run("TMPDIR=/tmp eqy -f %s -d build/eqy" % script, dest, log, timeout, env)
-    with open(log, errors="replace") as handle:
-        text = handle.read()
-    if code is None:
-        return "timeout", seconds, "eqy time-out after %d s" % timeout
-    if code == 0 and re.search(r"Successfully proved designs equivalent", text):
-        return "equivalent", seconds, "proved equivalent by %s" % script
-    return "other", seconds, "eqy did not prove equivalence, see %s" % log
-
-
 # ----------------------------------------------------------------------------
 # Campaign
 # ----------------------------------------------------------------------------
@@ -225,7 +211,7 @@ def main():
 
     # Baseline on the unchanged tree, one build per flavour. A mutant counts as
     # killed only by a test that passes here.
-    kinds = sorted(set(flavour(row["test"]) for row in rows) - {"eqy"})
+    kinds = sorted(set(flavour(row["test"]) for row in rows))
     base = os.path.join(work, "base")
     copy_tree(root, base)
     binaries = {}
@@ -237,7 +223,7 @@ def main():
             report("BASE     build %-9s %4.0f s  %s" % (kind, seconds, problem or "built"))
     models = dict((kind, os.path.join(base, "build", kind, "model")) for kind in kinds if kind.startswith("tb"))
 
-    tests = sorted(set(row["test"] for row in rows if flavour(row["test"]) != "eqy"))
+    tests = sorted(set(row["test"] for row in rows))
     baseline = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         runs = {}
@@ -257,9 +243,6 @@ def main():
         copy_tree(root, dest)
         apply_fault(dest, row)
         kind = flavour(row["test"])
-        if kind == "eqy":
-            result, seconds, why = run_eqy(dest, row["test"].split()[1], env, args.build_timeout)
-            return row, result, seconds, 0.0, why
         binary, build_time, problem = build(dest, kind, env, args.build_timeout, models.get(kind))
         if problem:
             return row, "build", build_time, 0.0, problem
@@ -268,18 +251,16 @@ def main():
             shutil.rmtree(os.path.join(dest, "build"), ignore_errors=True)
         return row, result, build_time, run_time, why
 
-    counts = {"KILLED": 0, "EQUIVALENT": 0, "WAIVED": 0, "SURVIVED": 0, "INVALID": 0}
+    counts = {"KILLED": 0, "WAIVED": 0, "SURVIVED": 0, "INVALID": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(mutant, row) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, result, build_time, run_time, why = future.result()
-            if flavour(row["test"]) != "eqy" and baseline.get(row["test"]) != "pass":
+            if baseline.get(row["test"]) != "pass":
                 verdict = "INVALID"
                 why = "named test does not pass on the product"
             elif result == "fail":
                 verdict = "KILLED"
-            elif result == "equivalent":
-                verdict = "EQUIVALENT"
             elif row["waiver"].strip():
                 verdict = "WAIVED"
                 why = "%s (%s)" % (row["waiver"], why)
@@ -293,9 +274,9 @@ def main():
     control = sum(1 for row in rows if row["control"] == "yes")
     units = sorted(set(row["unit"] for row in rows))
     elapsed = time.time() - start
-    summary = ("mutants: %d rows in %d units, %d in control logic, %d killed, %d equivalent, %d waived, "
+    summary = ("mutants: %d rows in %d units, %d in control logic, %d killed, %d waived, "
                "%d not killed, %.0f s at %d jobs with %s" %
-               (len(rows), len(units), control, counts["KILLED"], counts["EQUIVALENT"], counts["WAIVED"],
+               (len(rows), len(units), control, counts["KILLED"], counts["WAIVED"],
                 counts["SURVIVED"] + counts["INVALID"], elapsed, args.jobs, cache))
     verdicts = []
     if len(rows) != REQUIRED_ROWS:
@@ -307,11 +288,11 @@ def main():
     if counts["WAIVED"] > MAX_WAIVED:
         verdicts.append("FAIL mutants %d waived, at most %d allowed" % (counts["WAIVED"], MAX_WAIVED))
     if counts["SURVIVED"] or counts["INVALID"]:
-        verdicts.append("FAIL mutants %d not killed, equivalent or waived" %
+        verdicts.append("FAIL mutants %d neither killed nor waived" %
                         (counts["SURVIVED"] + counts["INVALID"]))
     if not verdicts:
-        verdicts.append("PASS mutants %d killed, %d equivalent, %d waived of %d in %.0f s" %
-                        (counts["KILLED"], counts["EQUIVALENT"], counts["WAIVED"], len(rows), elapsed))
+        verdicts.append("PASS mutants %d killed, %d waived of %d in %.0f s" %
+                        (counts["KILLED"], counts["WAIVED"], len(rows), elapsed))
     lines.append(summary)
     lines.extend(verdicts)
     with open(args.out, "w") as handle:
