@@ -494,21 +494,87 @@ goals of ``kx_fv_props`` and are not part of ``make formal``.
 7.5 Mutants
 -----------
 
-``make mutants`` reads ``dv/mutants/kx_mutants.csv``, whose rows are deliberate
-test faults of one RTL line each. A row gives the file, the line, the old and
-new text, whether the line is control logic, the test that kills the fault
-and an optional waiver reason. ``dv/mutants/kx_mutants.py`` first builds an
-unmodified copy of ``rtl`` and ``dv`` and runs every named test there, which
-must pass. It then applies each row to a copy of its own, builds the
-testbench in that copy with low C++ optimisation and ccache, and runs the
-named test only, with several copies in parallel. A fault counts as killed
-only when the test fails by its own check (a model mismatch, an assertion or
-the cycle watchdog). A build error, a wall-clock time-out, a crash or an exit
-without a verdict is no kill. The product tree is never modified.
+``make mutants`` runs the deliberate test faults of
+``dv/mutants/kx_mutants.csv``. Each row changes one RTL line and gives the
+file, the line number, the old and new text, whether the line is control
+logic, the test that kills the fault and, where the fault cannot be killed,
+a waiver reason. The faults are applied to copies under
+``build/mutants``, and the product tree is never modified.
 
-The target fails while the table has fewer than 30 rows, when fewer than half
-of the rows are control logic, when a fault is not killed without a waiver,
-or when more than two are waived.
+The 30 lines were drawn once with ``shuf`` from the logic lines of the seven
+units (kx_table, kx_spec with its log and rewind, kx_pred, kx_train with its
+lane, selection, substitution and outcome files, kx_share, kx_iso and
+kx_regs). A logic line holds an assignment, a condition or a case outside
+comments, port and parameter declarations, loop headers and preprocessor
+lines. The list command, the ``shuf`` random source and the RTL commit of
+the draw are given in the header of the table, so the draw can be repeated.
+Lines were taken in the order of the draw until 15 control lines (state,
+valid, handshake, pointer, priority and kill logic) and 15 data lines were
+held, and the data lines drawn after the fifteenth were passed over.
+
+``dv/mutants/kx_mutants.py`` first builds an unmodified copy once per build
+flavour named in the table and runs every named test there, which must pass.
+It then applies each row to a copy of its own, builds the testbench in that
+copy and runs the named test. The flavours are the top-level testbench at
+full size or at ``TB_SIZE=small`` and the kx_spec unit testbench. Mutant
+builds compile the Verilator output at ``-O0`` with one make job each, use
+ccache when it is installed, and take the model library from the unmodified
+copy. ``MUT_JOBS`` copies (4 by default) are built and run at a time.
+
+A fault is killed only when its test fails by its own check, which is a
+model mismatch, a bound assertion or the cycle watchdog. A build error, a
+wall-clock time-out, a crash or an exit without a verdict is no kill. The
+target fails when the table does not hold 30 rows, half of them control
+logic, from all seven units, when a row's old text is not found exactly once
+on its line of the product, when a named test fails on the unmodified copy,
+when a row is neither killed nor waived, when more than two rows are waived,
+or on any runner error. No fault is counted as equivalent, because no eqy
+proof was written.
+
+The rows are run against the tests below, all on seed 1 except where
+stated.
+
+==============================  =====  =====================================
+Test and size                   Rows   Row numbers
+==============================  =====  =====================================
+``random``, reduced size        21     1, 2, 4 to 6, 8 to 11, 13, 15 to 17,
+                                       20, 21, 23, 24, 26 to 29
+``random`` seed 2, reduced      1      14
+``idle_reach4``, full size      1      22
+``mut_lane_pairs``, reduced     1      3
+``mut_conf_limit``, reduced     2      7, 19
+``mut_lane1_full``, reduced     1      12
+``mut_orphan``, reduced         1      30
+``random``, reduced, waived     2      18, 25
+==============================  =====  =====================================
+
+Four directed tests were added for faults that the existing tests missed.
+They are listed below and run in ``make test`` like every other top-level
+test.
+
+====================  ==========================================================
+Test                  Purpose
+====================  ==========================================================
+``mut_orphan``        Commits that skip one older record on lane 0, on lane 1,
+                      and on both lanes in one cycle, for both threads, with 16
+                      orphans expected from the model
+``mut_lane_pairs``    Two entries committed in pairs with random outcomes and
+                      many zero-iteration visits, mostly both lanes on one entry
+``mut_conf_limit``    Forward branch in slot 0 and loop in slot 1 under
+                      ``CONF_LIMIT`` of 1, 2 and 3, with random main confidence
+                      per slot
+``mut_lane1_full``    The slot 1 loop of ``mut_conf_limit`` with a trip of
+                      16,500, so lane 1 takes the count past 16,383 while lane 0
+                      holds a branch without an entry
+====================  ==========================================================
+
+Two rows are waived. Both faults change ``t2_retire_reg`` of kx_train,
+which drives only ``obs_cmt_retire``, and both change it only in cycles in
+which ``obs_cmt_valid`` of the lane is low. Interface section 13.1 gives
+retire no meaning in those cycles, so no test written from the specification
+can tell the fault from the product. An eqy proof would need the
+observation net masked by its valid bit in both designs, which was not
+written.
 
 7.6 Results
 -----------
@@ -559,17 +625,19 @@ the times are upper figures. The targets are those of the requirements.
      - pass
      - pass, 360 s
      - ``make formal``
-   * - Trial faults killed
-     - every fault, with 30 rows
-     - 2 of 3 rows (the table is not complete)
+   * - Mutant rows killed
+     - all 30, at most 2 waived
+     - 28 killed, 2 waived
      - ``make mutants``
-   * - Mutant run time, 3 rows
+   * - Mutant run time, 30 rows
      - none stated
-     - 865 s with ``MUT_JOBS=2`` (base copy built in 196 s, faults built in
-       169 to 325 s, test runs 21 to 87 s)
+     - 9 min 34 s with ``MUT_JOBS=4`` and the compiler cache of earlier
+       runs (base copies built in 110 s at full size and 52 s at the reduced
+       size, faults built in 44 to 55 s at the reduced size and in 117 s at
+       full size, test runs up to 10 s)
      - ``make mutants``
 
-The coverage, formal and mutant figures above were measured before the
+The coverage and formal figures above were measured before the
 debug read, the quota drop as a flush and the reads without write-through
 were merged. On a scratch merge of that RTL with the testbench of this tree,
 ``make formal`` passed both tasks (361 s and 218 s), and ``make coverage``
@@ -641,8 +709,8 @@ The checks below are partial or skipped, each for the stated reason.
   weaker than a check of the entry that the lookup read.
 * The formal depths do not cover a full rewind or a quiet point after it
   (section 7.4), and no property is proved for all depths.
-* The mutant table holds three trial rows drawn from kx_iso and kx_share, so
-  ``make mutants`` fails until the 30 rows drawn across the seven units are
-  in. Row 3 (the reset of the commit-domain register of kx_iso removed)
-  survives ``rand_init`` and is neither covered by a new test nor proved
-  equivalent.
+* Two mutant rows are waived and none is proved equivalent (section 7.5).
+  The rows that name a test at ``TB_SIZE=small`` are killed at that size,
+  while ``make test`` runs the same tests at full size. Row 22 runs
+  ``idle_reach4`` at full size, because at the reduced size that test ran
+  for more than two minutes without a verdict and was stopped.
