@@ -633,7 +633,7 @@ the times are upper figures. The targets are those of the requirements.
      - none stated
      - 9 min 34 s with ``MUT_JOBS=4`` and the compiler cache of earlier
        runs (base copies built in 110 s at full size and 52 s at the reduced
-       size, faults built in 44 to 55 s at the reduced size and in 117 s at
+       size, faults built in 44 to 57 s at the reduced size and in 117 s at
        full size, test runs up to 10 s)
      - ``make mutants``
 
