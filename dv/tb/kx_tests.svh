@@ -94,20 +94,6 @@ task fresh_start();
   s_reset_positions();
 endtask
 
-// A redirect that names the block before the oldest one in flight breaks the
-// redirect rule of the Kalix-LP Interface Specification, section 6.3, because
-// that block has fully committed and its FTQ index is the youngest block's.
-// The bound checkers are held off around it so that the rewind can be measured.
-task checkers_off();
-  $assertoff;
-  $display("NOTE %s bound checkers off at cycle %0d for a redirect naming the block before the oldest", name, now);
-endtask
-
-task checkers_on();
-  idle(2);
-  $asserton;
-endtask
-
 // Count the cycles with ready low from the cycle after the redirect
 task measure_low_ready(output int low);
   int guard = 0;
@@ -315,10 +301,8 @@ task test_rewind_full();
   idle(3);
   if (kx_model_log_occupancy(0) != LOG_DEPTH)
     err($sformatf("rewind_full setup: model log holds %0d records, not %0d", kx_model_log_occupancy(0), LOG_DEPTH));
-  checkers_off();
   s_redirect(0, ftq_of_pos(first[0] + LOG_DEPTH - 1), 1'b1, 1'b0, 1'b0);
   measure_low_ready(low);
-  $asserton;
   figure($sformatf("rewind_full_alone records=%0d low_ready_cycles=%0d target=14", LOG_DEPTH, low));
   if (low > 14) err($sformatf("full rewind alone held ready low for %0d cycles, target 14", low));
   quiet_check();
@@ -333,7 +317,6 @@ task test_rewind_full();
   s_fill(1, blk[1], 8, first[1]);
   s_fill(0, blk[0], FTQ_DEPTH, first[0]);
   idle(3);
-  checkers_off();
   s_redirect(0, ftq_of_pos(first[0] + LOG_DEPTH - 1), 1'b1, 1'b0, 1'b0);
   step();
   s_redirect(1, ftq_of_pos(first[1] + LOG_DEPTH - 1), 1'b1, 1'b0, 1'b0);
@@ -343,7 +326,6 @@ task test_rewind_full();
     step();
     if (!sampled_ready) low++;
   end
-  $asserton;
   figure($sformatf("rewind_full_with_other records=%0d+16 low_ready_cycles=%0d target=14 bound=%0d", LOG_DEPTH, low,
                    14 + 4));
   if (low > 18) err($sformatf("full rewind with the other thread one cycle later held ready low for %0d cycles, bound 18", low));
@@ -527,10 +509,9 @@ task test_window_squash();
       endcase
     end
     idle(3);
-    checkers_off();
     s_redirect(0, ftq_of_pos(first + LOG_DEPTH - 1), 1'b1, 1'(rnd(2)), 1'(rnd(2)));
     step();
-    checkers_on();
+    idle(2);
     idle(20);
     s_pos[0] = first;
     for (int i = 0; i < 6; i++) begin
