@@ -65,32 +65,6 @@ function automatic [FTQ_PTR_W-1:0] kx_ptr_lin;
   end
 endfunction
 
-// True when pointer a lies 1 to FTQ_DEPTH positions after pointer b.
-function automatic kx_ptr_younger;
-  input [FTQ_PTR_W-1:0] ptr_a;
-  input [FTQ_PTR_W-1:0] ptr_b;
-  reg   [FTQ_PTR_W:0]   distance;
-  begin
-    distance = {1'b0, kx_ptr_lin(ptr_a)} + (2 * FTQ_DEPTH) - {1'b0, kx_ptr_lin(ptr_b)};
-    if (distance >= (2 * FTQ_DEPTH)) begin
-      distance = distance - (2 * FTQ_DEPTH);
-    end
-    kx_ptr_younger = (distance >= 1) && (distance <= FTQ_DEPTH);
-  end
-endfunction
-
-// True when (ptr_a, slot_a) is younger than (ptr_b, slot_b).
-function automatic kx_point_younger;
-  input [FTQ_PTR_W-1:0] ptr_a;
-  input                 slot_a;
-  input [FTQ_PTR_W-1:0] ptr_b;
-  input                 slot_b;
-  begin
-    kx_point_younger = kx_ptr_younger(ptr_a, ptr_b) ||
-                       ((ptr_a == ptr_b) && slot_a && !slot_b);
-  end
-endfunction
-
 // ----------------------------------------------------------------------------
 // Decoded flush match: whole threads, or one domain in both threads
 // ----------------------------------------------------------------------------
