@@ -947,6 +947,120 @@ task test_debug_bound();
 endtask
 
 // --------------------------------------------------------------------------
+// Orphan records and a full log of thread 1
+// --------------------------------------------------------------------------
+
+// Commits that name the youngest block while older records are still in the
+// log, so every lane that finds an older record removes it as an orphan.
+// Three rounds of 96 records take STATUS.ORPHAN past 255.
+task test_orphan();
+  kx_obs_t         o;
+  longint unsigned blk = 64'({2'(rnd(4)), 32'(rnd32())});
+  longint unsigned other = blk_off_set(set_of(make_pc(blk, 4)));
+  int              first;
+  int              young;
+  int              other_ftq;
+  int              orphans = 0;
+  int              pairs = 0;
+  int              lane1_alone = 0;
+  int              expected;
+  int unsigned     status;
+
+  fresh_start();
+  s_alloc(0, make_pc(blk, 4), o);
+  expect_alloc(o, "orphan entry");
+  s_fetch(1, other, 2'b01, 8'h04, 2'b00, other_ftq);
+
+  for (int round = 0; round < 3; round++) begin
+    idle(2);
+    s_fill(0, blk, FTQ_DEPTH, first);
+    idle(3);
+    young = ftq_of_pos(first + FTQ_DEPTH - 1);
+    for (int guard = 0; kx_model_log_occupancy(0) > 0 && guard < 400; guard++) begin
+      case (rnd(4))
+        0: s_lane(0, 0, young, 1'b0, make_pc(blk, 4), 1'b0, 1'b1, 1'b0);
+        1: s_lane(1, 0, young, 1'b1, make_pc(blk, 5), 1'b0, 1'b1, 1'b0);
+        2: begin
+          s_lane(0, 1, other_ftq, 1'b0, make_pc(other, 4), 1'b0, 1'b0, 1'b0);
+          s_lane(1, 0, young, 1'b1, make_pc(blk, 5), 1'b0, 1'b1, 1'b0);
+        end
+        default: begin
+          s_lane(0, 0, young, 1'b0, make_pc(blk, 4), 1'b0, 1'b1, 1'b0);
+          s_lane(1, 0, young, 1'b1, make_pc(blk, 5), 1'b0, 1'b1, 1'b0);
+        end
+      endcase
+      step();
+      orphans += acc_obs[0].orphan + acc_obs[1].orphan;
+      if (acc_obs[0].orphan != 0 && acc_obs[1].orphan != 0) pairs++;
+      if (acc_obs[0].orphan == 0 && acc_obs[1].orphan != 0) lane1_alone++;
+    end
+    if (kx_model_log_occupancy(0) != 0) err($sformatf("orphan round %0d: log of thread 0 not emptied", round));
+    quiet_check();
+  end
+
+  apb_read(REG_STATUS, 1'b1, status);
+  expected = kx_model_reg_read(REG_STATUS) >> 24;
+  figure($sformatf("orphan removed=%0d lane0_and_lane1=%0d lane1_only=%0d status_orphan=%0d expected=%0d", orphans,
+                   pairs, lane1_alone, status[31:24], expected));
+  if (orphans < 256 || expected != 255) err($sformatf("orphan setup: %0d orphans, model ORPHAN %0d", orphans, expected));
+  if (pairs == 0) err("corner not reached: no lane 1 orphan behind an orphan of lane 0");
+  if (lane1_alone == 0) err("corner not reached: no lane 1 orphan without one on lane 0");
+  debug_all();
+endtask
+
+// Thread 1 fills its log while thread 0 keeps predicting, then rewinds it
+task test_log_full_t1();
+  kx_obs_t         o;
+  longint unsigned blk [2];
+  int              first;
+  int              ftq;
+  int              refused = 0;
+  int              taken0 = 0;
+  int              low;
+
+  fresh_start();
+  blk[0] = 64'({2'(rnd(4)), 32'(rnd32())});
+  blk[1] = blk_off_set(set_of(make_pc(blk[0], 4)));
+  s_alloc(0, make_pc(blk[0], 4), o);
+  expect_alloc(o, "log_full_t1 thread 0 entry");
+  s_alloc(1, make_pc(blk[1], 4), o);
+  expect_alloc(o, "log_full_t1 thread 1 entry");
+  idle(2);
+  s_fill(1, blk[1], FTQ_DEPTH, first);
+  idle(3);
+  if (kx_model_log_occupancy(1) != LOG_DEPTH)
+    err($sformatf("log_full_t1 setup: model log holds %0d records, not %0d", kx_model_log_occupancy(1), LOG_DEPTH));
+
+  // Thread 1 is refused and thread 0 is not
+  for (int i = 0; i < 60; i++) begin
+    cy.req_valid      = 1'b1;
+    cy.req_thread     = 1'(i % 2);
+    cy.req_ftq        = ftq_of_pos(s_pos[i%2]);
+    cy.req_blk        = (i % 2) ? blk[1] : blk[0] + 1;
+    cy.req_slot_valid = (i % 2) ? 2'b11 : 2'b00;
+    cy.req_slot_off   = 8'h54;
+    cy.req_main_dir   = 2'b00;
+    step();
+    if (i % 2 == 1 && acc_req) err("thread 1 request accepted with a full log");
+    if (i % 2 == 1 && !acc_req) refused++;
+    if (i % 2 == 0 && acc_req) begin
+      taken0++;
+      s_pos[0] = (s_pos[0] + 1) % LOG_DEPTH;
+    end
+  end
+  figure($sformatf("log_full_t1 thread1_refused=%0d of 30 thread0_accepted=%0d", refused, taken0));
+  if (taken0 == 0) err("thread 0 refused while only the log of thread 1 was full");
+  idle(3);
+
+  s_redirect(1, ftq_of_pos(first + LOG_DEPTH - 1), 1'b1, 1'b0, 1'b0);
+  measure_low_ready(low);
+  figure($sformatf("log_full_t1 rewind records=%0d low_ready_cycles=%0d target=14", LOG_DEPTH, low));
+  if (low > 14) err($sformatf("full rewind of thread 1 held ready low for %0d cycles, target 14", low));
+  quiet_check();
+  debug_all();
+endtask
+
+// --------------------------------------------------------------------------
 // Selection
 // --------------------------------------------------------------------------
 
@@ -998,6 +1112,8 @@ task dispatch();
     "reset_first_cycle":    test_reset_first_cycle();
     "debug_read":           test_debug_read();
     "debug_bound":          test_debug_bound();
+    "orphan":               test_orphan();
+    "log_full_t1":          test_log_full_t1();
     default:                err($sformatf("unknown test %s", test_name));
   endcase
 endtask

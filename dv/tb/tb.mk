@@ -71,6 +71,7 @@ TB_TESTS := random__1 random__2 random__3 random__4 random__5 \
             mode_same_cycle__1 random__1__mc random__2__mc random__3__mc \
             redirect_wrap__1 redirect_wrap__2 quota_flush__1 quota_flush__2 \
             reset_first_cycle__1 debug_read__1 debug_read__2 debug_bound__1
+TB_TESTS += orphan__1 log_full_t1__1
 
 # Runs of the reduced-size and ports-only options
 TB_TESTS_OPTION := random__1 random__2
