@@ -156,6 +156,14 @@ Test                      Purpose
                           fills lane 1 every cycle while prediction runs: ready
                           held low past ``DBG_WAIT`` and completion within 3
                           cycles of the last lane 1 commit or request
+``orphan``                Commits naming the youngest of 48 blocks in flight,
+                          so older records leave as orphans on lane 0, on
+                          lane 1 behind an orphan of lane 0 and on lane 1
+                          alone, in three rounds that take ``STATUS.ORPHAN``
+                          to 255
+``log_full_t1``           Thread 1 fills its log with 96 records, is refused
+                          while thread 0 is accepted, and rewinds the whole
+                          log against 14 cycles
 ``workload``              Loop kernels run on Spike, replayed as commits, with
                           the accuracy figures of the requirements
 ========================  ======================================================
@@ -369,7 +377,9 @@ Unit        Files
 kx_table    ``rtl/kx_table.v``
 kx_spec     ``rtl/kx_spec.v``, ``rtl/kx_spec_log.v``, ``rtl/kx_spec_rewind.v``
 kx_pred     ``rtl/kx_pred.v``
-kx_train    ``rtl/kx_train.v``, ``rtl/kx_train_lane.v``
+kx_train    ``rtl/kx_train.v``, ``rtl/kx_train_lane.v``,
+            ``rtl/kx_train_select.v``, ``rtl/kx_train_sub.v``,
+            ``rtl/kx_train_try.v``
 kx_share    ``rtl/kx_share.v``
 kx_iso      ``rtl/kx_iso.v``
 kx_regs     ``rtl/kx_regs.v``
@@ -628,11 +638,6 @@ The checks below are partial or skipped, each for the stated reason.
 * The cover points and the ``a_`` properties of ``kx_cover`` see the top
   level only. The kx_spec unit runs add line and branch data but no cover
   points.
-* The testbench turns every assertion off with ``$assertoff`` around a
-  redirect that names the block before the oldest (``rewind_full``,
-  ``window_squash``), which also stops the cover properties and the
-  ``a_`` properties in that window. ``c_full_rewind`` is missed for that
-  reason.
 * ``a_count`` fails in ``mode_same_cycle`` on this RTL, which evicts the
   excess ways on a quota drop where interface section 9.3 flushes the
   thread, so the shadow log holds the records of the kept ways dead.
