@@ -57,6 +57,7 @@ module kx_cover #(
     input logic [  `KX_APB_ADDR_W-1:0] s_apb_paddr,
     input logic [  `KX_APB_DATA_W-1:0] s_apb_pwdata,
     input logic [`KX_APB_DATA_W/8-1:0] s_apb_pstrb,
+    input logic [  `KX_APB_DATA_W-1:0] s_apb_prdata,
     input logic                        s_apb_pready,
     input logic                        s_apb_pslverr,
 
@@ -211,6 +212,12 @@ module kx_cover #(
   cover property (@(posedge clk) active && redirect_pending[1]);
   c_orphan :
   cover property (@(posedge clk) active && |(obs_cmt_valid & obs_cmt_orphan));
+  c_orphan_both_lanes :
+  cover property (@(posedge clk) active && (obs_cmt_valid & obs_cmt_orphan) == 2'b11 &&
+                  cmt_thread_q2[0] == cmt_thread_q2[1]);
+  c_orphan_saturated :
+  cover property (@(posedge clk) apb_done && !s_apb_pwrite &&
+                  s_apb_paddr[11:2] == (`KX_REG_STATUS >> 2) && s_apb_prdata[31:24] == 8'hFF);
   c_quiet_after_rewind :
   cover property (@(posedge clk) quiet_after_rewind);
 
@@ -334,9 +341,15 @@ module kx_cover #(
   wire reg_dbg = word == 10'h00D;
   wire full_strobe = s_apb_pstrb == 4'hF;
   logic dbg_wait_seen;
+  logic [7:0] dbg_wait_cycles;
   always @(posedge clk)
-    if (!active || !s_apb_psel) dbg_wait_seen <= 1'b0;
-    else if (s_apb_penable && !s_apb_pready) dbg_wait_seen <= 1'b1;
+    if (!active || !s_apb_psel || !s_apb_penable) begin
+      dbg_wait_seen   <= 1'b0;
+      dbg_wait_cycles <= '0;
+    end else if (s_apb_penable && !s_apb_pready) begin
+      dbg_wait_seen <= 1'b1;
+      if (dbg_wait_cycles != 8'hFF) dbg_wait_cycles <= dbg_wait_cycles + 1'b1;
+    end
 
   c_read_ro :
   cover property (@(posedge clk) apb_done && !s_apb_pwrite && reg_ro && !reg_dbg);
@@ -362,6 +375,8 @@ module kx_cover #(
   cover property (@(posedge clk) apb_done && !s_apb_pwrite && reg_dbg);
   c_read_debug_wait :
   cover property (@(posedge clk) apb_done && !s_apb_pwrite && reg_dbg && dbg_wait_seen);
+  c_read_debug_held :
+  cover property (@(posedge clk) apb_done && !s_apb_pwrite && reg_dbg && dbg_wait_cycles > `KX_DBG_WAIT);
 
 endmodule
 
