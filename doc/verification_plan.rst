@@ -412,6 +412,9 @@ Point                               Event
 ``c_pending_t0``, ``_t1``           Redirect of the thread while a rewind of the other
                                     thread runs
 ``c_orphan``                        A commit removes an orphan
+``c_orphan_both_lanes``             Both lanes of one thread remove an orphan in one
+                                    cycle
+``c_orphan_saturated``              A read of ``STATUS`` returns ``ORPHAN`` at 255
 ``c_quiet_after_rewind``            A quiet point after a redirect
 ``c_flush_*`` (4 points)            One flush of each kind, kind 3 included
 ``c_idle_t0``, ``_t1``              A CTRL write clears ``ACTIVE`` of the thread
@@ -423,9 +426,16 @@ Point                               Event
 ``c_bucket_empty_t0``, ``_t1``      The bucket shadow of the thread is empty
 ``c_read_*``, ``c_write_*``         Read and write of RO, RW and RWC registers, partial
                                     and empty strobes, unmapped read and write, debug
-                                    read with and without wait states (11 points)
+                                    read and debug read with wait states (11 points)
+``c_read_debug_held``               A read of ``DBG_ENTRY`` completes after more than
+                                    ``DBG_WAIT`` cycles with ``s_apb_pready`` low
 ``c_clear_rwc``                     A write clears an RWC counter
 ==================================  ====================================================
+
+Every read of ``DBG_ENTRY`` has at least one cycle with ``s_apb_pready`` low,
+because it completes in the cycle after its snapshot. ``c_read_debug_wait``
+therefore counts every debug read, and ``c_read_debug_held`` is the point
+that shows a read held by lane 1 commits and requests.
 
 7.3 Properties
 --------------
@@ -536,31 +546,29 @@ the times are upper figures. The targets are those of the requirements.
      - Source
    * - Lines, block
      - 90% or more
-     - 99.6% (972 of 976)
+     - 100% (1,156 of 1,156)
      - ``make coverage``
    * - Branches, block
      - 90% or more
-     - 99.5% (769 of 773)
+     - 100% (1,003 of 1,003)
      - ``make coverage``
    * - Lines and branches, lowest unit
      - 90% or more
-     - kx_top with ``kx_func.vh``: 92.3% and 93.0%; kx_regs: 98.5% and
-       95.5%; the other units 100%
+     - 100% and 100% in every unit
      - ``make coverage``
    * - Cover points hit
-     - all 37
-     - 33, missed ``c_log_full_t1``, ``c_full_rewind``, ``c_orphan`` and
-       ``c_read_debug_wait``
+     - all 40
+     - 40 of 40
      - ``make coverage``
    * - Instrumented runs passing
      - all
-     - 43 of 44 top-level runs and 36 of 36 unit runs, ``mode_same_cycle``
-       fails ``a_count``
+     - 54 of 54 top-level runs and 40 of 40 unit runs
      - ``make coverage``
    * - Coverage run time
      - none stated
-     - 8 min 26 s with ``COV_JOBS=2``
-     - ``make ci-coverage``
+     - 15 min 22 s for the whole target, 6 min 32 s with only the
+       top-level build redone
+     - ``make coverage`` in steps (see below)
    * - ``log_bmc`` at depth 14
      - pass
      - pass, 601 s
@@ -579,16 +587,22 @@ the times are upper figures. The targets are those of the requirements.
        169 to 325 s, test runs 21 to 87 s)
      - ``make mutants``
 
-The coverage, formal and mutant figures above were measured before the
-debug read, the quota drop as a flush and the reads without write-through
-were merged. On a scratch merge of that RTL with the testbench of this tree,
-``make formal`` passed both tasks (361 s and 218 s), and ``make coverage``
-measured 99.6% of lines and branches for the block, with kx_regs at 99.2% and
-98.0%, 34 of 37 cover points (``c_read_debug_wait`` hit), and no failure of a
-``kx_cover`` property in any run, ``mode_same_cycle`` included. 24 of the 44
-top-level runs failed there on testbench expectations that predate that RTL
-(PSLVERR of the debug registers, the quota drop) and on ``kx_spec_chk``, so
-these figures are to be measured again once the testbench is merged.
+The coverage figures were measured on the integrated RTL and testbench of
+this tree. To stay within three parallel jobs on the shared machine, the
+target was run in its steps: ``make coverage-build COV_JOBS=1``, then ``make
+-j2 cov-run-tb cov-run-unit COV_JOBS=2`` and ``make coverage-report``. The
+builds took 10 min 1 s, the runs 5 min 18 s and the report 3 s, while a
+layout run, formal proofs, mutant builds and workload replays shared the
+machine (load average 12 to 18 on 8 cores). The default ``COV_JOBS=2`` runs
+the three builds with six compile jobs. The last run, after the cover points
+were changed, redid only the top-level build with ``COV_JOBS=2`` (3 min 17 s)
+and took 3 min 12 s for the runs and 3 s for the report. Every figure of the
+table comes from that run.
+
+The formal and mutant figures above were measured before the debug read, the
+quota drop as a flush and the reads without write-through were merged. On a
+scratch merge of that RTL with the testbench, ``make formal`` passed both
+tasks (361 s and 218 s).
 
 8 Limits
 ========
@@ -638,9 +652,6 @@ The checks below are partial or skipped, each for the stated reason.
 * The cover points and the ``a_`` properties of ``kx_cover`` see the top
   level only. The kx_spec unit runs add line and branch data but no cover
   points.
-* ``a_count`` fails in ``mode_same_cycle`` on this RTL, which evicts the
-  excess ways on a quota drop where interface section 9.3 flushes the
-  thread, so the shadow log holds the records of the kept ways dead.
 * The isolation property accepts a hit when a matching way is seen in the
   P1 or P2 cycle or an allocation is reported in the P1 cycle, which is
   weaker than a check of the entry that the lookup read.
