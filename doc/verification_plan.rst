@@ -597,7 +597,7 @@ machine (load average 12 to 18 on 8 cores). The default ``COV_JOBS=2`` runs
 the three builds with six compile jobs. The last run, after the cover points
 were changed, redid only the top-level build with ``COV_JOBS=2`` (3 min 17 s)
 and took 3 min 12 s for the runs and 3 s for the report. Every figure of the
-table comes from that run.
+table except the first time comes from that run.
 
 The formal and mutant figures above were measured before the debug read, the
 quota drop as a flush and the reads without write-through were merged. On a
