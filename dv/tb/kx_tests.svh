@@ -94,20 +94,6 @@ task fresh_start();
   s_reset_positions();
 endtask
 
-// A redirect that names the block before the oldest one in flight breaks the
-// redirect rule of the Kalix-LP Interface Specification, section 6.3, because
-// that block has fully committed and its FTQ index is the youngest block's.
-// The bound checkers are held off around it so that the rewind can be measured.
-task checkers_off();
-  $assertoff;
-  $display("NOTE %s bound checkers off at cycle %0d for a redirect naming the block before the oldest", name, now);
-endtask
-
-task checkers_on();
-  idle(2);
-  $asserton;
-endtask
-
 // Count the cycles with ready low from the cycle after the redirect
 task measure_low_ready(output int low);
   int guard = 0;
@@ -315,10 +301,8 @@ task test_rewind_full();
   idle(3);
   if (kx_model_log_occupancy(0) != LOG_DEPTH)
     err($sformatf("rewind_full setup: model log holds %0d records, not %0d", kx_model_log_occupancy(0), LOG_DEPTH));
-  checkers_off();
   s_redirect(0, ftq_of_pos(first[0] + LOG_DEPTH - 1), 1'b1, 1'b0, 1'b0);
   measure_low_ready(low);
-  $asserton;
   figure($sformatf("rewind_full_alone records=%0d low_ready_cycles=%0d target=14", LOG_DEPTH, low));
   if (low > 14) err($sformatf("full rewind alone held ready low for %0d cycles, target 14", low));
   quiet_check();
@@ -333,7 +317,6 @@ task test_rewind_full();
   s_fill(1, blk[1], 8, first[1]);
   s_fill(0, blk[0], FTQ_DEPTH, first[0]);
   idle(3);
-  checkers_off();
   s_redirect(0, ftq_of_pos(first[0] + LOG_DEPTH - 1), 1'b1, 1'b0, 1'b0);
   step();
   s_redirect(1, ftq_of_pos(first[1] + LOG_DEPTH - 1), 1'b1, 1'b0, 1'b0);
@@ -343,7 +326,6 @@ task test_rewind_full();
     step();
     if (!sampled_ready) low++;
   end
-  $asserton;
   figure($sformatf("rewind_full_with_other records=%0d+16 low_ready_cycles=%0d target=14 bound=%0d", LOG_DEPTH, low,
                    14 + 4));
   if (low > 18) err($sformatf("full rewind with the other thread one cycle later held ready low for %0d cycles, bound 18", low));
@@ -527,10 +509,9 @@ task test_window_squash();
       endcase
     end
     idle(3);
-    checkers_off();
     s_redirect(0, ftq_of_pos(first + LOG_DEPTH - 1), 1'b1, 1'(rnd(2)), 1'(rnd(2)));
     step();
-    checkers_on();
+    idle(2);
     idle(20);
     s_pos[0] = first;
     for (int i = 0; i < 6; i++) begin
@@ -966,6 +947,120 @@ task test_debug_bound();
 endtask
 
 // --------------------------------------------------------------------------
+// Orphan records and a full log of thread 1
+// --------------------------------------------------------------------------
+
+// Commits that name the youngest block while older records are still in the
+// log, so every lane that finds an older record removes it as an orphan.
+// Three rounds of 96 records take STATUS.ORPHAN past 255.
+task test_orphan();
+  kx_obs_t         o;
+  longint unsigned blk = 64'({2'(rnd(4)), 32'(rnd32())});
+  longint unsigned other = blk_off_set(set_of(make_pc(blk, 4)));
+  int              first;
+  int              young;
+  int              other_ftq;
+  int              orphans = 0;
+  int              pairs = 0;
+  int              lane1_alone = 0;
+  int              expected;
+  int unsigned     status;
+
+  fresh_start();
+  s_alloc(0, make_pc(blk, 4), o);
+  expect_alloc(o, "orphan entry");
+  s_fetch(1, other, 2'b01, 8'h04, 2'b00, other_ftq);
+
+  for (int round = 0; round < 3; round++) begin
+    idle(2);
+    s_fill(0, blk, FTQ_DEPTH, first);
+    idle(3);
+    young = ftq_of_pos(first + FTQ_DEPTH - 1);
+    for (int guard = 0; kx_model_log_occupancy(0) > 0 && guard < 400; guard++) begin
+      case (rnd(4))
+        0: s_lane(0, 0, young, 1'b0, make_pc(blk, 4), 1'b0, 1'b1, 1'b0);
+        1: s_lane(1, 0, young, 1'b1, make_pc(blk, 5), 1'b0, 1'b1, 1'b0);
+        2: begin
+          s_lane(0, 1, other_ftq, 1'b0, make_pc(other, 4), 1'b0, 1'b0, 1'b0);
+          s_lane(1, 0, young, 1'b1, make_pc(blk, 5), 1'b0, 1'b1, 1'b0);
+        end
+        default: begin
+          s_lane(0, 0, young, 1'b0, make_pc(blk, 4), 1'b0, 1'b1, 1'b0);
+          s_lane(1, 0, young, 1'b1, make_pc(blk, 5), 1'b0, 1'b1, 1'b0);
+        end
+      endcase
+      step();
+      orphans += acc_obs[0].orphan + acc_obs[1].orphan;
+      if (acc_obs[0].orphan != 0 && acc_obs[1].orphan != 0) pairs++;
+      if (acc_obs[0].orphan == 0 && acc_obs[1].orphan != 0) lane1_alone++;
+    end
+    if (kx_model_log_occupancy(0) != 0) err($sformatf("orphan round %0d: log of thread 0 not emptied", round));
+    quiet_check();
+  end
+
+  apb_read(REG_STATUS, 1'b1, status);
+  expected = kx_model_reg_read(REG_STATUS) >> 24;
+  figure($sformatf("orphan removed=%0d lane0_and_lane1=%0d lane1_only=%0d status_orphan=%0d expected=%0d", orphans,
+                   pairs, lane1_alone, status[31:24], expected));
+  if (orphans < 256 || expected != 255) err($sformatf("orphan setup: %0d orphans, model ORPHAN %0d", orphans, expected));
+  if (pairs == 0) err("corner not reached: no lane 1 orphan behind an orphan of lane 0");
+  if (lane1_alone == 0) err("corner not reached: no lane 1 orphan without one on lane 0");
+  debug_all();
+endtask
+
+// Thread 1 fills its log while thread 0 keeps predicting, then rewinds it
+task test_log_full_t1();
+  kx_obs_t         o;
+  longint unsigned blk [2];
+  int              first;
+  int              ftq;
+  int              refused = 0;
+  int              taken0 = 0;
+  int              low;
+
+  fresh_start();
+  blk[0] = 64'({2'(rnd(4)), 32'(rnd32())});
+  blk[1] = blk_off_set(set_of(make_pc(blk[0], 4)));
+  s_alloc(0, make_pc(blk[0], 4), o);
+  expect_alloc(o, "log_full_t1 thread 0 entry");
+  s_alloc(1, make_pc(blk[1], 4), o);
+  expect_alloc(o, "log_full_t1 thread 1 entry");
+  idle(2);
+  s_fill(1, blk[1], FTQ_DEPTH, first);
+  idle(3);
+  if (kx_model_log_occupancy(1) != LOG_DEPTH)
+    err($sformatf("log_full_t1 setup: model log holds %0d records, not %0d", kx_model_log_occupancy(1), LOG_DEPTH));
+
+  // Thread 1 is refused and thread 0 is not
+  for (int i = 0; i < 60; i++) begin
+    cy.req_valid      = 1'b1;
+    cy.req_thread     = 1'(i % 2);
+    cy.req_ftq        = ftq_of_pos(s_pos[i%2]);
+    cy.req_blk        = (i % 2) ? blk[1] : blk[0] + 1;
+    cy.req_slot_valid = (i % 2) ? 2'b11 : 2'b00;
+    cy.req_slot_off   = 8'h54;
+    cy.req_main_dir   = 2'b00;
+    step();
+    if (i % 2 == 1 && acc_req) err("thread 1 request accepted with a full log");
+    if (i % 2 == 1 && !acc_req) refused++;
+    if (i % 2 == 0 && acc_req) begin
+      taken0++;
+      s_pos[0] = (s_pos[0] + 1) % LOG_DEPTH;
+    end
+  end
+  figure($sformatf("log_full_t1 thread1_refused=%0d of 30 thread0_accepted=%0d", refused, taken0));
+  if (taken0 == 0) err("thread 0 refused while only the log of thread 1 was full");
+  idle(3);
+
+  s_redirect(1, ftq_of_pos(first + LOG_DEPTH - 1), 1'b1, 1'b0, 1'b0);
+  measure_low_ready(low);
+  figure($sformatf("log_full_t1 rewind records=%0d low_ready_cycles=%0d target=14", LOG_DEPTH, low));
+  if (low > 14) err($sformatf("full rewind of thread 1 held ready low for %0d cycles, target 14", low));
+  quiet_check();
+  debug_all();
+endtask
+
+// --------------------------------------------------------------------------
 // Selection
 // --------------------------------------------------------------------------
 
@@ -1022,6 +1117,8 @@ task dispatch();
     "mut_lane_pairs":       test_mut_lane_pairs();
     "mut_conf_limit":       test_mut_conf_limit();
     "mut_lane1_full":       test_mut_lane1_full();
+    "orphan":               test_orphan();
+    "log_full_t1":          test_log_full_t1();
     default:                err($sformatf("unknown test %s", test_name));
   endcase
 endtask
