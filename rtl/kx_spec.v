@@ -117,7 +117,7 @@ module kx_spec #(
 
   `include "kx_func.vh"
 
-  // Same order as kx_point_younger on pointers with an index below
+  // Pointer order of interface section 4.2 on pointers with an index below
   // FTQ_DEPTH, the only ones that reach the ports, without the adder of the
   // linear position.
   function automatic point_younger;

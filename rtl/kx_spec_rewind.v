@@ -114,7 +114,7 @@ module kx_spec_rewind #(
     end
   endfunction
 
-  // Same order as kx_point_younger on pointers with an index below
+  // Pointer order of interface section 4.2 on pointers with an index below
   // FTQ_DEPTH, the only ones that reach the ports, without the adder of the
   // linear position.
   function automatic point_younger;
@@ -150,7 +150,7 @@ module kx_spec_rewind #(
   endfunction
 
   // Two redirect points can lie up to FTQ_DEPTH apart in either direction,
-  // where the modulo order of kx_point_younger breaks down, so they are
+  // where the modulo pointer order breaks down, so they are
   // ordered by their distance back from the youngest pointer instead.
   function automatic redirect_older;
     input [FTQ_PTR_W-1:0] young;
