@@ -164,6 +164,14 @@ Test                      Purpose
 ``log_full_t1``           Thread 1 fills its log with 96 records, is refused
                           while thread 0 is accepted, and rewinds the whole
                           log against 14 cycles
+``mut_orphan``            Orphans on each lane and on both, written for a mutant
+                          that swapped the orphan lanes (section 7.5)
+``mut_lane_pairs``        Commits in pairs on two entries with random outcomes,
+                          so that lane 1 often learns on the entry that lane 0
+                          changed in the same cycle
+``mut_conf_limit``        ``CONF_LIMIT`` of 1 to 3 against main confidences per
+                          slot
+``mut_lane1_full``        A lane 1 commit taking a count past 16,383
 ``workload``              Loop kernels run on Spike, replayed as commits, with
                           the accuracy figures of the requirements
 ========================  ======================================================
