@@ -55,9 +55,10 @@ module kx_fv_top #(
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
-  logic [1:0] age = 2'd0;
-  always @(posedge clk) if (age != 2'd3) age <= age + 1'b1;
-  wire rst_n = (age >= 2'd2);
+  // One reset cycle is enough for a synchronous reset, and it keeps the
+  // bounded depths short.
+  logic rst_n = 1'b0;
+  always @(posedge clk) rst_n <= 1'b1;
 
   // Design outputs
   logic s_req_ready, m_rsp_valid, m_rsp_thread;
@@ -81,6 +82,7 @@ module kx_fv_top #(
   logic [2:0] block_pc[0:THREADS-1][0:POS_N-1];
   logic [3:0] block_off[0:THREADS-1][0:POS_N-1];
   logic [1:0] block_final[0:THREADS-1][0:POS_N-1];
+  logic [1:0] block_present[0:THREADS-1][0:POS_N-1];
 
   function automatic [PTR_W-1:0] to_ptr(input integer p);
     integer q;
@@ -94,7 +96,11 @@ module kx_fv_top #(
     to_pos = ptr[IDX_W-1:0] + (ptr[PTR_W-1] ? FTQ_DEPTH : 0);
   endfunction
 
-`ifdef FV_FEW_PC
+`ifdef FV_ONE_PC
+  // one block with both slots in one 4-byte word
+  wire [2:0] pc_choice = 3'b000;
+  wire [3:0] off_choice = 4'b0100;
+`elsif FV_FEW_PC
   // two blocks, one per set, with both slots in one 4-byte word
   wire [2:0] pc_choice = {2'b00, req_pc_free[0]};
   wire [3:0] off_choice = 4'b0100;
@@ -160,8 +166,34 @@ module kx_fv_top #(
   wire final_rdr1 = (rdr_fix && s_rdr_thread == s_cmt_thread[1] && rdr_pos == head1 && s_rdr_slot == s_cmt_slot[1]) ?
                     s_rdr_taken : block_final[s_cmt_thread[1]][head1][s_cmt_slot[1]];
 
+  // Traffic window
+  // With FV_WINDOW set, the inputs go idle from that step on, so that every
+  // rewind started inside the window ends and reaches a quiet point before
+  // the proof depth.
+`ifdef FV_WINDOW
+  logic [4:0] step = 5'd0;
+  always @(posedge clk) if (step != 5'd31) step <= step + 1'b1;
+  wire idle_tail = (step >= `FV_WINDOW);
+`else
+  wire idle_tail = 1'b0;
+`endif
+
+  // Slot 1 lies on the final path of its block when slot 0 is absent or
+  // goes not taken. A live slot must commit before any younger branch, since
+  // skipping it would leave its record behind as an orphan.
+  wire [1:0] present0 = block_present[s_cmt_thread[0]][head0];
+  wire [1:0] present1 = block_present[s_cmt_thread[1]][head1];
+  wire live1_0 = present0[1] && (!present0[0] || !block_final[s_cmt_thread[0]][head0][0]);
+  wire live1_1 = present1[1] && (!present1[0] || !block_final[s_cmt_thread[1]][head1][0]);
+
   // Input rules
   always @(*) begin
+    if (idle_tail) begin
+      assume (!s_req_valid && s_cmt_valid == 2'b00 && !s_rdr_valid && !s_flush_valid && !apb_start);
+    end
+`ifdef FV_ONE_THREAD
+    assume (!s_req_thread && s_cmt_thread == 2'b00 && !s_rdr_thread);
+`endif
     if (rst_n) begin
       // at most FTQ_DEPTH blocks of a thread in flight
       assume (!s_req_valid || count[s_req_thread] != FTQ_DEPTH);
@@ -170,6 +202,9 @@ module kx_fv_top #(
       // and never squashes a committed slot
       if (s_rdr_valid) begin
         assume (rdr_back <= count[s_rdr_thread]);
+        // a mispredicted branch commits in the redirect cycle or later
+        assume (!s_rdr_mispredict || (!rdr_before_oldest &&
+                                      next_slot[s_rdr_thread][rdr_pos] <= {1'b0, s_rdr_slot}));
         if (rdr_before_oldest) begin
           assume (!head_done[s_rdr_thread] || count[s_rdr_thread] == 0);
           assume (count[s_rdr_thread] == 0 || next_slot[s_rdr_thread][oldest[s_rdr_thread]] == 2'd0);
@@ -185,6 +220,8 @@ module kx_fv_top #(
         assume (delivered[s_cmt_thread[0]][head0]);
         assume ({1'b0, s_cmt_slot[0]} >= next_slot[s_cmt_thread[0]][head0]);
         assume (!s_cmt_slot[0] || last_rdr[s_cmt_thread[0]][head0]);
+        assume (!s_cmt_slot[0] || (live1_0 && (!present0[0] || next_slot[s_cmt_thread[0]][head0] != 2'd0)));
+        assume (!cmt_last[0] || s_cmt_slot[0] || !live1_0 || !last_rdr[s_cmt_thread[0]][head0]);
         assume (s_cmt_taken[0] == final_rdr0);
       end
       if (s_cmt_valid[1]) begin
@@ -192,6 +229,8 @@ module kx_fv_top #(
         assume (delivered[s_cmt_thread[1]][head1]);
         assume ({1'b0, s_cmt_slot[1]} >= next1);
         assume (!s_cmt_slot[1] || last_rdr[s_cmt_thread[1]][head1]);
+        assume (!s_cmt_slot[1] || (live1_1 && (!present1[0] || next1 != 2'd0)));
+        assume (!cmt_last[1] || s_cmt_slot[1] || !live1_1 || !last_rdr[s_cmt_thread[1]][head1]);
         assume (s_cmt_taken[1] == final_rdr1);
         assume (!(same_thread && s_cmt_valid[0] && cmt_last[0]));
       end
@@ -244,8 +283,9 @@ module kx_fv_top #(
         delivered[s_req_thread][to_pos(s_req_ftq)] <= 1'b0;
         last_slot[s_req_thread][to_pos(s_req_ftq)] <= 1'b1;
         next_slot[s_req_thread][to_pos(s_req_ftq)] <= 2'd0;
-        block_pc[s_req_thread][to_pos(s_req_ftq)]  <= pc_choice;
+        block_pc[s_req_thread][to_pos(s_req_ftq)] <= pc_choice;
         block_off[s_req_thread][to_pos(s_req_ftq)] <= off_choice;
+        block_present[s_req_thread][to_pos(s_req_ftq)] <= s_req_slot_valid;
       end
     end
   end
