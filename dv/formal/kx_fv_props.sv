@@ -95,19 +95,37 @@ module kx_fv_props #(
       .*
   );
 
+  // Proof step, for the settle check of a windowed task
+  logic [4:0] settle_step;
+  always @(posedge clk) begin
+    if (!rst_n) settle_step <= 5'd1;
+    else if (settle_step != 5'd31) settle_step <= settle_step + 1'b1;
+  end
+
   // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
   always @(*) begin
     if (active) begin
-`ifdef FV_LOG
+`ifdef FV_P_FIFO
       p_log_fifo : assert (fifo_ok);
+`endif
+`ifdef FV_P_COUNT
       p_count : assert (count_ok);
+`endif
+`ifdef FV_P_PROGRESS
       p_progress : assert (progress_ok);
 `endif
-`ifdef FV_SHARE
+`ifdef FV_SETTLE
+      p_settle : assert (settle_step != `FV_SETTLE || quiet);
+`endif
+`ifdef FV_P_QUOTA
       p_quota : assert (quota_ok);
+`endif
+`ifdef FV_P_UNIQUE
       p_unique : assert (unique_ok);
+`endif
+`ifdef FV_P_ISOLATION
       p_isolation : assert (isolation_ok);
 `endif
     end
@@ -116,11 +134,26 @@ module kx_fv_props #(
   // --------------------------------------------------------------------------
   // Reach
   // --------------------------------------------------------------------------
+  // Sticky marks of a full-log rewind and of the end of that rewind
+  logic full_rewind_seen, full_rewind_done;
+  always @(posedge clk) begin
+    if (!active) begin
+      full_rewind_seen <= 1'b0;
+      full_rewind_done <= 1'b0;
+    end else begin
+      if (redirect_event && removed_count == LOG_DEPTH) full_rewind_seen <= 1'b1;
+      if (full_rewind_seen && !obs_busy) full_rewind_done <= 1'b1;
+    end
+  end
+
   always @(*) begin
     if (active) begin
       r_log_full : cover (log_full[0]);
       r_full_rewind : cover (redirect_event && removed_count == LOG_DEPTH);
       r_quiet_after_rewind : cover (quiet_after_rewind);
+      r_count_after_full : cover (quiet && full_rewind_seen);
+      r_commit_after_full : cover (obs_cmt_valid != 2'b00 && full_rewind_done);
+      r_ready_after_full : cover (s_req_ready && full_rewind_seen);
       r_pending : cover (redirect_pending != 2'b00);
       r_mode_flush : cover (mode_flush != 2'b00);
     end
