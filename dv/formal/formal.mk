@@ -4,23 +4,40 @@
 
 FV_BUILD   := $(BUILD)/formal
 FV_SBY     := dv/formal/kx_formal.sby
-FV_TASKS   ?= log_bmc share_bmc
-FV_TIMEOUT ?= 1500
+FV_TASKS   ?= rewind log share
+FV_JOBS    ?= 3
+FV_TIMEOUT ?= 1260
 
 .PHONY: formal
 
-# Each task must end in PASS. A failed, undecided or timed-out task fails.
+# Tasks run in parallel, each under its own time-out. Every task must end in
+# PASS, so a failed, undecided or timed-out task fails the target.
 formal:
 	@mkdir -p $(FV_BUILD)
 	@command -v sby > /dev/null || { echo "FAIL formal sby not found"; exit 1; }
+	@rm -f $(addprefix $(FV_BUILD)/,$(addsuffix .result,$(FV_TASKS)))
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -j$(FV_JOBS) $(addprefix fv-task-,$(FV_TASKS)); \
+	echo "formal wall time $$(( $$(date +%s) - start )) s"
 	@status=0; \
 	for task in $(FV_TASKS); do \
-	  rm -rf $(FV_BUILD)/$$task; \
-	  start=$$(date +%s); \
-	  TMPDIR=/tmp timeout $(FV_TIMEOUT) sby -f $(FV_SBY) -d $(FV_BUILD)/$$task $$task > $(FV_BUILD)/$$task.log 2>&1; \
-	  rc=$$?; took=$$(( $$(date +%s) - start )); \
-	  grep -E "summary: (engine|  failed|  kx|counterexample)|Assert failed|failed assertion" $(FV_BUILD)/$$task.log | sed 's/^SBY *[0-9:]* //'; \
-	  if [ $$rc -eq 124 ]; then echo "FAIL formal_$$task time-out after $(FV_TIMEOUT) s"; status=1; \
-	  elif grep -q "DONE (PASS, rc=0)" $(FV_BUILD)/$$task.log && [ $$rc -eq 0 ]; then echo "PASS formal_$$task $$took s"; \
-	  else echo "FAIL formal_$$task rc $$rc after $$took s, see $(FV_BUILD)/$$task.log"; status=1; fi; \
+	  if [ -s $(FV_BUILD)/$$task.result ]; then cat $(FV_BUILD)/$$task.result; \
+	  else echo "FAIL formal_$$task no result"; status=1; fi; \
+	  grep -q '^PASS ' $(FV_BUILD)/$$task.result 2> /dev/null || status=1; \
 	done; exit $$status
+
+# Each task carries its own sby time-out. The outer one is longer and only
+# catches a hung sby.
+fv-task-%:
+	@rm -rf $(FV_BUILD)/$*
+	@start=$$(date +%s); \
+	TMPDIR=/tmp timeout -k 10 $(FV_TIMEOUT) sby -f $(FV_SBY) -d $(FV_BUILD)/$* $* > $(FV_BUILD)/$*.log 2>&1; \
+	rc=$$?; took=$$(( $$(date +%s) - start )); \
+	grep -E "summary: (engine|  failed)|Assert failed|failed assertion|TIMEOUT" $(FV_BUILD)/$*.log | sed 's/^SBY *[0-9:]* //'; \
+	if [ $$rc -eq 124 ] || grep -q "DONE (TIMEOUT" $(FV_BUILD)/$*.log; then \
+	  echo "FAIL formal_$* time-out after $$took s" > $(FV_BUILD)/$*.result; \
+	elif grep -q "DONE (PASS, rc=0)" $(FV_BUILD)/$*.log && [ $$rc -eq 0 ]; then \
+	  echo "PASS formal_$* $$took s" > $(FV_BUILD)/$*.result; \
+	else \
+	  echo "FAIL formal_$* rc $$rc after $$took s, see $(FV_BUILD)/$*.log" > $(FV_BUILD)/$*.result; \
+	fi

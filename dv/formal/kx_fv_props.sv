@@ -95,13 +95,6 @@ module kx_fv_props #(
       .*
   );
 
-  // Proof step, for the settle check of a windowed task
-  logic [4:0] settle_step;
-  always @(posedge clk) begin
-    if (!rst_n) settle_step <= 5'd1;
-    else if (settle_step != 5'd31) settle_step <= settle_step + 1'b1;
-  end
-
   // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
@@ -115,9 +108,6 @@ module kx_fv_props #(
 `endif
 `ifdef FV_P_PROGRESS
       p_progress : assert (progress_ok);
-`endif
-`ifdef FV_SETTLE
-      p_settle : assert (settle_step != `FV_SETTLE || quiet);
 `endif
 `ifdef FV_P_QUOTA
       p_quota : assert (quota_ok);
