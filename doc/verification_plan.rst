@@ -460,36 +460,57 @@ size of interface section 14 (2 sets, ``FTQ_DEPTH`` 3, ``LOG_DEPTH`` 6,
 ``LOG_BANKS`` 2). The harness ``dv/formal/kx_fv_top.sv`` drives every input of
 kx_top from free values through a front-end model that keeps the input
 rules: pointers in order per thread, at most ``FTQ_DEPTH`` blocks in flight,
-commits of the oldest block in slot order after its response and in its
-final direction, redirects that name a delivered block or the block before the
-oldest and never squash a committed slot, and APB4 transfers that hold their
-signals until ready. Reset is low for two cycles and then stays high.
+redirects that name a delivered block or the block before the oldest and
+never squash a committed slot, a mispredicting redirect that names a slot
+not yet committed (interface section 6.4), and APB4 transfers that hold their signals
+until ready. Commits take the oldest block after its response, in its final
+direction and along its final path, so a live slot commits before any
+younger branch of its thread unless a redirect removes it. Reset is low in
+step 0 only, and step 1 is the ignored cycle after it.
 
-The tasks are listed below.
+The tasks below run in parallel, each with a time-out of 1,200 s. Every task
+is a bounded proof with ``abc bmc3``, and none is unbounded.
 
-=============  ==================  ================================================
-Task           Properties          Inputs
-=============  ==================  ================================================
-``log_bmc``    log_fifo, count,    No flush and no APB access, which are tied off;
-               progress            two blocks, one per set, with both slots in one
-                                   4-byte word
-``share_bmc``  quota, unique,      Every input free within the rules
-               isolation
-=============  ==================  ================================================
+============  ==================  =====  ==========================================
+Task          Properties          Depth  Inputs
+============  ==================  =====  ==========================================
+``rewind``    count, progress     16     Thread 0 only, no flush and no APB access;
+                                         one block address with both slots in one
+                                         4-byte word; every input idle from step 11
+``log``       log_fifo, count,    12     Both threads, no flush and no APB access;
+              progress                   two blocks, one per set, with both slots in
+                                         one 4-byte word
+``share``     quota, unique,      12     Every input free within the rules
+              isolation
+============  ==================  =====  ==========================================
 
-Both tasks are bounded proofs with ``abc bmc3`` at a depth of 14 steps.
-Reset takes steps 0 and 1, the first request can be accepted in step 3, and
-the earliest allocation lands from a commit in step 6, so three requests
-whose two slots hit one entry fill a 6-record log by step 12 at the
-earliest. Depth 14 therefore covers a full log and the first cycle of its
-rewind, but not a full rewind (3 walk cycles at 2 records per cycle and the 2
-further cycles of the bound), the progress check at its end, or a quiet point
-after it, which need a depth of about 20. At depth 20 the step time grew past
-two minutes by step 13 on the shared machine, so depth 14 is what fits the
-continuous-integration budget. No unbounded proof (``abc pdr`` or
-k-induction) was run to completion, so no property is proved for all depths.
-The ``log_reach`` and ``share_reach`` tasks search for traces of the reach
-goals of ``kx_fv_props`` and are not part of ``make formal``.
+A full log needs an allocation first. The shortest trace requests a block in
+step 2, commits its mispredicted backward branch in step 5, and responds to
+three blocks with two hits each in steps 8 to 10, so a redirect in step 10
+rewinds a full log of 6 records (cover goal ``r_full_rewind``). Its rewind
+takes 3 walk cycles, ready is high again in step 15, and step 15 is also the
+first quiet point after it, four cycles after the last traffic, at which the
+counts are compared (goals ``r_ready_after_full`` and
+``r_count_after_full``). These steps were found by the ``reach`` task, which
+runs the cover goals in the scope of ``rewind`` with smtbmc and yices. The ``rewind`` task
+therefore leaves every input free through step 10 and idle from step 11, and
+its depth of 16 compares the counts after the rewind of a full log. The idle
+tail makes the later steps cheaper than free inputs would, and the task keeps
+to one thread and one block address because with both threads or two
+addresses the step time grows too fast for the time-out. Ready must be high again in step 16 after a full
+rewind, which needs a depth of 17, so ``p_progress`` of a full rewind is not
+covered. The ``log`` and ``share`` tasks check both threads with free inputs
+at every step up to depth 12. The ``reach`` task is not part of ``make
+formal``. Its goals ``r_commit_after_full``, ``r_pending`` and
+``r_mode_flush`` lie outside its scope and stay unreached.
+
+No task reaches a commit after a full rewind, a rewind of one thread waiting
+behind a full rewind of the other, or an orphan. An orphan is kept out by the
+commit rule above, because after an orphan removal the speculative count
+stays advanced by the removed record while the committed count does not move,
+so the count invariant of interface section 6.1 does not hold for that
+entry. Before that rule, a windowed run failed ``p_count`` in step 14 on a
+commit of slot 1 whose slot 0 had gone taken.
 
 7.5 Mutants
 -----------
