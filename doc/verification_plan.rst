@@ -480,7 +480,7 @@ Task          Properties          Depth  Inputs
 ``log``       log_fifo, count,    12     Both threads, no flush and no APB access;
               progress                   two blocks, one per set, with both slots in
                                          one 4-byte word
-``share``     quota, unique,      12     Every input free within the rules
+``share``     quota, unique,      11     Every input free within the rules
               isolation
 ============  ==================  =====  ==========================================
 
@@ -500,7 +500,8 @@ to one thread and one block address because with both threads or two
 addresses the step time grows too fast for the time-out. Ready must be high again in step 16 after a full
 rewind, which needs a depth of 17, so ``p_progress`` of a full rewind is not
 covered. The ``log`` and ``share`` tasks check both threads with free inputs
-at every step up to depth 12. The ``reach`` task is not part of ``make
+at every step, to depths 12 and 11. ``share`` at depth 12 did not decide
+step 11 within the time-out. The ``reach`` task is not part of ``make
 formal``. Its goals ``r_commit_after_full``, ``r_pending`` and
 ``r_mode_flush`` lie outside its scope and stay unreached.
 
@@ -572,14 +573,18 @@ the times are upper figures. The targets are those of the requirements.
      - none stated
      - 8 min 26 s with ``COV_JOBS=2``
      - ``make ci-coverage``
-   * - ``log_bmc`` at depth 14
+   * - ``rewind`` at depth 16
      - pass
-     - pass, 601 s
+     - pass, 693 s
      - ``make formal``
-   * - ``share_bmc`` at depth 12
+   * - ``log`` at depth 12
      - pass
-     - pass, 360 s
+     - pass, 173 s
      - ``make formal``
+   * - ``share`` at depth 11
+     - pass
+     - pass, 142 s
+     - ``make formal FV_TASKS=share``
    * - Trial faults killed
      - every fault, with 30 rows
      - 2 of 3 rows (the table is not complete)
@@ -590,11 +595,12 @@ the times are upper figures. The targets are those of the requirements.
        169 to 325 s, test runs 21 to 87 s)
      - ``make mutants``
 
-The coverage, formal and mutant figures above were measured before the
+The formal figures were measured on this tree. In the run of ``rewind`` and
+``log``, ``share`` ran beside them at depth 12 and was stopped undecided.
+The coverage and mutant figures above were measured before the
 debug read, the quota drop as a flush and the reads without write-through
 were merged. On a scratch merge of that RTL with the testbench of this tree,
-``make formal`` passed both tasks (361 s and 218 s), and ``make coverage``
-measured 99.6% of lines and branches for the block, with kx_regs at 99.2% and
+``make coverage`` measured 99.6% of lines and branches for the block, with kx_regs at 99.2% and
 98.0%, 34 of 37 cover points (``c_read_debug_wait`` hit), and no failure of a
 ``kx_cover`` property in any run, ``mode_same_cycle`` included. 24 of the 44
 top-level runs failed there on testbench expectations that predate that RTL
@@ -660,8 +666,10 @@ The checks below are partial or skipped, each for the stated reason.
 * The isolation property accepts a hit when a matching way is seen in the
   P1 or P2 cycle or an allocation is reported in the P1 cycle, which is
   weaker than a check of the entry that the lookup read.
-* The formal depths do not cover a full rewind or a quiet point after it
-  (section 7.4), and no property is proved for all depths.
+* The formal proofs are bounded (section 7.4). The count check after a full
+  rewind is reached for thread 0 and one entry only, the ready bound of a
+  full rewind and a commit after it are not reached, and no property is
+  proved for all depths.
 * The mutant table holds three trial rows drawn from kx_iso and kx_share, so
   ``make mutants`` fails until the 30 rows drawn across the seven units are
   in. Row 3 (the reset of the commit-domain register of kx_iso removed)

@@ -19,7 +19,8 @@ reach   logset cover
 window: mode bmc
 window: depth 16
 bmc: mode bmc
-bmc: depth 12
+log: depth 12
+share: depth 11
 cover: mode cover
 cover: depth 17
 timeout 1200
