@@ -461,15 +461,17 @@ size of interface section 14 (2 sets, ``FTQ_DEPTH`` 3, ``LOG_DEPTH`` 6,
 kx_top from free values through a front-end model that keeps the input
 rules: pointers in order per thread, at most ``FTQ_DEPTH`` blocks in flight,
 redirects that name a delivered block or the block before the oldest and
-never squash a committed slot, a mispredicting redirect that names a slot
-not yet committed (interface section 6.4), and APB4 transfers that hold their signals
-until ready. Commits take the oldest block after its response, in its final
+never squash a committed slot, mispredicting redirects that name a slot not
+yet committed (interface section 6.4), and APB4 transfers that hold their
+signals until ready. Commits take the oldest block after its response, in its final
 direction and along its final path, so a live slot commits before any
 younger branch of its thread unless a redirect removes it. Reset is low in
 step 0 only, and step 1 is the ignored cycle after it.
 
 The tasks below run in parallel, each with a time-out of 1,200 s. Every task
-is a bounded proof with ``abc bmc3``, and none is unbounded.
+is a bounded proof with ``abc bmc3``. smtbmc with bitwuzla was far slower per
+step on the ``log`` properties, and no unbounded engine (``abc pdr`` or
+k-induction) was run to completion.
 
 ============  ==================  =====  ==========================================
 Task          Properties          Depth  Inputs
@@ -491,15 +493,15 @@ rewinds a full log of 6 records (cover goal ``r_full_rewind``). Its rewind
 takes 3 walk cycles, ready is high again in step 15, and step 15 is also the
 first quiet point after it, four cycles after the last traffic, at which the
 counts are compared (goals ``r_ready_after_full`` and
-``r_count_after_full``). These steps were found by the ``reach`` task, which
-runs the cover goals in the scope of ``rewind`` with smtbmc and yices. The ``rewind`` task
-therefore leaves every input free through step 10 and idle from step 11, and
-its depth of 16 compares the counts after the rewind of a full log. The idle
-tail makes the later steps cheaper than free inputs would, and the task keeps
-to one thread and one block address because with both threads or two
-addresses the step time grows too fast for the time-out. Ready must be high again in step 16 after a full
-rewind, which needs a depth of 17, so ``p_progress`` of a full rewind is not
-covered. The ``log`` and ``share`` tasks check both threads with free inputs
+``r_count_after_full``). These steps were found by the ``reach`` task,
+which runs the cover goals in the scope of ``rewind`` with smtbmc and yices.
+The ``rewind`` task therefore leaves every input free through step 10 and
+idle from step 11, and its depth of 16 compares the counts after the rewind
+of a full log. The idle tail makes the later steps cheaper than free inputs
+would, and the task keeps to one thread and one block address because with
+both threads or two addresses the step time grows too fast for the
+time-out. The progress check of a full rewind falls in step 16, when its
+budget of 5 cycles runs out, so it needs a depth of 17 and is not covered. The ``log`` and ``share`` tasks check both threads with free inputs
 at every step, to depths 12 and 11. ``share`` at depth 12 did not decide
 step 11 within the time-out. The ``reach`` task is not part of ``make
 formal``. Its goals ``r_commit_after_full``, ``r_pending`` and
