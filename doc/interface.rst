@@ -745,7 +745,10 @@ below are flagged by the bound checkers and have the stated effect.
 Error                                          Effect
 =============================================  ===================================
 Commit whose record is not the oldest          The older records retire as orphans
-                                               one per commit
+                                               one per commit; the speculative
+                                               count of an orphan's entry keeps
+                                               its advance, so the invariant of
+                                               section 6.1 no longer holds for it
 Commit accepted before its block's response    The record is not retired
 More than 48 blocks of a thread in flight      Ready stays low until records retire
 Redirect naming a block without a delivered    The rewind runs as specified
