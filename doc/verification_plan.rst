@@ -577,16 +577,20 @@ the times are upper figures. The targets are those of the requirements.
      - ``make ci-coverage``
    * - ``rewind`` at depth 16
      - pass
-     - pass, 693 s
+     - pass, 391 s
      - ``make formal``
    * - ``log`` at depth 12
      - pass
-     - pass, 173 s
+     - pass, 147 s
      - ``make formal``
    * - ``share`` at depth 11
      - pass
-     - pass, 142 s
-     - ``make formal FV_TASKS=share``
+     - pass, 185 s
+     - ``make formal``
+   * - Formal wall time, three tasks at once
+     - about 12 min
+     - 391 s
+     - ``make formal``
    * - Trial faults killed
      - every fault, with 30 rows
      - 2 of 3 rows (the table is not complete)
@@ -597,9 +601,9 @@ the times are upper figures. The targets are those of the requirements.
        169 to 325 s, test runs 21 to 87 s)
      - ``make mutants``
 
-The formal figures were measured on this tree. In the run of ``rewind`` and
-``log``, ``share`` ran beside them at depth 12 and was stopped undecided.
-The coverage and mutant figures above were measured before the
+The formal figures were measured on this tree in one run. In an earlier
+run with ``share`` at depth 12 beside the other two, ``rewind`` took 693 s and
+``share`` was stopped undecided after 1,010 s. The coverage and mutant figures above were measured before the
 debug read, the quota drop as a flush and the reads without write-through
 were merged. On a scratch merge of that RTL with the testbench of this tree,
 ``make coverage`` measured 99.6% of lines and branches for the block, with kx_regs at 99.2% and
