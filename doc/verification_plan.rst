@@ -669,16 +669,20 @@ the times are upper figures. The targets are those of the requirements.
      - ``make coverage`` in steps (see below)
    * - ``rewind`` at depth 16
      - pass
-     - pass, 693 s
+     - pass, 391 s
      - ``make formal``
    * - ``log`` at depth 12
      - pass
-     - pass, 173 s
+     - pass, 147 s
      - ``make formal``
    * - ``share`` at depth 11
      - pass
-     - pass, 142 s
-     - ``make formal FV_TASKS=share``
+     - pass, 185 s
+     - ``make formal``
+   * - Formal wall time, three tasks at once
+     - none stated
+     - 391 s
+     - ``make formal``
    * - Mutant rows killed
      - all 30, at most 2 waived
      - 28 killed, 2 waived
@@ -705,8 +709,9 @@ table except the first time comes from that run.
 
 The mutant figures were measured on the same integrated RTL.
 
-The formal figures were measured on this tree. In the run of ``rewind`` and
-``log``, ``share`` ran beside them at depth 12 and was stopped undecided.
+The formal figures were measured on this tree in one run. In an earlier
+run with ``share`` at depth 12 beside the other two, ``rewind`` took 693 s and
+``share`` was stopped undecided after 1,010 s.
 
 8 Limits
 ========
