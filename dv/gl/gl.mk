@@ -33,7 +33,7 @@ gl-reset:
 	@test -f $(GL_NETLIST) || { echo "FAIL gl_reset no netlist $(GL_NETLIST)"; exit 1; }
 	@test -n "$(filter %SEQ_RVT_TT_220101.v,$(GL_RESET_MODELS))" || \
 	  { echo "FAIL gl_reset no cell models in $(GL_CELLS)"; exit 1; }
-	$(IVERILOG) -g2005 -I$(GL_ROOT)/rtl -s gl_reset_tb -o $(GL_BUILD)/reset.vvp \
+	@$(IVERILOG) -g2005 -I$(GL_ROOT)/rtl -s gl_reset_tb -o $(GL_BUILD)/reset.vvp \
 	  $(GL_ROOT)/dv/gl/gl_reset_tb.v $(GL_NETLIST) $(GL_RESET_MODELS) > $(GL_BUILD)/reset_build.log 2>&1 || \
 	  { cat $(GL_BUILD)/reset_build.log; echo "FAIL gl_reset build"; exit 1; }
 	@status=0; timeout 600 $(VVP) -n $(GL_BUILD)/reset.vvp > $(GL_BUILD)/reset.log 2>&1 || status=$$?; \
