@@ -99,7 +99,9 @@ test or run that covers it. A test name refers to ``make test``, and
      - Serious
      - Lookahead: the bump values for both main directions and lane 1's
        outcomes are computed ahead, and the late inputs only select.
-     - ``make synth``: the P2 count chain has +484.6 ps of slack, and the T2 two-lane chain fails by 564.7 ps (known issue)
+     - ``make synth``: the P2 count chain has +392.2 ps of slack and the
+       T2 two-lane chain +35.3 ps at full size, after the training redesign
+       of section 4
    * - 10
      - Retiring in T2 let 47 blocks plus the retire lag exceed 96 records, so
        one thread stalled its sibling.
@@ -135,7 +137,9 @@ test or run that covers it. A test name refers to ``make test``, and
      - The cell estimate omitted the count writes, log reads and debug read.
      - Minor
      - About 150,000 cells, layout at a reduced size.
-     - ``make synth``: 351,174 cells at full size, above the estimate; ``make synth-units`` at 2 sets with 16-record logs gives 35,477 cells, the layout size
+     - ``make synth``: 338,155 cells at full size, above the estimate;
+       ``make pnr-synth`` at 2 sets with 16-record logs, the layout size,
+       gives 40,343 cells
 
 2 Review of the unit partition
 ==============================
