@@ -47,3 +47,6 @@ export CORE_MARGIN          = 2
 export PLACE_DENSITY        = 0.60
 export MACRO_PLACE_HALO     = 2 2
 export GDS_ALLOW_EMPTY      = fake.*
+
+# The late main inputs and the response outputs are placed side by side.
+export PRE_IO_PLACEMENT_TCL = $(KX_ROOT)/syn/kx_pins.tcl
