@@ -35,6 +35,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/kx_top.v" -match "*'tokens'*"
 // Readers of the written rows register their own set match, so the
 // registered write sets are read by the bound table checker only.
 lint_off -rule UNUSEDSIGNAL -file "*/kx_top.v" -match "*'wq_set'*"
-// The way bits of dbg_entry are read by kx_spec only, whose debug read input
-// is not connected in this build yet.
-lint_off -rule UNUSEDSIGNAL -file "*/kx_top.v" -match "*'dbg_entry'*"

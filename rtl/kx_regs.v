@@ -129,7 +129,7 @@ module kx_regs #(
   localparam [WAIT_W-1:0] WAIT_LAST = DBG_WAIT - 1;
   localparam [QUOTA_W-1:0] QUOTA_FULL = `KX_WAYS;
 
-  function [QUOTA_W-1:0] kx_quota_cap;
+  function automatic [QUOTA_W-1:0] kx_quota_cap;
     input [QUOTA_W-1:0] value;
     begin
       kx_quota_cap = (value > QUOTA_FULL) ? QUOTA_FULL : value;

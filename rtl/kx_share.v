@@ -136,7 +136,7 @@ module kx_share #(
   // quota drop flushes the thread, so no thread holds more ways of a set than
   // its effective quota at any transaction boundary, and kx_train_chk asserts
   // that for every queried row.
-  function [WAYS-1:0] candidates;
+  function automatic [WAYS-1:0] candidates;
     input [WAYS-1:0] row_valid;
     input [WAYS-1:0] row_owner;
     input row_query;

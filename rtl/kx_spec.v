@@ -117,9 +117,8 @@ module kx_spec #(
 
   `include "kx_func.vh"
 
-  // Pointer order of interface section 4.2 on pointers with an index below
-  // FTQ_DEPTH, the only ones that reach the ports, without the adder of the
-  // linear position.
+  // Pointer order on pointers with an index below FTQ_DEPTH, the only ones
+  // that reach the ports, computed without the adder of the linear position.
   function automatic point_younger;
     input [FTQ_PTR_W-1:0] ptr_a;
     input slot_a;
@@ -362,18 +361,22 @@ module kx_spec #(
   wire [CANDS-1:0] lane0_orphans = cand_orphan[0+:CANDS];
   wire [CANDS-1:0] lane1_matches = cand_match[CANDS+:CANDS];
   wire [CANDS-1:0] lane1_orphans = cand_orphan[CANDS+:CANDS];
-  wire lane0_match = lane0_matches[lane0_cand];
-  wire lane0_orphan = lane0_orphans[lane0_cand];
+  // The valid bits repeat the match terms, so that an unknown thread on an
+  // idle lane selects nothing in a 4-state simulation.
+  wire lane0_match = cmt_valid_in[0] && lane0_matches[lane0_cand];
+  wire lane0_orphan = cmt_valid_in[0] && lane0_orphans[lane0_cand];
   wire lane0_take = lane0_match || lane0_orphan;
 
-  wire lane1_after = lane0_take && (lane1_thread == lane0_thread);
+  wire lane1_after = lane0_take && cmt_valid_in[1] && (lane1_thread == lane0_thread);
   wire [1:0] lane1_cand = {lane1_thread, lane1_after};
   wire [REC_W-1:0] lane1_rec = hd_rec[lane1_cand*REC_W+:REC_W];
   wire lane1_dead = hd_dead[lane1_cand];
   wire [1:0] lane1_head_cand = {lane1_thread, 1'b0};
   wire [1:0] lane1_next_cand = {lane1_thread, 1'b1};
-  wire lane1_match = lane1_after ? lane1_matches[lane1_next_cand] : lane1_matches[lane1_head_cand];
-  wire lane1_orphan = lane1_after ? lane1_orphans[lane1_next_cand] : lane1_orphans[lane1_head_cand];
+  wire lane1_match = cmt_valid_in[1] &&
+                     (lane1_after ? lane1_matches[lane1_next_cand] : lane1_matches[lane1_head_cand]);
+  wire lane1_orphan = cmt_valid_in[1] &&
+                      (lane1_after ? lane1_orphans[lane1_next_cand] : lane1_orphans[lane1_head_cand]);
   wire lane1_take = lane1_match || lane1_orphan;
 
   assign log_ret[0+:2] = {1'b0, lane0_take && !lane0_thread} + {1'b0, lane1_take && !lane1_thread};

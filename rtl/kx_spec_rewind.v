@@ -114,9 +114,8 @@ module kx_spec_rewind #(
     end
   endfunction
 
-  // Pointer order of interface section 4.2 on pointers with an index below
-  // FTQ_DEPTH, the only ones that reach the ports, without the adder of the
-  // linear position.
+  // Pointer order on pointers with an index below FTQ_DEPTH, the only ones
+  // that reach the ports, computed without the adder of the linear position.
   function automatic point_younger;
     input [FTQ_PTR_W-1:0] ptr_a;
     input slot_a;
