@@ -40,7 +40,8 @@ While ``rst_n`` is low, and in the first cycle after it rises,
 ``s_req_ready`` is low and every other input is ignored. Reset brings the
 block to the following state: every entry invalid with generation 0, both
 logs empty, no rewind, every register at its reset value, usefulness counters
-and refill counters at 0, and both token buckets full at the reset depth.
+and refill counters at 0, every block domain 0, and both token buckets full
+at the reset depth.
 Entry fields other than valid and generation, and the counts, have no reset
 value and are never observed while the entry is invalid.
 

@@ -239,9 +239,9 @@ a lane 1 commit in T1. ``DBG_WAIT`` is 16 (``KX_DBG_WAIT`` in
 
 The snapshot flops in kx_regs load in cycle ``s`` from ``tr_*`` of lane 1,
 ``t1_commit_count`` of lane 1 and ``cr_spec`` of slot 1, selected by the
-way bits of ``dbg_entry``. kx_spec reads the committed count in ``s - 1``,
-one cycle before the row and the speculative count, which is exact at a
-quiet point. The read paths end in these flops and never enter the P2
+way bits of ``dbg_entry``. The committed count is a combinational read of
+kx_spec in T1, which lane 1 steers to ``dbg_entry`` when its T1 is empty, so
+the row and both counts are all read in cycle ``s``. The read paths end in these flops and never enter the P2
 response path. ``dbg_hold`` is a flop, so it adds one gate to
 ``s_req_ready``. A master that leaves the access phase before it completes,
 against the APB protocol, clears the wait count.
@@ -360,8 +360,8 @@ Port                     Width               Dir  Meaning
 ``t1_rec_confident``     2                   out
 ``t1_rec_dead``          2                   out  Stored dead bit, kills and flushes
                                                   of cycle C
-``t1_commit_count``      2*CNT_W             out  Registered committed count of the
-                                                  record's entry; lane 1 reads
+``t1_commit_count``      2*CNT_W             out  Committed count of the record's
+                                                  entry, read in T1; lane 1 reads
                                                   ``dbg_entry`` when its T1 is empty
 ``dbg_entry``            ENTRY_W             in   Debug read entry (kx_regs)
 ``t2_ccnt_we``           2                   in   T2 committed count write per lane
