@@ -64,8 +64,6 @@ Variable             Default    Effect
                                 for a netlist
 ``TB_DUT_SRCS``      RTL lists  Verilator arguments naming the DUT sources, by
                                 default ``-f rtl/kx.f -f rtl/kx_chk.f``
-``TB_DEBUG_REGS``    1          0 runs with ``+no_debug_regs`` against RTL that
-                                predates the debug registers
 ===================  =========  ====================================================
 
 The targets ``test-small``, ``test-ports`` and ``test-small-ports`` run
@@ -743,8 +741,6 @@ The checks below are partial or skipped, each for the stated reason.
   observation nets fail in it, so only ``random`` is run there.
 * The reduced size runs only ``random``. The sharing tests pick their sets
   for 64 sets.
-* With ``TB_DEBUG_REGS=0`` no access to 0x030 to 0x03C is checked, and no
-  entry is read through the debug registers.
 * In the ``quota_flush`` cases with a rewind across the write, ready is low
   in the write cycle, so no prediction is accepted there.
 * ``reset_first_cycle`` places the setup phase of its APB write in the last

@@ -61,7 +61,6 @@ class kx_bench;
   bit            apb_reset_setup;
 
   // Debug read
-  bit            debug_regs;
   longint        dbg_snap_cycle;
   bit            dbg_exact;
   bit            prev_req_acc;
@@ -112,7 +111,6 @@ class kx_bench;
     test_name = t;
     seed      = s;
     mode_changes = $test$plusargs("mode_changes");
-    debug_regs   = !$test$plusargs("no_debug_regs");
     name      = mode_changes ? $sformatf("%s_mc_s%0d", t, s) : $sformatf("%s_s%0d", t, s);
     run_name  = name;
     rng_seed(s);
@@ -569,10 +567,6 @@ class kx_bench;
     return !op.write && (op.addr & 'hFFC) == REG_DBG_ENTRY;
   endfunction
 
-  function bit in_debug_range(int addr);
-    return (addr & 'hFFC) >= REG_DBG_INDEX && (addr & 'hFFC) <= REG_DBG_COUNT;
-  endfunction
-
   // Every transfer but a read of DBG_ENTRY completes in its first access
   // cycle. That read takes its snapshot in the first access cycle that
   // follows a cycle without an accepted request or lane 1 commit, and
@@ -590,12 +584,8 @@ class kx_bench;
 
     if (apb_wait == 0) apb_access_start = now;
     waited = int'(now - apb_access_start);
-    dbg    = is_debug_read(apb_op) && debug_regs;
-    if (!debug_regs && in_debug_range(apb_op.addr)) begin
-      // Register map without the debug registers: outcome not checked
-      hold_may = is_debug_read(apb_op) && waited >= DBG_WAIT;
-      apb_done = bus.s_apb_pready === 1'b1;
-    end else if (dbg) begin
+    dbg    = is_debug_read(apb_op);
+    if (dbg) begin
       ready_due = dbg_snap_cycle >= 0;
       if (!ready_due && !prev_req_acc && !prev_l1_acc) dbg_snap_cycle = now;
       hold_may  = waited >= DBG_WAIT;
@@ -623,12 +613,10 @@ class kx_bench;
         dbg_last_wait = waited;
         dbg_snap_entry = int'(kx_model_reg_read(REG_DBG_INDEX));
       end
-      if (debug_regs || !in_debug_range(apb_op.addr)) begin
-        if (bus.s_apb_pslverr !== unmapped)
-          err($sformatf("APB %s 0x%03x: expected pslverr %b, seen %b", apb_op.write ? "write" : "read", apb_op.addr,
-                        unmapped, bus.s_apb_pslverr));
-        if (!apb_op.write) check_read(apb_op, bus.s_apb_prdata);
-      end
+      if (bus.s_apb_pslverr !== unmapped)
+        err($sformatf("APB %s 0x%03x: expected pslverr %b, seen %b", apb_op.write ? "write" : "read", apb_op.addr,
+                      unmapped, bus.s_apb_pslverr));
+      if (!apb_op.write) check_read(apb_op, bus.s_apb_prdata);
     end else begin
       apb_wait++;
       if (apb_wait > 256) begin
@@ -954,7 +942,7 @@ class kx_bench;
       return;
     end
     if (!selftest && !PORTS_ONLY) compare_entries();
-    for (int a = 0; a <= REG_LAST; a += 4) if (debug_regs || !in_debug_range(a)) apb_read(a, 1'b1, data);
+    for (int a = 0; a <= REG_LAST; a += 4) apb_read(a, 1'b1, data);
     apb_read('h040 + 4 * rnd(1000), 1'b1, data);
     debug_sample(PORTS_ONLY ? 16 : 4);
     quiet_checks++;
@@ -1009,7 +997,7 @@ class kx_bench;
   task debug_all();
     bit was_paused = paused;
     bit ok;
-    if (!debug_regs || selftest) return;
+    if (selftest) return;
     paused = 1'b1;
     wait_quiet(ok);
     for (int e = 0; e < ENTRIES && ok; e++) debug_entry(e);
@@ -1021,7 +1009,7 @@ class kx_bench;
   // with and without the sample.
   task debug_sample(int n);
     int valid_list [$];
-    if (!debug_regs || selftest) return;
+    if (selftest) return;
     for (int e = 0; e < ENTRIES; e++) begin
       int v, t, d, tg, tr, cf, ag, g, sp, cm;
       kx_model_get_entry(e, v, t, d, tg, tr, cf, ag, g, sp, cm);
@@ -1141,8 +1129,6 @@ class kx_bench;
 
   task run();
     kx_model_init(SETS, FTQ_DEPTH, LOG_DEPTH);
-    if (!debug_regs) $display("NOTE %s run with +no_debug_regs: accesses to 0x030 to 0x03C are not checked", name);
-    if (PORTS_ONLY && !debug_regs) err("the ports-only build compares entry state through the debug registers only");
     kx_gshare_init(12, 10);
     bus.rst_n <= 1'b0;
     @(posedge bus.clk);

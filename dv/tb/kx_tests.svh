@@ -776,8 +776,6 @@ task test_debug_read();
   longint unsigned blk [2];
   kx_obs_t     o;
 
-  if (!debug_regs) err("debug_read needs the debug registers");
-
   // Invalid entries of generation 0, and the index register
   fresh_start();
   debug_all();
@@ -870,7 +868,6 @@ task test_debug_bound();
   longint unsigned pc1 = make_pc(blk, 5);
   longint unsigned miss = blk_off_set(set_of(pc0));
 
-  if (!debug_regs) err("debug_bound needs the debug registers");
   fresh_start();
   s_alloc(0, pc0, o);
   expect_alloc(o, "debug_bound entry");

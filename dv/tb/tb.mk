@@ -15,11 +15,10 @@ TB_TIMEOUT ?= 900
 # 16-record logs of 8 banks, the size of the layout netlist. TB_PORTS_ONLY=1
 # reads no net inside the DUT, so a flattened netlist can stand in for it,
 # and TB_DUT_PARAMS=0 then drops the parameter overrides that a netlist does
-# not have. TB_DEBUG_REGS=0 runs against RTL without the debug registers.
+# not have.
 TB_SIZE       ?= full
 TB_PORTS_ONLY ?= 0
 TB_DUT_PARAMS ?= 1
-TB_DEBUG_REGS ?= 1
 TB_DUT_SRCS   ?= -f rtl/kx.f -f rtl/kx_chk.f
 
 ifeq ($(TB_SIZE),small)
@@ -38,7 +37,6 @@ TB_DEFINES := +define+KX_TB_SETS=$(TB_SETS) +define+KX_TB_FTQ_DEPTH=$(TB_FTQ_DEP
               +define+KX_TB_LOG_DEPTH=$(TB_LOG_DEPTH) +define+KX_TB_LOG_BANKS=$(TB_LOG_BANKS) \
               $(if $(filter 1,$(TB_PORTS_ONLY)),+define+KX_TB_PORTS_ONLY) \
               $(if $(filter 0,$(TB_DUT_PARAMS)),+define+KX_TB_NO_DUT_PARAMS)
-TB_PLUSARGS := $(if $(filter 0,$(TB_DEBUG_REGS)),+no_debug_regs)
 
 # Each option set builds in its own folder
 TB_NAME    ?= tb$(if $(filter small,$(TB_SIZE)),_small)$(if $(filter 1,$(TB_PORTS_ONLY)),_ports)
@@ -153,7 +151,7 @@ $(TB_RUN)/%.result: $(TB_BIN)
 	 extra=$(if $(filter mc,$(word 3,$(subst __, ,$*))),+mode_changes); \
 	 label=$${name}$(if $(filter mc,$(word 3,$(subst __, ,$*))),_mc); \
 	 log=$(TB_RUN)/$*.log; \
-	 timeout $(TB_TIMEOUT) $(TB_BIN) +test=$$name +seed=$$seed $$extra $(TB_PLUSARGS) +verilator+seed+$$seed \
+	 timeout $(TB_TIMEOUT) $(TB_BIN) +test=$$name +seed=$$seed $$extra +verilator+seed+$$seed \
 	     +verilator+rand+reset+2 +verilator+error+limit+100 > $$log 2>&1; rc=$$?; \
 	 line=$$(grep -E '^(PASS|FAIL) ' $$log | head -1); \
 	 simerr=$$(grep -m 1 -E '^(\[[0-9]+\] )?%Error' $$log); \
