@@ -69,6 +69,12 @@ Variable             Default    Effect
 The targets ``test-small``, ``test-ports`` and ``test-small-ports`` run
 ``random`` on seeds 1 and 2 with those options.
 
+A protocol error that interface section 12 says the bound checkers flag is
+tested with the flag expected. The test prints ``EXPECT_CHK`` and the name
+of the assertion before it drives the error. The run rule then accepts
+failures of that assertion, still fails on any other simulator error, and
+fails when the named assertion never fired.
+
 The APB driver accepts wait states. Every transfer except a read of
 ``DBG_ENTRY`` must complete in its first access cycle. For that read the
 testbench predicts the snapshot cycle from the accepted requests and lane 1
@@ -170,9 +176,72 @@ Test                      Purpose
 ``mut_conf_limit``        ``CONF_LIMIT`` of 1 to 3 against main confidences per
                           slot
 ``mut_lane1_full``        A lane 1 commit taking a count past 16,383
+``commit_early``          Commits accepted in the request cycle and one cycle
+                          later, on lane 0, lane 1 and both, for both threads;
+                          the record then leaves by a later commit, a
+                          redirect, a corrected commit or as an orphan
+``rdr_undelivered``       Redirects naming the block in P2, the block in P1 and
+                          a pointer that no request carried, with and without
+                          mispredict, for both threads, flagged by
+                          ``a_redirect_names_delivered``
+``cmt_wrong_set``         Commits with the record's pointer and slot and a PC of
+                          another set, on each lane, with and without an
+                          allocation attempt, for both threads
+``inflight_limit``        A full log of ``FTQ_DEPTH`` blocks refuses the next
+                          block until the oldest block commits, for both threads
+``rdr_far_point``         A redirect at (0, 1) one or two cycles after a redirect
+                          at (``FTQ_DEPTH``, 1) that squashed block
+                          ``FTQ_DEPTH + 1``, for both threads
 ``workload``              Loop kernels run on Spike, replayed as commits, with
                           the accuracy figures of the requirements
 ========================  ======================================================
+
+3.1 Error behaviour
+-------------------
+
+The rows of interface section 12 are covered by the tests below. Each test
+compares the responses, the commit results and the entry state with the
+model at quiet points, and reads the entries through the debug registers.
+The model takes the response of a block as an event, so that a commit
+accepted before it finds none of the block's records, and it undoes the
+records of a request that a redirect squashes without removing them.
+
+==============================================  ==================================
+Error                                           Tests
+==============================================  ==================================
+Commit whose record is not the oldest           ``orphan``, ``mut_orphan``, and
+                                                ``commit_early`` (last ending)
+Commit accepted before its block's response     ``commit_early``
+More than 48 blocks of a thread in flight       ``inflight_limit``, ``log_room``,
+                                                ``log_full_t1``
+Redirect naming a block without a delivered     ``rdr_undelivered``
+response
+Record entry outside the commit's set           ``cmt_wrong_set``
+``s_flush_kind`` of 3                           ``flush_random``
+Redirect point more than 48 positions before    ``rdr_far_point``
+the youngest accepted request of its thread
+APB access to an unmapped address               ``regs``
+==============================================  ==================================
+
+Interface section 12 gives the outcome of a commit accepted before its
+block's response, and section 6.2 requires a commit to come after the
+response cycle, so no outcome is specified for a commit in the response
+cycle and ``commit_early`` sends none. In a trial run of such commits the
+design and the model retired no record, while ``a_log_fifo`` of the
+coverage build expected one. This gap is listed in
+``dv/known_failures.txt``.
+
+Only the redirect naming an undelivered block fired a bound checker. The
+runs of the other rows finished with no assertion failure, although
+interface section 12 says that the checkers flag every row, so those tests
+check the stated effect only. This is listed in ``dv/known_failures.txt``.
+A block beyond the 48th is never accepted in ``inflight_limit``, because the
+full log holds ready low, so the test shows the refusal and the release
+after a commit. With blocks that log no record, ready stays high and the
+49th block is accepted, which section 12 does not cover. ``flush_random``
+fails when no flush of kind 3 was drawn. ``rdr_far_point`` keeps every
+record within 48 positions of the point, where every reading of the
+ordering rule removes them all.
 
 4 Unit tests of kx_spec
 =======================

@@ -86,6 +86,7 @@ typedef struct {
     int domain;
     int dead;
     int final_dir;
+    int pending;
 } kx_record_t;
 
 typedef struct {
@@ -597,6 +598,7 @@ void kx_model_predict(int thread, int ftq, uint64_t blk, int slot_valid,
                 r->domain    = domain;
                 r->dead      = 0;
                 r->final_dir = final_dir;
+                r->pending   = 1;
                 e->spec = adv(count, final_dir);
             } else if (!kx.log_full_warned) {
                 /* Ready would have been low, so the testbench broke the
@@ -609,6 +611,50 @@ void kx_model_predict(int thread, int ftq, uint64_t blk, int slot_valid,
 
         if (slot == 0)
             slot0_final = final_dir;
+    }
+}
+
+/* --------------------------------------------------------------------------
+ * Response delivery
+ * -------------------------------------------------------------------------- */
+
+/* Records of a block stay out of reach of commits until its response has
+ * been delivered, because a commit accepted in or before that cycle finds
+ * no record (section 12). They are the youngest records of the thread. */
+void kx_model_deliver(int thread, int ftq)
+{
+    int t;
+    int i;
+
+    ensure_ready();
+    t    = thread & 1;
+    ftq &= ptr_mask();
+    for (i = kx.logs[t].count - 1; i >= 0; i--) {
+        kx_record_t *r = log_at(t, i);
+
+        if (!r->pending)
+            break;
+        if (ptr_pos(r->ftq) == ptr_pos(ftq))
+            r->pending = 0;
+    }
+}
+
+/* A squashed request appends no record and changes no count (section 5.3).
+ * A legal redirect has removed its records already; one that names an
+ * undelivered block leaves them, so they are undone here. */
+void kx_model_squash(int thread, int ftq)
+{
+    int          t;
+    kx_record_t *r;
+
+    ensure_ready();
+    t    = thread & 1;
+    ftq &= ptr_mask();
+    while ((r = log_youngest(t)) != NULL && r->pending &&
+           ptr_pos(r->ftq) == ptr_pos(ftq)) {
+        if (record_live(r))
+            kx.entries[r->entry].spec = r->old;
+        log_pop_youngest(t);
     }
 }
 
@@ -701,6 +747,8 @@ void kx_model_commit(int thread, int ftq, int slot, uint64_t pc, int taken,
     /* Step 1, retire */
     memset(&record, 0, sizeof(record));
     oldest = log_oldest(t);
+    if (oldest != NULL && oldest->pending)
+        oldest = NULL;
     if (oldest != NULL) {
         if (point_equal(oldest->ftq, oldest->slot, ftq, slot)) {
             record  = *oldest;

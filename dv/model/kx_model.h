@@ -35,6 +35,14 @@ void kx_model_predict(int thread, int ftq, uint64_t blk, int slot_valid,
                       int slot_off, int main_dir, int main_conf,
                       int *hit, int *override_, int *loop_dir);
 
+/* Response of block (thread, ftq) delivered; call after the commits of
+ * that cycle. Until then a commit finds none of the block's records. */
+void kx_model_deliver(int thread, int ftq);
+
+/* Request (thread, ftq) squashed by a redirect of this cycle; call after
+ * the redirect, for the younger squashed request first. */
+void kx_model_squash(int thread, int ftq);
+
 void kx_model_redirect(int thread, int ftq, int slot, int mispredict,
                        int taken);
 

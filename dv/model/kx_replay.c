@@ -230,6 +230,7 @@ static void replay(long warmup, int lag, total_t *total)
         pos = (pos + 1) % REPLAY_LOG_DEPTH;
         kx_model_predict(0, blk->ftq, b->pc >> 4, slot_valid, slot_off, main_dir, main_conf,
                          &hit, &blk->override_, &blk->loop_dir);
+        kx_model_deliver(0, blk->ftq);
 
         /* Block end and first wrong slot */
         blk->ncommit = blk->count;

@@ -125,6 +125,7 @@ static prediction_t predict_one(int thread, int ftq, uint64_t pc,
 
     kx_model_predict(thread, ftq, pc >> 5, 1, (int)((pc >> 1) & 0xF),
                      main_dir, main_conf, &p.hit, &p.override_, &p.loop_dir);
+    kx_model_deliver(thread, ftq);
     return p;
 }
 
@@ -137,6 +138,7 @@ static prediction_t predict_two(int thread, int ftq, uint64_t block_pc,
     kx_model_predict(thread, ftq, block_pc >> 5, slot_valid,
                      off0 | (off1 << 4), main_dir, main_conf, &p.hit,
                      &p.override_, &p.loop_dir);
+    kx_model_deliver(thread, ftq);
     return p;
 }
 
@@ -1350,6 +1352,52 @@ static void case_useful_saturation(void)
     EXPECT(kx_model_reg_read(REG_OVR_CNT0), 0);
 }
 
+/* X at 0x1000 is entry 64. A commit before the response of its block finds
+ * no record, and the commit after it retires the record. A squashed
+ * request that the redirect left in the log is undone. */
+static void case_early_commit(void)
+{
+    int          block;
+    int          later;
+    prediction_t p;
+    commit_t     c;
+    entry_t      e;
+
+    start(64, 48);
+    allocate_at(0, 0x1000);
+
+    block = new_block(0);
+    kx_model_predict(0, block, 0x1000 >> 5, 1, 0, 1, 0, &p.hit, &p.override_,
+                     &p.loop_dir);
+    EXPECT(p.hit, 1);
+    c = commit_one(0, block, 0, 0x1000, 1, 1);
+    EXPECT(c.retire, 0);
+    EXPECT(c.orphan, 0);
+    EXPECT(c.attempt, 0);
+    EXPECT(kx_model_log_occupancy(0), 1);
+    EXPECT(get_entry(64).commit, 0);
+
+    kx_model_deliver(0, block);
+    c = commit_one(0, block, 0, 0x1000, 1, 1);
+    EXPECT(c.retire, 1);
+    EXPECT(c.live, 1);
+    EXPECT(c.count, 1);
+    EXPECT(kx_model_log_occupancy(0), 0);
+
+    /* redirect at the undelivered block itself, which it squashes */
+    later = new_block(0);
+    kx_model_predict(0, later, 0x1000 >> 5, 1, 0, 1, 0, &p.hit, &p.override_,
+                     &p.loop_dir);
+    EXPECT(get_entry(64).spec, 2);
+    kx_model_redirect(0, later, 0, 1, 0);
+    EXPECT(kx_model_log_occupancy(0), 1);
+    kx_model_squash(0, later);
+    e = get_entry(64);
+    EXPECT(kx_model_log_occupancy(0), 0);
+    EXPECT(e.spec, 1);
+    EXPECT(e.commit, 1);
+}
+
 /* Commits use the domain recorded when the block was requested, also for a
  * request with no slot, which is how a squashed request is modelled. */
 static void case_block_domain(void)
@@ -1372,6 +1420,7 @@ static void case_block_domain(void)
     block = new_block(0);
     kx_model_predict(0, block, 0x2000 >> 5, 0, 0, 0, 0, &p.hit, &p.override_,
                      &p.loop_dir);
+    kx_model_deliver(0, block);
     EXPECT(p.hit, 0);
     kx_model_reg_write(REG_DOMAIN, 0x00000000, 0xF);
     c = commit_one(0, block, 0, 0x2000, 0, 1);
@@ -1642,6 +1691,7 @@ int main(void)
         { "older second redirect across the wrap", case_redirect_wrap     },
         { "debug registers and snapshot",          case_debug_regs        },
         { "usefulness saturation, record off set", case_useful_saturation },
+        { "commit before the response, squash",    case_early_commit      },
         { "block domain at request",               case_block_domain      },
         { "slot 1 main confidence",                case_slot1_confidence  },
         { "gshare counters and history",           case_gshare            }

@@ -768,6 +768,7 @@ class kx_bench;
         int i = int'(2'(now + 2 - longint'(d)));
         if (rsp_pipe[i].valid && rsp_pipe[i].thread == c.rdr_thread && !rsp_pipe[i].squashed) begin
           rsp_pipe[i].squashed = 1'b1;
+          kx_model_squash(int'(c.rdr_thread), rsp_pipe[i].ftq);
           cnt_squashed++;
         end
       end
@@ -843,6 +844,10 @@ class kx_bench;
     end else if (apb_phase == 1) begin
       apb_phase = 2;
     end
+    // Response of this cycle, after its commits
+    if (rsp_pipe[2'(now)].valid && !rsp_pipe[2'(now)].squashed)
+      kx_model_deliver(int'(rsp_pipe[2'(now)].thread), rsp_pipe[2'(now)].ftq);
+
     prev_req_acc = req_ok;
     prev_l1_acc  = c.cmt_valid[1];
 
@@ -1122,6 +1127,7 @@ class kx_bench;
   `include "kx_tests_iso.svh"
   `include "kx_tests_work.svh"
   `include "kx_tests_mut.svh"
+  `include "kx_tests_err.svh"
 
   // ------------------------------------------------------------------------
   // Entry

@@ -28,6 +28,8 @@ package kx_tb_pkg;
                                                 input int slot_valid, input int slot_off, input int main_dir,
                                                 input int main_conf, output int hit, output int override_,
                                                 output int loop_dir);
+  import "DPI-C" function void kx_model_deliver(input int thread, input int ftq);
+  import "DPI-C" function void kx_model_squash(input int thread, input int ftq);
   import "DPI-C" function void kx_model_redirect(input int thread, input int ftq, input int slot,
                                                  input int mispredict, input int taken);
   import "DPI-C" function void kx_model_commit(input int thread, input int ftq, input int slot,

@@ -1116,6 +1116,11 @@ task dispatch();
     "mut_lane1_full":       test_mut_lane1_full();
     "orphan":               test_orphan();
     "log_full_t1":          test_log_full_t1();
+    "commit_early":         test_commit_early();
+    "rdr_undelivered":      test_rdr_undelivered();
+    "cmt_wrong_set":        test_cmt_wrong_set();
+    "inflight_limit":       test_inflight_limit();
+    "rdr_far_point":        test_rdr_far_point();
     default:                err($sformatf("unknown test %s", test_name));
   endcase
 endtask

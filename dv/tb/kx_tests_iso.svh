@@ -202,7 +202,7 @@ task test_flush_random();
                    cnt_flush_kind[1], cnt_flush_kind[2], cnt_flush_kind[3]));
   figure($sformatf("flush_random meetings with_request=%0d with_commit=%0d with_redirect=%0d in_rewind=%0d",
                    cnt_flush_with_req, cnt_flush_with_cmt, cnt_flush_with_rdr, cnt_flush_in_rewind));
-  for (int k = 0; k < 3; k++) if (cnt_flush_kind[k] == 0) err($sformatf("corner not reached: no flush of kind %0d", k));
+  for (int k = 0; k < 4; k++) if (cnt_flush_kind[k] == 0) err($sformatf("corner not reached: no flush of kind %0d", k));
   if (cnt_flush_with_req == 0 || cnt_flush_with_cmt == 0 || cnt_flush_with_rdr == 0 || cnt_flush_in_rewind == 0)
     err("corner not reached: a flush never met a request, a commit, a redirect or a rewind");
 endtask

@@ -71,6 +71,7 @@ TB_TESTS := random__1 random__2 random__3 random__4 random__5 \
             reset_first_cycle__1 debug_read__1 debug_read__2 debug_bound__1 \
             mut_orphan__1 mut_lane_pairs__1 mut_conf_limit__1 mut_lane1_full__1
 TB_TESTS += orphan__1 log_full_t1__1
+TB_TESTS += commit_early__1 rdr_undelivered__1 cmt_wrong_set__1 inflight_limit__1 rdr_far_point__1
 
 # Runs of the reduced-size and ports-only options
 TB_TESTS_OPTION := random__1 random__2
@@ -90,6 +91,7 @@ TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) -Wno-fatal \
 TB_SRCS := $(TB_ROOT)/dv/tb/kx_tb_pkg.sv $(TB_ROOT)/dv/tb/kx_bench.svh \
            $(TB_ROOT)/dv/tb/kx_tests.svh $(TB_ROOT)/dv/tb/kx_tests_iso.svh \
            $(TB_ROOT)/dv/tb/kx_tests_work.svh $(TB_ROOT)/dv/tb/kx_tests_mut.svh \
+           $(TB_ROOT)/dv/tb/kx_tests_err.svh \
            $(TB_ROOT)/dv/tb/tb_top.sv
 TB_RTL  := $(wildcard $(TB_ROOT)/rtl/*.v $(TB_ROOT)/rtl/*.vh $(TB_ROOT)/rtl/chk/*.sv) \
            $(TB_ROOT)/rtl/kx.f $(TB_ROOT)/rtl/kx_chk.f
@@ -145,6 +147,17 @@ $(TB_BIN): $(TB_SRCS) $(TB_RTL) $(TB_MODEL_LIB)
 
 # A run counts as passed only with its own PASS line, a zero exit code and no
 # simulator error, so a crash, an assertion stop or a time-out is a failure.
+# A test of a protocol error prints EXPECT_CHK and the name of the assertion
+# that must flag it. Failures of that assertion after the line are then
+# accepted, any other simulator error still fails the run, and so does a
+# named assertion that never fired.
+TB_SIMERR := awk '/^EXPECT_CHK / { want[$$2] = 1; next } \
+                  /^(\[[0-9]+\] )?%Error/ { hit = 0; \
+                    for (k in want) if (index($$0, "." k ":")) { seen[k] = 1; hit = 1 } \
+                    if (!hit && bad == "") bad = $$0 } \
+                  END { if (bad != "") { print bad; exit } \
+                        for (k in want) if (!(k in seen)) { print "expected flag of " k " not raised"; exit } }'
+
 $(TB_RUN)/%.result: $(TB_BIN)
 	@mkdir -p $(TB_RUN)
 	@name=$(word 1,$(subst __, ,$*)); seed=$(word 2,$(subst __, ,$*)); \
@@ -154,7 +167,7 @@ $(TB_RUN)/%.result: $(TB_BIN)
 	 timeout $(TB_TIMEOUT) $(TB_BIN) +test=$$name +seed=$$seed $$extra +verilator+seed+$$seed \
 	     +verilator+rand+reset+2 +verilator+error+limit+100 > $$log 2>&1; rc=$$?; \
 	 line=$$(grep -E '^(PASS|FAIL) ' $$log | head -1); \
-	 simerr=$$(grep -m 1 -E '^(\[[0-9]+\] )?%Error' $$log); \
+	 simerr=$$($(TB_SIMERR) $$log); \
 	 if [ $$rc -eq 124 ]; then line="FAIL $${label}_s$${seed} time-out after $(TB_TIMEOUT) s"; \
 	 elif [ -n "$$simerr" ]; then line="FAIL $${label}_s$${seed} simulator error: $$simerr"; \
 	 elif [ $$rc -ne 0 ] || [ -z "$$line" ]; then line="FAIL $${label}_s$${seed} exit code $$rc without a verdict"; fi; \
