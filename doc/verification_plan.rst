@@ -66,8 +66,11 @@ Variable             Default    Effect
                                 default ``-f rtl/kx.f -f rtl/kx_chk.f``
 ===================  =========  ====================================================
 
-The targets ``test-small``, ``test-ports`` and ``test-small-ports`` run
-``random`` on seeds 1 and 2 with those options.
+The targets ``test-small``, ``test-ports`` and ``test-small-ports`` of
+``dv/tb/tb.mk`` run the test list of ``make test`` with those options, less
+the tests that cannot apply there. They are not part of ``make test``. The
+tests left out are named in ``dv/tb/tb.mk`` with their reasons and listed in
+section 3.2 with the outcome of the last runs.
 
 A protocol error that interface section 12 says the bound checkers flag is
 tested with the flag expected. The test prints ``EXPECT_CHK`` and the name
@@ -242,6 +245,43 @@ after a commit. With blocks that log no record, ready stays high and the
 fails when no flush of kind 3 was drawn. ``rdr_far_point`` keeps every
 record within 48 positions of the point, where every reading of the
 ordering rule removes them all.
+
+3.2 Option runs
+---------------
+
+The whole test list was run with ``make -f dv/tb/tb.mk test-small``,
+``test-ports`` and ``test-small-ports`` (``TB_JOBS=3``). The tests left out
+at the reduced size are those whose scripts keep more blocks of one thread
+in flight than its 8 FTQ entries (``equal_point``, ``corr_retire``,
+``gen_collision``, ``redirect_wrap``, ``flush_rewind``, ``flush_alloc``,
+``flush_realloc``, ``debug_read``) and those that place loops in sets drawn
+from 64 (``quota_drop``, ``quota_lower``, ``idle_reach4``, ``quota_flush``,
+``mode_same_cycle``). The ports-only build leaves out the tests whose checks
+read the observation nets (the same five sharing tests and ``tokens``).
+``orphan`` runs as many rounds of a full log as take ``STATUS.ORPHAN`` past
+255 at either size, and ``rand_init`` checks VALID and GEN after reset
+through the debug registers alone in the ports-only build. The outcome of
+the runs on this tree is given below.
+
+====================  =====  ======  ======  ====================================
+Target                Runs   Passed  Failed  Runs left out
+====================  =====  ======  ======  ====================================
+``test-small``        45     45      0       18
+``test-ports``        54     54      0       9
+``test-small-ports``  44     44      0       19
+====================  =====  ======  ======  ====================================
+
+In a first run of the whole list at the reduced size, the tests left out
+failed on their scripts. Each failed on scripted requests refused at the
+full FTQ, on a corner that was not reached, or in a set search that never
+ended and was stopped after four minutes, and three of them ended on the
+cycle watchdog. ``equal_point``, ``corr_retire`` and ``debug_read`` also
+failed bound assertions, after their scripts had redirected at blocks that
+were refused. ``orphan`` removed 44 orphans in its three rounds and failed
+before its change. In a first run at the ports-only option, the tests left
+out failed on their reads of the observation nets (``tokens`` on the
+design's count of allocation attempts), and ``rand_init`` did as well
+before its change.
 
 4 Unit tests of kx_spec
 =======================
@@ -805,11 +845,14 @@ The checks below are partial or skipped, each for the stated reason.
   ``DBG_WAIT`` cycles and section 5.4 once it has waited longer. Ready is
   therefore allowed low from 16 access cycles on and required low from 17
   until the snapshot.
-* The ports-only build compares no commit result, and the checks of
-  ``rand_init``, ``idle_reach4`` and the quota tests that read the
-  observation nets fail in it, so only ``random`` is run there.
-* The reduced size runs only ``random``. The sharing tests pick their sets
-  for 64 sets.
+* The ports-only build compares no commit result. The tests whose checks
+  read the observation nets (``quota_drop``, ``quota_lower``,
+  ``idle_reach4``, ``quota_flush``, ``mode_same_cycle`` and ``tokens``) are
+  left out of ``test-ports`` and ``test-small-ports``.
+* ``test-small`` and ``test-small-ports`` leave out the tests whose scripts
+  keep more blocks of one thread in flight than 8 FTQ entries or place loops
+  in sets drawn from 64 (section 3.2). Their scripts were not rewritten for
+  the reduced size.
 * In the ``quota_flush`` cases with a rewind across the write, ready is low
   in the write cycle, so no prediction is accepted there.
 * ``reset_first_cycle`` places the setup phase of its APB write in the last

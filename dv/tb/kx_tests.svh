@@ -153,7 +153,9 @@ task test_rand_init();
   apb_read(REG_ID, 1'b1, data);
   if (data !== ID_VALUE) err($sformatf("ID after reset: expected 0x%08x, seen 0x%08x", ID_VALUE, data));
   debug_all();
-  for (int e = 0; e < ENTRIES && !obs_missing("rand_init"); e++)
+
+  // The ports-only build has the debug reads above for VALID and GEN
+  for (int e = 0; e < ENTRIES && !PORTS_ONLY; e++)
     if (bus.obs_valid[e] !== 1'b0 || bus.obs_gen[e] !== 1'b0)
       err($sformatf("entry %0d after reset: expected invalid with generation 0, seen valid %b gen %b", e,
                     bus.obs_valid[e], bus.obs_gen[e]));
@@ -949,7 +951,7 @@ endtask
 
 // Commits that name the youngest block while older records are still in the
 // log, so every lane that finds an older record removes it as an orphan.
-// Three rounds of 96 records take STATUS.ORPHAN past 255.
+// Rounds of a full log, 288 records in all, take STATUS.ORPHAN past 255.
 task test_orphan();
   kx_obs_t         o;
   longint unsigned blk = 64'({2'(rnd(4)), 32'(rnd32())});
@@ -968,7 +970,7 @@ task test_orphan();
   expect_alloc(o, "orphan entry");
   s_fetch(1, other, 2'b01, 8'h04, 2'b00, other_ftq);
 
-  for (int round = 0; round < 3; round++) begin
+  for (int round = 0; round < (288 + LOG_DEPTH - 1) / LOG_DEPTH; round++) begin
     idle(2);
     s_fill(0, blk, FTQ_DEPTH, first);
     idle(3);

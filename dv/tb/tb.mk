@@ -73,8 +73,27 @@ TB_TESTS := random__1 random__2 random__3 random__4 random__5 \
 TB_TESTS += orphan__1 log_full_t1__1
 TB_TESTS += commit_early__1 rdr_undelivered__1 cmt_wrong_set__1 inflight_limit__1 rdr_far_point__1
 
-# Runs of the reduced-size and ports-only options
-TB_TESTS_OPTION := random__1 random__2
+# --------------------------------------------------------------------------
+# Tests left out of the option runs, by name, with their reasons
+# --------------------------------------------------------------------------
+
+# Scripts that keep more blocks of one thread in flight than the 8 FTQ
+# entries of the reduced size (20 to 48 blocks, or 94 records)
+TB_SKIP_SMALL_FTQ  := equal_point corr_retire gen_collision redirect_wrap flush_rewind \
+                      flush_alloc flush_realloc debug_read
+
+# Scripts that place loops in sets drawn from 64, or draw distinct sets
+# until they have four, which 2 sets never give
+TB_SKIP_SMALL_SETS := quota_drop quota_lower idle_reach4 quota_flush mode_same_cycle
+
+# Checks that read the observation nets, which the ports-only build does not
+# have: quota per set at every step, the entries of the idle thread, and the
+# design's allocation attempts per token
+TB_SKIP_PORTS := quota_drop quota_lower idle_reach4 quota_flush mode_same_cycle tokens
+
+TB_SKIP_SMALL := $(TB_SKIP_SMALL_FTQ) $(TB_SKIP_SMALL_SETS)
+
+tb_keep = $(foreach run,$(TB_TESTS),$(if $(filter $(word 1,$(subst __, ,$(run))),$(1)),,$(run)))
 
 TB_RESULTS := $(addprefix $(TB_RUN)/,$(addsuffix .result,$(TB_TESTS)))
 
@@ -114,13 +133,14 @@ test:
 	 test $$fail -eq 0
 
 test-small:
-	@$(MAKE) --no-print-directory -f $(TB_MK) test TB_SIZE=small TB_TESTS="$(TB_TESTS_OPTION)"
+	@$(MAKE) --no-print-directory -f $(TB_MK) test TB_SIZE=small TB_TESTS="$(call tb_keep,$(TB_SKIP_SMALL))"
 
 test-ports:
-	@$(MAKE) --no-print-directory -f $(TB_MK) test TB_PORTS_ONLY=1 TB_TESTS="$(TB_TESTS_OPTION)"
+	@$(MAKE) --no-print-directory -f $(TB_MK) test TB_PORTS_ONLY=1 TB_TESTS="$(call tb_keep,$(TB_SKIP_PORTS))"
 
 test-small-ports:
-	@$(MAKE) --no-print-directory -f $(TB_MK) test TB_SIZE=small TB_PORTS_ONLY=1 TB_TESTS="$(TB_TESTS_OPTION)"
+	@$(MAKE) --no-print-directory -f $(TB_MK) test TB_SIZE=small TB_PORTS_ONLY=1 \
+	    TB_TESTS="$(call tb_keep,$(TB_SKIP_SMALL) $(TB_SKIP_PORTS))"
 
 tb-build: $(TB_BIN)
 
