@@ -64,12 +64,19 @@ Variable             Default    Effect
                                 for a netlist
 ``TB_DUT_SRCS``      RTL lists  Verilator arguments naming the DUT sources, by
                                 default ``-f rtl/kx.f -f rtl/kx_chk.f``
-``TB_DEBUG_REGS``    1          0 runs with ``+no_debug_regs`` against RTL that
-                                predates the debug registers
 ===================  =========  ====================================================
 
-The targets ``test-small``, ``test-ports`` and ``test-small-ports`` run
-``random`` on seeds 1 and 2 with those options.
+The targets ``test-small``, ``test-ports`` and ``test-small-ports`` of
+``dv/tb/tb.mk`` run the test list of ``make test`` with those options, less
+the tests that cannot apply there. They are not part of ``make test``. The
+tests left out are named in ``dv/tb/tb.mk`` with their reasons and listed in
+section 3.2 with the outcome of the last runs.
+
+A protocol error that interface section 12 says the bound checkers flag is
+tested with the flag expected. The test prints ``EXPECT_CHK`` and the name
+of the assertion before it drives the error. The run rule then accepts
+failures of that assertion, still fails on any other simulator error, and
+fails when the named assertion never fired.
 
 The APB driver accepts wait states. Every transfer except a read of
 ``DBG_ENTRY`` must complete in its first access cycle. For that read the
@@ -172,9 +179,109 @@ Test                      Purpose
 ``mut_conf_limit``        ``CONF_LIMIT`` of 1 to 3 against main confidences per
                           slot
 ``mut_lane1_full``        A lane 1 commit taking a count past 16,383
+``commit_early``          Commits accepted in the request cycle and one cycle
+                          later, on lane 0, lane 1 and both, for both threads;
+                          the record then leaves by a later commit, a
+                          redirect, a corrected commit or as an orphan
+``rdr_undelivered``       Redirects naming the block in P2, the block in P1 and
+                          a pointer that no request carried, with and without
+                          mispredict, for both threads, flagged by
+                          ``a_redirect_names_delivered``
+``cmt_wrong_set``         Commits with the record's pointer and slot and a PC of
+                          another set, on each lane, with and without an
+                          allocation attempt, for both threads
+``inflight_limit``        A full log of ``FTQ_DEPTH`` blocks refuses the next
+                          block until the oldest block commits, for both threads
+``rdr_far_point``         A redirect at (0, 1) one or two cycles after a redirect
+                          at (``FTQ_DEPTH``, 1) that squashed block
+                          ``FTQ_DEPTH + 1``, for both threads
 ``workload``              Loop kernels run on Spike, replayed as commits, with
                           the accuracy figures of the requirements
 ========================  ======================================================
+
+3.1 Error behaviour
+-------------------
+
+The rows of interface section 12 are covered by the tests below. Each test
+compares the responses, the commit results and the entry state with the
+model at quiet points, and reads the entries through the debug registers.
+The model takes the response of a block as an event, so that a commit
+accepted before it finds none of the block's records, and it undoes the
+records of a request that a redirect squashes without removing them.
+
+==============================================  ==================================
+Error                                           Tests
+==============================================  ==================================
+Commit whose record is not the oldest           ``orphan``, ``mut_orphan``, and
+                                                ``commit_early`` (last ending)
+Commit accepted before its block's response     ``commit_early``
+More than 48 blocks of a thread in flight       ``inflight_limit``, ``log_room``,
+                                                ``log_full_t1``
+Redirect naming a block without a delivered     ``rdr_undelivered``
+response
+Record entry outside the commit's set           ``cmt_wrong_set``
+``s_flush_kind`` of 3                           ``flush_random``
+Redirect point more than 48 positions before    ``rdr_far_point``
+the youngest accepted request of its thread
+APB access to an unmapped address               ``regs``
+==============================================  ==================================
+
+Interface section 12 gives the outcome of a commit accepted before its
+block's response, and section 6.2 requires a commit to come after the
+response cycle, so no outcome is specified for a commit in the response
+cycle and ``commit_early`` sends none. In a trial run of such commits the
+design and the model retired no record, while ``a_log_fifo`` of the
+coverage build expected one. This gap is listed in
+``dv/known_failures.txt``.
+
+Only the redirect naming an undelivered block fired a bound checker. The
+runs of the other rows finished with no assertion failure, although
+interface section 12 says that the checkers flag every row, so those tests
+check the stated effect only. This is listed in ``dv/known_failures.txt``.
+A block beyond the 48th is never accepted in ``inflight_limit``, because the
+full log holds ready low, so the test shows the refusal and the release
+after a commit. With blocks that log no record, ready stays high and the
+49th block is accepted, which section 12 does not cover. ``flush_random``
+fails when no flush of kind 3 was drawn. ``rdr_far_point`` keeps every
+record within 48 positions of the point, where every reading of the
+ordering rule removes them all.
+
+3.2 Option runs
+---------------
+
+The whole test list was run with ``make -f dv/tb/tb.mk test-small``,
+``test-ports`` and ``test-small-ports`` (``TB_JOBS=3``). The tests left out
+at the reduced size are those whose scripts keep more blocks of one thread
+in flight than its 8 FTQ entries (``equal_point``, ``corr_retire``,
+``gen_collision``, ``redirect_wrap``, ``flush_rewind``, ``flush_alloc``,
+``flush_realloc``, ``debug_read``) and those that place loops in sets drawn
+from 64 (``quota_drop``, ``quota_lower``, ``idle_reach4``, ``quota_flush``,
+``mode_same_cycle``). The ports-only build leaves out the tests whose checks
+read the observation nets (the same five sharing tests and ``tokens``).
+``orphan`` runs as many rounds of a full log as take ``STATUS.ORPHAN`` past
+255 at either size, and ``rand_init`` checks VALID and GEN after reset
+through the debug registers alone in the ports-only build. The outcome of
+the runs on this tree is given below.
+
+====================  =====  ======  ======  ====================================
+Target                Runs   Passed  Failed  Runs left out
+====================  =====  ======  ======  ====================================
+``test-small``        45     45      0       18
+``test-ports``        54     54      0       9
+``test-small-ports``  44     44      0       19
+====================  =====  ======  ======  ====================================
+
+In a first run of the whole list at the reduced size, the tests left out
+failed on their scripts. Each failed on scripted requests refused at the
+full FTQ, on a corner that was not reached, or in a set search that never
+ended and was stopped after four minutes, and three of them ended on the
+cycle watchdog. ``equal_point``, ``corr_retire`` and ``debug_read`` also
+failed bound assertions, after their scripts had redirected at blocks that
+were refused. ``orphan`` removed 44 orphans in its three rounds and failed
+before its change. In a first run at the ports-only option, the tests left
+out failed on their reads of the observation nets (``tokens`` on the
+design's count of allocation attempts), and ``rand_init`` did as well
+before its change.
 
 4 Unit tests of kx_spec
 =======================
@@ -738,13 +845,14 @@ The checks below are partial or skipped, each for the stated reason.
   ``DBG_WAIT`` cycles and section 5.4 once it has waited longer. Ready is
   therefore allowed low from 16 access cycles on and required low from 17
   until the snapshot.
-* The ports-only build compares no commit result, and the checks of
-  ``rand_init``, ``idle_reach4`` and the quota tests that read the
-  observation nets fail in it, so only ``random`` is run there.
-* The reduced size runs only ``random``. The sharing tests pick their sets
-  for 64 sets.
-* With ``TB_DEBUG_REGS=0`` no access to 0x030 to 0x03C is checked, and no
-  entry is read through the debug registers.
+* The ports-only build compares no commit result. The tests whose checks
+  read the observation nets (``quota_drop``, ``quota_lower``,
+  ``idle_reach4``, ``quota_flush``, ``mode_same_cycle`` and ``tokens``) are
+  left out of ``test-ports`` and ``test-small-ports``.
+* ``test-small`` and ``test-small-ports`` leave out the tests whose scripts
+  keep more blocks of one thread in flight than 8 FTQ entries or place loops
+  in sets drawn from 64 (section 3.2). Their scripts were not rewritten for
+  the reduced size.
 * In the ``quota_flush`` cases with a rewind across the write, ready is low
   in the write cycle, so no prediction is accepted there.
 * ``reset_first_cycle`` places the setup phase of its APB write in the last

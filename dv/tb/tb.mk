@@ -15,11 +15,10 @@ TB_TIMEOUT ?= 900
 # 16-record logs of 8 banks, the size of the layout netlist. TB_PORTS_ONLY=1
 # reads no net inside the DUT, so a flattened netlist can stand in for it,
 # and TB_DUT_PARAMS=0 then drops the parameter overrides that a netlist does
-# not have. TB_DEBUG_REGS=0 runs against RTL without the debug registers.
+# not have.
 TB_SIZE       ?= full
 TB_PORTS_ONLY ?= 0
 TB_DUT_PARAMS ?= 1
-TB_DEBUG_REGS ?= 1
 TB_DUT_SRCS   ?= -f rtl/kx.f -f rtl/kx_chk.f
 
 ifeq ($(TB_SIZE),small)
@@ -38,7 +37,6 @@ TB_DEFINES := +define+KX_TB_SETS=$(TB_SETS) +define+KX_TB_FTQ_DEPTH=$(TB_FTQ_DEP
               +define+KX_TB_LOG_DEPTH=$(TB_LOG_DEPTH) +define+KX_TB_LOG_BANKS=$(TB_LOG_BANKS) \
               $(if $(filter 1,$(TB_PORTS_ONLY)),+define+KX_TB_PORTS_ONLY) \
               $(if $(filter 0,$(TB_DUT_PARAMS)),+define+KX_TB_NO_DUT_PARAMS)
-TB_PLUSARGS := $(if $(filter 0,$(TB_DEBUG_REGS)),+no_debug_regs)
 
 # Each option set builds in its own folder
 TB_NAME    ?= tb$(if $(filter small,$(TB_SIZE)),_small)$(if $(filter 1,$(TB_PORTS_ONLY)),_ports)
@@ -73,9 +71,29 @@ TB_TESTS := random__1 random__2 random__3 random__4 random__5 \
             reset_first_cycle__1 debug_read__1 debug_read__2 debug_bound__1 \
             mut_orphan__1 mut_lane_pairs__1 mut_conf_limit__1 mut_lane1_full__1
 TB_TESTS += orphan__1 log_full_t1__1
+TB_TESTS += commit_early__1 rdr_undelivered__1 cmt_wrong_set__1 inflight_limit__1 rdr_far_point__1
 
-# Runs of the reduced-size and ports-only options
-TB_TESTS_OPTION := random__1 random__2
+# --------------------------------------------------------------------------
+# Tests left out of the option runs, by name, with their reasons
+# --------------------------------------------------------------------------
+
+# Scripts that keep more blocks of one thread in flight than the 8 FTQ
+# entries of the reduced size (20 to 48 blocks, or 94 records)
+TB_SKIP_SMALL_FTQ  := equal_point corr_retire gen_collision redirect_wrap flush_rewind \
+                      flush_alloc flush_realloc debug_read
+
+# Scripts that place loops in sets drawn from 64, or draw distinct sets
+# until they have four, which 2 sets never give
+TB_SKIP_SMALL_SETS := quota_drop quota_lower idle_reach4 quota_flush mode_same_cycle
+
+# Checks that read the observation nets, which the ports-only build does not
+# have: quota per set at every step, the entries of the idle thread, and the
+# design's allocation attempts per token
+TB_SKIP_PORTS := quota_drop quota_lower idle_reach4 quota_flush mode_same_cycle tokens
+
+TB_SKIP_SMALL := $(TB_SKIP_SMALL_FTQ) $(TB_SKIP_SMALL_SETS)
+
+tb_keep = $(foreach run,$(TB_TESTS),$(if $(filter $(word 1,$(subst __, ,$(run))),$(1)),,$(run)))
 
 TB_RESULTS := $(addprefix $(TB_RUN)/,$(addsuffix .result,$(TB_TESTS)))
 
@@ -92,6 +110,7 @@ TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) -Wno-fatal \
 TB_SRCS := $(TB_ROOT)/dv/tb/kx_tb_pkg.sv $(TB_ROOT)/dv/tb/kx_bench.svh \
            $(TB_ROOT)/dv/tb/kx_tests.svh $(TB_ROOT)/dv/tb/kx_tests_iso.svh \
            $(TB_ROOT)/dv/tb/kx_tests_work.svh $(TB_ROOT)/dv/tb/kx_tests_mut.svh \
+           $(TB_ROOT)/dv/tb/kx_tests_err.svh \
            $(TB_ROOT)/dv/tb/tb_top.sv
 TB_RTL  := $(wildcard $(TB_ROOT)/rtl/*.v $(TB_ROOT)/rtl/*.vh $(TB_ROOT)/rtl/chk/*.sv) \
            $(TB_ROOT)/rtl/kx.f $(TB_ROOT)/rtl/kx_chk.f
@@ -114,13 +133,14 @@ test:
 	 test $$fail -eq 0
 
 test-small:
-	@$(MAKE) --no-print-directory -f $(TB_MK) test TB_SIZE=small TB_TESTS="$(TB_TESTS_OPTION)"
+	@$(MAKE) --no-print-directory -f $(TB_MK) test TB_SIZE=small TB_TESTS="$(call tb_keep,$(TB_SKIP_SMALL))"
 
 test-ports:
-	@$(MAKE) --no-print-directory -f $(TB_MK) test TB_PORTS_ONLY=1 TB_TESTS="$(TB_TESTS_OPTION)"
+	@$(MAKE) --no-print-directory -f $(TB_MK) test TB_PORTS_ONLY=1 TB_TESTS="$(call tb_keep,$(TB_SKIP_PORTS))"
 
 test-small-ports:
-	@$(MAKE) --no-print-directory -f $(TB_MK) test TB_SIZE=small TB_PORTS_ONLY=1 TB_TESTS="$(TB_TESTS_OPTION)"
+	@$(MAKE) --no-print-directory -f $(TB_MK) test TB_SIZE=small TB_PORTS_ONLY=1 \
+	    TB_TESTS="$(call tb_keep,$(TB_SKIP_SMALL) $(TB_SKIP_PORTS))"
 
 tb-build: $(TB_BIN)
 
@@ -147,16 +167,27 @@ $(TB_BIN): $(TB_SRCS) $(TB_RTL) $(TB_MODEL_LIB)
 
 # A run counts as passed only with its own PASS line, a zero exit code and no
 # simulator error, so a crash, an assertion stop or a time-out is a failure.
+# A test of a protocol error prints EXPECT_CHK and the name of the assertion
+# that must flag it. Failures of that assertion after the line are then
+# accepted, any other simulator error still fails the run, and so does a
+# named assertion that never fired.
+TB_SIMERR := awk '/^EXPECT_CHK / { want[$$2] = 1; next } \
+                  /^(\[[0-9]+\] )?%Error/ { hit = 0; \
+                    for (k in want) if (index($$0, "." k ":")) { seen[k] = 1; hit = 1 } \
+                    if (!hit && bad == "") bad = $$0 } \
+                  END { if (bad != "") { print bad; exit } \
+                        for (k in want) if (!(k in seen)) { print "expected flag of " k " not raised"; exit } }'
+
 $(TB_RUN)/%.result: $(TB_BIN)
 	@mkdir -p $(TB_RUN)
 	@name=$(word 1,$(subst __, ,$*)); seed=$(word 2,$(subst __, ,$*)); \
 	 extra=$(if $(filter mc,$(word 3,$(subst __, ,$*))),+mode_changes); \
 	 label=$${name}$(if $(filter mc,$(word 3,$(subst __, ,$*))),_mc); \
 	 log=$(TB_RUN)/$*.log; \
-	 timeout $(TB_TIMEOUT) $(TB_BIN) +test=$$name +seed=$$seed $$extra $(TB_PLUSARGS) +verilator+seed+$$seed \
+	 timeout $(TB_TIMEOUT) $(TB_BIN) +test=$$name +seed=$$seed $$extra +verilator+seed+$$seed \
 	     +verilator+rand+reset+2 +verilator+error+limit+100 > $$log 2>&1; rc=$$?; \
 	 line=$$(grep -E '^(PASS|FAIL) ' $$log | head -1); \
-	 simerr=$$(grep -m 1 -E '^(\[[0-9]+\] )?%Error' $$log); \
+	 simerr=$$($(TB_SIMERR) $$log); \
 	 if [ $$rc -eq 124 ]; then line="FAIL $${label}_s$${seed} time-out after $(TB_TIMEOUT) s"; \
 	 elif [ -n "$$simerr" ]; then line="FAIL $${label}_s$${seed} simulator error: $$simerr"; \
 	 elif [ $$rc -ne 0 ] || [ -z "$$line" ]; then line="FAIL $${label}_s$${seed} exit code $$rc without a verdict"; fi; \
