@@ -59,8 +59,7 @@ $(GL_FLAT): $(GL_NETLIST)
 # ----------------------------------------------------------------------------
 # The bench is built at the layout size, reads the ports alone and passes no
 # parameter to the DUT, because the netlist has none.
-GL_TB_TESTS   ?= random__1
-GL_DEBUG_REGS ?= 1
+GL_TB_TESTS ?= random__1
 
 # A bench without these options would test the RTL instead, so their absence
 # fails the check, and so does a missing results file.
@@ -69,6 +68,6 @@ gl-top: $(GL_FLAT)
 	  { echo "FAIL gl_top the bench has no ports-only or DUT source option"; exit 1; }
 	@rm -f $(GL_BUILD)/tb/results.txt
 	@$(MAKE) --no-print-directory -C $(GL_ROOT) -f dv/tb/tb.mk test TB_NAME=gl/tb \
-	  TB_SIZE=small TB_PORTS_ONLY=1 TB_DUT_PARAMS=0 TB_DEBUG_REGS=$(GL_DEBUG_REGS) \
+	  TB_SIZE=small TB_PORTS_ONLY=1 TB_DUT_PARAMS=0 \
 	  TB_DUT_SRCS=$(GL_FLAT) TB_TESTS="$(GL_TB_TESTS)"
 	@test -f $(GL_BUILD)/tb/results.txt || { echo "FAIL gl_top no results"; exit 1; }
