@@ -65,7 +65,9 @@ test-model:
 	 else echo "FAIL model_selftest see $(BUILD)/model.log" > $(RESULTS)/model.txt; fi
 	@cat $(RESULTS)/model.txt
 
+# UNIT_JOBS sets the parallel kx_spec runs, by default one per core up to four
 test-unit:
+	@mkdir -p $(BUILD)/unit_spec
 	@rm -f $(BUILD)/unit_spec/results.txt
 	-@$(MAKE) --no-print-directory -f dv/unit/kx_spec/unit.mk test
 	@test -f $(BUILD)/unit_spec/results.txt || echo "FAIL unit_spec_build no results" > $(BUILD)/unit_spec/results.txt

@@ -72,10 +72,14 @@ cov-run-tb:
 	  TB_TIMEOUT=$(COV_TIMEOUT) -j$(COV_JOBS) tb-results
 	@cat $(COV_TB)/run/*.result > $(COV_BUILD)/tb_results.txt
 
+# A unit run that leaves no results file must not let the report read the
+# file of an earlier run, so the old copy is removed first.
 cov-run-unit:
+	@rm -f $(COV_BUILD)/unit_results.txt $(COV_UNIT)/results.txt
 	-@$(MAKE) --no-print-directory -f dv/unit/kx_spec/unit.mk SPEC_BUILD=$(COV_UNIT) \
-	  SPEC_VFLAGS='$(COV_UNIT_FLAGS)' unit_spec_test > $(COV_BUILD)/unit_run.log 2>&1
-	@cp $(COV_UNIT)/results.txt $(COV_BUILD)/unit_results.txt
+	  SPEC_VFLAGS='$(COV_UNIT_FLAGS)' UNIT_JOBS=$(COV_JOBS) unit_spec_test > $(COV_BUILD)/unit_run.log 2>&1
+	@if [ -f $(COV_UNIT)/results.txt ]; then cp $(COV_UNIT)/results.txt $(COV_BUILD)/unit_results.txt; \
+	 else echo "FAIL unit_spec_coverage no results, see $(COV_BUILD)/unit_run.log" > $(COV_BUILD)/unit_results.txt; fi
 
 # ----------------------------------------------------------------------------
 # Report

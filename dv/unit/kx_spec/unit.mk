@@ -16,7 +16,12 @@ SPEC_TESTS     := reset_inputs append_retire orphan both_slots rewind_full rewin
                   merge_older younger_ignored equal_point wrap_merge pending_other \
                   correction kill_walk flush_walk random random_quiet
 SPEC_SEEDS     := 1 2 3
-SPEC_TIMEOUT   := 300
+SPEC_TIMEOUT   ?= 300
+SPEC_MK        := $(abspath $(lastword $(MAKEFILE_LIST)))
+
+# Run slots, one per core up to four
+UNIT_NPROC     := $(shell nproc 2>/dev/null || echo 1)
+UNIT_JOBS      ?= $(if $(filter 1 2 3 4,$(UNIT_NPROC)),$(UNIT_NPROC),4)
 
 # Warnings stay non-fatal because the RTL carries no timescale and the bench
 # mixes int and bit freely. Low C++ optimisation keeps the build within a few
@@ -40,36 +45,68 @@ $(SPEC_BUILD)/small/Vtb_kx_spec: $(SPEC_SRCS)
 	  || { tail -40 $(SPEC_BUILD)/small/build.log; exit 1; }
 
 # ----------------------------------------------------------------------------
-# Run
+# Runs, as size__name__seed
 # ----------------------------------------------------------------------------
-# A run counts as failed unless it prints its own PASS line, so a crash, an
-# assertion stop or a timeout never reads as a pass.
-.PHONY: test unit_spec_test
+spec_word  = $(word $(2),$(subst __, ,$(1)))
+spec_label = $(call spec_word,$(1),2)$(if $(filter small,$(call spec_word,$(1),1)),_small)$(if \
+             $(filter random%,$(call spec_word,$(1),2)),.$(call spec_word,$(1),3))
+
+SPEC_RUNS_FULL  := $(foreach name,$(SPEC_TESTS),$(foreach seed,$(if $(filter random%,$(name)),$(SPEC_SEEDS),1),full__$(name)__$(seed)))
+SPEC_RUNS_SMALL := $(patsubst full__%,small__%,$(SPEC_RUNS_FULL))
+SPEC_RUNS       := $(SPEC_RUNS_FULL) $(SPEC_RUNS_SMALL)
+
+SPEC_RUN        := $(SPEC_BUILD)/run
+SPEC_RESULTS    := $(addprefix $(SPEC_RUN)/,$(addsuffix /result,$(SPEC_RUNS)))
+
+# Each run sits in its own folder and counts as failed unless it prints its
+# own PASS line and exits with zero, so a crash, an assertion stop or a
+# time-out never reads as a pass. The launcher of the coverage build takes
+# the binary's place, so the binary is called by its absolute path.
+define spec_run
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@size=$(call spec_word,$*,1); name=$(call spec_word,$*,2); seed=$(call spec_word,$*,3); \
+	 label=$(call spec_label,$*); log=$(@D)/test.log; \
+	 ( cd $(@D) && exec timeout -k 10 $(SPEC_TIMEOUT) $(abspath $(SPEC_BUILD))/$$size/Vtb_kx_spec \
+	   +test=$$name +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 ) > $$log 2>&1; rc=$$?; \
+	 line=$$(grep -E '^(PASS|FAIL) ' $$log | head -1); \
+	 if [ $$rc -eq 124 ]; then \
+	   line="FAIL $$label time-out after $(SPEC_TIMEOUT) s, see $$log"; \
+	 elif [ $$rc -ne 0 ] || [ -z "$$line" ]; then \
+	   line="FAIL $$label exit code $$rc, see $$log"; \
+	 else \
+	   line=$$(echo "$$line" | sed -E "s/^(PASS|FAIL) [^ ]+/\1 $$label/"); \
+	 fi; \
+	 echo "$$line" > $@
+endef
+
+$(addprefix $(SPEC_RUN)/,$(addsuffix /result,$(SPEC_RUNS_FULL))): $(SPEC_RUN)/%/result: $(SPEC_BUILD)/full/Vtb_kx_spec
+	$(spec_run)
+
+$(addprefix $(SPEC_RUN)/,$(addsuffix /result,$(SPEC_RUNS_SMALL))): $(SPEC_RUN)/%/result: $(SPEC_BUILD)/small/Vtb_kx_spec
+	$(spec_run)
+
+# ----------------------------------------------------------------------------
+# Regression
+# ----------------------------------------------------------------------------
+# Both builds and then the runs share UNIT_JOBS slots, and -k lets the runs
+# of one size go ahead when the other fails to build. A run that leaves no
+# result is counted as failed. Results and figures are listed in test order.
+.PHONY: test unit_spec_test unit_spec_runs
 test: unit_spec_test
 
-unit_spec_test: $(SPEC_BUILD)/full/Vtb_kx_spec $(SPEC_BUILD)/small/Vtb_kx_spec
-	@rm -f $(SPEC_BUILD)/results.txt; \
-	for size in full small; do \
-	  for name in $(SPEC_TESTS); do \
-	    case $$name in random*) seeds="$(SPEC_SEEDS)";; *) seeds=1;; esac; \
-	    for seed in $$seeds; do \
-	      label=$$name; [ $$size = small ] && label=$${name}_small; \
-	      case $$name in random*) label=$$label.$$seed;; esac; \
-	      log=$(SPEC_BUILD)/$$size/$$label.log; \
-	      timeout $(SPEC_TIMEOUT) $(SPEC_BUILD)/$$size/Vtb_kx_spec +test=$$name +seed=$$seed \
-	        +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1; rc=$$?; \
-	      grep '^FIGURE ' $$log; \
-	      line=$$(grep -E '^(PASS|FAIL) ' $$log | head -1); \
-	      if [ $$rc -ne 0 ] || [ -z "$$line" ]; then \
-	        line="FAIL $$label exit code $$rc, see $$log"; \
-	      else \
-	        line=$$(echo "$$line" | sed -E "s/^(PASS|FAIL) [^ ]+/\1 $$label/"); \
-	      fi; \
-	      echo "$$line" | tee -a $(SPEC_BUILD)/results.txt; \
-	    done; \
-	  done; \
+unit_spec_test:
+	@rm -rf $(SPEC_RUN) $(SPEC_BUILD)/results.txt && mkdir -p $(SPEC_BUILD)
+	-@$(MAKE) --no-print-directory -f $(SPEC_MK) -k -j$(UNIT_JOBS) unit_spec_runs
+	@for pair in $(foreach run,$(SPEC_RUNS),$(run):$(call spec_label,$(run))); do \
+	  dir=$(SPEC_RUN)/$${pair%%:*}; \
+	  grep '^FIGURE ' $$dir/test.log 2>/dev/null; \
+	  line=$$(head -1 $$dir/result 2>/dev/null); \
+	  case "$$line" in "PASS "*|"FAIL "*) ;; *) line="FAIL $${pair#*:} no result in $$dir";; esac; \
+	  echo "$$line" | tee -a $(SPEC_BUILD)/results.txt; \
 	done; \
 	pass=$$(grep -c '^PASS' $(SPEC_BUILD)/results.txt); \
 	fail=$$(grep -c '^FAIL' $(SPEC_BUILD)/results.txt); \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+
+unit_spec_runs: $(SPEC_RESULTS)
