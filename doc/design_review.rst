@@ -267,7 +267,7 @@ produced the three cases below. Each held for the plan as it then stood.
      - Two redirect points of a thread are ordered by their distance back
        from the thread's youngest accepted pointer (interface sections 4.2
        and 6.3, microarchitecture section 4.2).
-     - ``redirect_wrap`` (top level), ``redirect_wrap`` (kx_spec unit)
+     - ``redirect_wrap`` (top level), ``wrap_merge`` (kx_spec unit)
    * - 29
      - A quota drop in cycle c evicted the excess ways by age in c + 1,
        before a commit accepted in c had raised an age in T2, so the wrong

@@ -70,7 +70,7 @@ coverage-run: coverage-build
 cov-run-tb:
 	-@$(MAKE) --no-print-directory -f dv/tb/tb.mk TB_BUILD=$(COV_TB) TB_BIN=$(COV_TB)/kx_tb_cov \
 	  TB_TIMEOUT=$(COV_TIMEOUT) -j$(COV_JOBS) tb-results
-	@cat $(COV_TB)/run/*.result > $(COV_BUILD)/tb_results.txt
+	@$(MAKE) --no-print-directory -f dv/tb/tb.mk TB_BUILD=$(COV_TB) tb-collect > $(COV_BUILD)/tb_results.txt
 
 # A unit run that leaves no results file must not let the report read the
 # file of an earlier run, so the old copy is removed first.

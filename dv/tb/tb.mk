@@ -118,13 +118,13 @@ TB_RTL  := $(wildcard $(TB_ROOT)/rtl/*.v $(TB_ROOT)/rtl/*.vh $(TB_ROOT)/rtl/chk/
 TB_MODEL_OBJS := $(patsubst %.c,$(TB_BUILD)/model/%.o,$(notdir $(KX_MODEL_SRCS)))
 TB_MODEL_LIB  := $(TB_BUILD)/model/libkxmodel.a
 
-.PHONY: test test-small test-ports test-small-ports tb-build tb-results
+.PHONY: test test-small test-ports test-small-ports tb-build tb-results tb-collect
 
 test:
 	@rm -rf $(TB_RUN)
 	@$(MAKE) --no-print-directory -f $(TB_MK) tb-build
-	@$(MAKE) --no-print-directory -f $(TB_MK) -j$(TB_JOBS) tb-results
-	@cat $(TB_RESULTS) > $(TB_BUILD)/results.txt
+	-@$(MAKE) --no-print-directory -f $(TB_MK) -j$(TB_JOBS) tb-results
+	@$(MAKE) --no-print-directory -f $(TB_MK) tb-collect > $(TB_BUILD)/results.txt
 	@cat $(TB_RUN)/*.log | grep '^FIGURE ' > $(TB_BUILD)/figures.txt || true
 	@cat $(TB_BUILD)/figures.txt $(TB_BUILD)/results.txt
 	@pass=$$(grep -c '^PASS ' $(TB_BUILD)/results.txt); \
@@ -145,6 +145,13 @@ test-small-ports:
 tb-build: $(TB_BIN)
 
 tb-results: $(TB_RESULTS)
+
+# A listed run without a result, after a failed build for example, is a failure.
+tb-collect:
+	@for run in $(TB_TESTS); do \
+	   if [ -s $(TB_RUN)/$$run.result ]; then cat $(TB_RUN)/$$run.result; \
+	   else echo "FAIL $$run no result"; fi; \
+	 done
 
 $(TB_BUILD)/model/%.o: $(TB_ROOT)/dv/model/%.c $(wildcard $(TB_ROOT)/dv/model/*.h)
 	@mkdir -p $(dir $@)
