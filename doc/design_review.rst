@@ -113,8 +113,9 @@ test or run that covers it. A test name refers to ``make test``, and
      - The squash of the two youngest requests could hit the redirect point.
      - Minor
      - A redirect names only a block whose response was delivered in an
-       earlier cycle, checked by an assertion in every run.
-     - ``a_redirect_names_delivered`` in kx_top_chk, on in every top-level run
+       earlier cycle, flagged by a warning in every run (interface section 12).
+     - ``KX_PROTOCOL redirect_undelivered`` warning of kx_top_chk, on in every
+       top-level run
    * - 12
      - Control fields read late saw a register write one transaction early.
      - Minor

@@ -739,26 +739,70 @@ exactly. Its other fields are unspecified.
 ==================
 
 The block never stalls a commit, a redirect or a flush. The protocol errors
-below are flagged by the bound checkers and have the stated effect.
+below have the stated effect, and the bound checker ``kx_top_chk`` flags
+each one from the port transactions alone. It keeps a copy of every thread's
+log, in which a hitting slot of a response appends a record, a redirect
+removes the records younger than its point and a commit retires or orphans
+the oldest record. Every occurrence of an error is reported once as a
+simulator warning whose message begins with ``KX_PROTOCOL`` and the flag
+name below. The warning is counted and covered and never stops or fails the
+run, so that a test can commit these errors on purpose. A run with any flag
+prints the counts since the last reset at its end. Inputs of the first
+cycle after reset are ignored and are never flagged.
 
-=============================================  ===================================
-Error                                          Effect
-=============================================  ===================================
-Commit whose record is not the oldest          The older records retire as orphans
-                                               one per commit; the speculative
-                                               count of an orphan's entry keeps
-                                               its advance, so the invariant of
-                                               section 6.1 no longer holds for it
-Commit accepted before its block's response    The record is not retired
-More than 48 blocks of a thread in flight      Ready stays low until records retire
-Redirect naming a block without a delivered    The rewind runs as specified
-response
-Record entry outside the commit's set          The record is retired as dead
-``s_flush_kind`` of 3                          The flush is ignored
-Redirect point more than 48 positions before   The records are removed by the
-the youngest accepted request of its thread    rule of section 4.2 as written
-APB access to an unmapped address              ``PSLVERR``, no effect
-=============================================  ===================================
+The errors, their effects and their flags are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - Error
+     - Effect
+     - Flag
+   * - Commit whose record is not the oldest
+     - The older records retire as orphans one per commit. The speculative
+       count of an orphan's entry keeps its advance, so the invariant of
+       section 6.1 no longer holds for it.
+     - ``orphan``, raised by every commit lane that finds its thread's
+       oldest record older than its own point, so the count equals the rise
+       of ``STATUS.ORPHAN``
+   * - Commit accepted before its block's response
+     - The record is not retired
+     - ``early_commit``, raised by a commit lane whose pointer has had no
+       response in an earlier cycle since the pointer was last accepted or
+       squashed, or whose index is 48 or more
+   * - More than 48 blocks of a thread in flight
+     - Ready stays low until records retire
+     - ``in_flight``, raised by a request accepted while 48 blocks of its
+       thread are in flight. A block ends at its slot 1 commit, at a taken
+       slot 0, at slot 0 when it has no slot 1 or a redirect names its
+       slot 0, at its squash, or at any commit of a younger block. The end of
+       a block without a conditional branch is not visible at the ports, so
+       such blocks are not counted and can take the thread past 48 without a
+       flag.
+   * - Redirect naming a block without a delivered response
+     - The rewind runs as specified
+     - ``redirect_undelivered``, raised by a redirect whose pointer has had
+       no response in an earlier cycle since the pointer was last accepted
+       or squashed. A block that has fully committed stays delivered.
+   * - Record entry outside the commit's set
+     - The record is retired as dead
+     - ``record_set``, raised by a commit lane that retires a record when
+       ``set(s_cmt_pc)`` differs from the set of the slot PC of the
+       record's request
+   * - ``s_flush_kind`` of 3
+     - The flush is ignored
+     - ``flush_kind``, raised by every flush of kind 3
+   * - Redirect point more than 48 positions before the youngest accepted
+       request of its thread
+     - The records are removed by the rule of section 4.2 as written
+     - ``redirect_far``, raised by a redirect whose pointer lies more than
+       48 positions before the latest request of its thread, counting a
+       request accepted in the same cycle
+   * - APB access to an unmapped address
+     - ``PSLVERR``, no effect
+     - ``apb_unmapped``, raised by every transfer that completes with
+       ``s_apb_paddr[11:2]`` above the word of ``DBG_COUNT``
 
 13 Observation signals
 ======================

@@ -209,10 +209,13 @@ The checkers below are compiled into the top-level testbench.
 ====================  ==========================================================
 Checker               Properties
 ====================  ==========================================================
-``kx_top_chk``        Ready low in reset, no response for a squashed request, a
-                      redirect names a delivered block, quota per set and thread,
-                      no duplicate thread, domain and tag triple, a hit uses an
-                      entry of its own thread and domain
+``kx_top_chk``        Ready low in reset, no response for a squashed request,
+                      ready high once no cause of interface section 5.4 holds
+                      (rewinds budgeted by section 6.5), at most ``LOG_DEPTH``
+                      records per log, quota per set and thread, no duplicate
+                      thread, domain and tag triple, a hit uses an entry of its
+                      own thread and domain, and the protocol-error warnings of
+                      interface section 12
 ``kx_pred_chk``       Response two cycles after acceptance, squash, slot-1
                       liveness, records only for live hits, isolation in P1
 ``kx_table_chk``      No duplicate triple, write sets in range
