@@ -746,8 +746,8 @@ log, in which a hitting slot of a response appends a record, a redirect
 removes the records younger than its point and a commit retires or orphans
 the oldest record. Every occurrence of an error is reported once as a
 simulator warning whose message begins with ``KX_PROTOCOL`` and the flag
-name below. The warning is counted and covered and never stops or fails the
-run, so that a test can commit these errors on purpose. A run with any flag
+name below. The warning is counted and covered and never stops the run, so
+that a test can commit these errors on purpose. A run with any flag
 prints the counts since the last reset at its end. Inputs of the first
 cycle after reset are ignored and are never flagged.
 
@@ -767,13 +767,15 @@ The errors, their effects and their flags are listed below.
      - ``orphan``, raised by every commit lane that finds its thread's
        oldest record older than its own point, so the count equals the rise
        of ``STATUS.ORPHAN``
-   * - Commit accepted before its block's response
+   * - Commit accepted before or in the cycle of its block's response
      - The record is not retired
      - ``early_commit``, raised by a commit lane whose pointer has had no
        response in an earlier cycle since the pointer was last accepted or
        squashed, or whose index is 48 or more
    * - More than 48 blocks of a thread in flight
-     - Ready stays low until records retire
+     - Ready follows section 5.4 alone, so it stays low only while the log
+       lacks room, and a block that logs no record is accepted. The excess
+       blocks reuse the pointers of older blocks in flight.
      - ``in_flight``, raised by a request accepted while 48 blocks of its
        thread are in flight. A block ends at its slot 1 commit, at a taken
        slot 0, at slot 0 when it has no slot 1 or a redirect names its
@@ -796,7 +798,9 @@ The errors, their effects and their flags are listed below.
      - ``flush_kind``, raised by every flush of kind 3
    * - Redirect point more than 48 positions before the youngest accepted
        request of its thread
-     - The records are removed by the rule of section 4.2 as written
+     - The records are removed by the rule of section 4.2 as written. Which
+       of the records more than 48 positions after the point are removed is
+       not specified.
      - ``redirect_far``, raised by a redirect whose pointer lies more than
        48 positions before the latest request of its thread, counting a
        request accepted in the same cycle
