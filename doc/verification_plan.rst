@@ -26,8 +26,10 @@ its own with an independent model of the unit.
 
 All runs use fixed seeds, Verilator's random initial state
 (``--x-initial unique``, ``+verilator+rand+reset+2``) and assertions on. A
-test passes only with its own PASS line, a zero exit code and no simulator
-error, so a crash, an assertion, a watchdog or a time-out is a failure.
+test passes only with its own PASS line, a zero exit code, no simulator
+error and no protocol warning that it did not announce, so a crash, an
+assertion, a watchdog, a time-out or an unintended protocol error is a
+failure.
 
 2 Testbenches
 =============
@@ -72,11 +74,33 @@ the tests that cannot apply there. They are not part of ``make test``. The
 tests left out are named in ``dv/tb/tb.mk`` with their reasons and listed in
 section 3.2 with the outcome of the last runs.
 
-A protocol error that interface section 12 says the bound checkers flag is
-tested with the flag expected. The test prints ``EXPECT_CHK`` and the name
-of the assertion before it drives the error. The run rule then accepts
-failures of that assertion, still fails on any other simulator error, and
-fails when the named assertion never fired.
+The bound checker ``kx_top_chk`` reports every protocol error of interface
+section 12 as a simulator warning that begins with ``KX_PROTOCOL`` and the
+flag name. Verilator prints it as a line of the form below.
+
+.. code-block:: text
+
+   [7315] %Warning: kx_top_chk.sv:585: tb_top.u_dut.u_kx_top_chk: KX_PROTOCOL redirect_far: ...
+
+A run announces each protocol error that it commits on purpose, once, before
+the error is driven. ``EXPECT_PROTOCOL <flag>`` states that the flag must be
+raised at least once in the run, and ``ALLOW_PROTOCOL <flag>`` that it may
+be raised. The run rule of ``dv/tb/tb.mk`` then fails the run on the
+conditions below, giving the offending line as the reason.
+
+* A ``KX_PROTOCOL`` warning whose flag was not announced earlier in the run.
+* An expected flag that was never raised.
+* An announcement whose flag is not one of the eight of interface
+  section 12, and a line holding ``KX_PROTOCOL`` that does not parse as the
+  warning above.
+* Any simulator error.
+
+The directed error tests print ``EXPECT_PROTOCOL`` at the start of the test
+or at the step that commits the error. The random traffic of the bench
+prints ``ALLOW_PROTOCOL`` where it injects an error, the first time in a
+run: ``flush_kind`` when a random flush draws kind 3, and ``apb_unmapped``
+when a random write draws an unmapped address and at the unmapped read of
+every quiet point. The flags of each test are listed in section 3.1.
 
 The APB driver accepts wait states. Every transfer except a read of
 ``DBG_ENTRY`` must complete in its first access cycle. For that read the
@@ -159,6 +183,7 @@ Test                      Purpose
                           at quiet points of random traffic with flushes and
                           after rewinds of several depths; a snapshot kept
                           through traffic; invalid entries of both generations
+                          after thread 1 has committed its blocks in flight
 ``debug_bound``           A read of ``DBG_ENTRY`` inside a commit stream that
                           fills lane 1 every cycle while prediction runs: ready
                           held low past ``DBG_WAIT`` and completion within 3
@@ -185,8 +210,8 @@ Test                      Purpose
                           redirect, a corrected commit or as an orphan
 ``rdr_undelivered``       Redirects naming the block in P2, the block in P1 and
                           a pointer that no request carried, with and without
-                          mispredict, for both threads, flagged by
-                          ``a_redirect_names_delivered``
+                          mispredict, for both threads; a reset follows each
+                          redirect at a pointer that no request carried
 ``cmt_wrong_set``         Commits with the record's pointer and slot and a PC of
                           another set, on each lane, with and without an
                           allocation attempt, for both threads
@@ -215,8 +240,9 @@ Error                                           Tests
 Commit whose record is not the oldest           ``orphan``, ``mut_orphan``, and
                                                 ``commit_early`` (last ending)
 Commit accepted before its block's response     ``commit_early``
-More than 48 blocks of a thread in flight       ``inflight_limit``, ``log_room``,
-                                                ``log_full_t1``
+More than 48 blocks of a thread in flight       ``rdr_far_point``, and the full
+                                                logs of ``inflight_limit``,
+                                                ``log_room``, ``log_full_t1``
 Redirect naming a block without a delivered     ``rdr_undelivered``
 response
 Record entry outside the commit's set           ``cmt_wrong_set``
@@ -234,17 +260,41 @@ design and the model retired no record, while ``a_log_fifo`` of the
 coverage build expected one. This gap is listed in
 ``dv/known_failures.txt``.
 
-Only the redirect naming an undelivered block fired a bound checker. The
-runs of the other rows finished with no assertion failure, although
-interface section 12 says that the checkers flag every row, so those tests
-check the stated effect only. This is listed in ``dv/known_failures.txt``.
-A block beyond the 48th is never accepted in ``inflight_limit``, because the
-full log holds ready low, so the test shows the refusal and the release
-after a commit. With blocks that log no record, ready stays high and the
-49th block is accepted, which section 12 does not cover. ``flush_random``
-fails when no flush of kind 3 was drawn. ``rdr_far_point`` keeps every
-record within 48 positions of the point, where every reading of the
-ordering rule removes them all.
+The flags that each test announces are listed below. Every test that
+reaches a quiet point reads an unmapped address there and so also allows
+``apb_unmapped``, which is not repeated in the table. Every other test announces no flag, so a
+``KX_PROTOCOL`` warning fails it.
+
+======================  ==================================  ==========================
+Test                    Expected                            Allowed
+======================  ==================================  ==========================
+``commit_early``        ``early_commit``, ``orphan``
+``rdr_undelivered``     ``redirect_undelivered``,
+                        ``redirect_far``
+``orphan``              ``orphan``
+``mut_orphan``          ``orphan``
+``cmt_wrong_set``       ``record_set``
+``rdr_far_point``       ``redirect_far``, ``in_flight``
+``regs``                ``apb_unmapped``
+``flush_random``        ``flush_kind``
+Random traffic with     none                                ``flush_kind``,
+flushes or APB writes                                       ``apb_unmapped``
+======================  ==================================  ==========================
+
+A redirect at a pointer that no request carried lies ahead of the youngest
+request, so by the order of interface section 4.2 it is more than 48
+positions before it and also raises ``redirect_far``. Which records lie
+behind such a point after the redirect is not specified, so
+``rdr_undelivered`` resets after each of those cases. In ``rdr_far_point``
+the block accepted beside the first redirect is the 49th block of its
+thread in flight, so the test also expects ``in_flight``. A block beyond
+the 48th is never accepted in ``inflight_limit``, because the full log
+holds ready low, so the test shows the refusal and the release after a
+commit and raises no flag. With blocks that log no record, ready stays high
+and the 49th block is accepted, which section 12 does not cover.
+``flush_random`` fails when no flush of kind 3 was drawn. ``rdr_far_point``
+keeps every record within 48 positions of the point, where every reading
+of the ordering rule removes them all.
 
 3.2 Option runs
 ---------------
@@ -862,6 +912,11 @@ The checks below are partial or skipped, each for the stated reason.
   reset cycle and the access phase in the first cycle. A setup phase in the
   first cycle followed by an access phase in the second is not driven,
   because the specification leaves open whether that transfer completes.
+* An announced flag holds for the whole run, and the run rule does not
+  compare the number of warnings with the errors that the test drove. A
+  random run that allows ``flush_kind`` or ``apb_unmapped`` therefore does
+  not catch an unintended error of the same flag, and a directed test does
+  not catch an extra error of a flag that it expects.
 * A missed workload figure is printed as a miss and does not fail the
   replay, which passes when the design matched the model.
 * The kx_spec unit testbench does not compile ``kx_spec_chk``, which binds

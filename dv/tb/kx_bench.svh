@@ -157,6 +157,30 @@ class kx_bench;
     $display("FIGURE %s %s", name, msg);
   endfunction
 
+  // ------------------------------------------------------------------------
+  // Protocol errors committed on purpose
+  // ------------------------------------------------------------------------
+
+  // The run rule of tb.mk fails a run on a KX_PROTOCOL warning of kx_top_chk
+  // unless an EXPECT_PROTOCOL or ALLOW_PROTOCOL line of its flag was printed
+  // earlier. An expected flag must also be raised.
+  bit announced [string];
+
+  function void announce(string kind, string flag);
+    string line = {kind, " ", flag};
+    if (announced.exists(line)) return;
+    announced[line] = 1'b1;
+    $display("%s", line);
+  endfunction
+
+  function void expect_protocol(string flag);
+    announce("EXPECT_PROTOCOL", flag);
+  endfunction
+
+  function void allow_protocol(string flag);
+    announce("ALLOW_PROTOCOL", flag);
+  endfunction
+
   function void verdict();
     if (verdict_done) return;
     verdict_done = 1'b1;
@@ -349,6 +373,7 @@ class kx_bench;
       if (!cy.flush_valid && chance(flush_permille)) begin
         cy.flush_valid  = 1'b1;
         cy.flush_kind   = rnd(10) == 0 ? 3 : rnd(3);
+        if (cy.flush_kind == 3) allow_protocol("flush_kind");
         cy.flush_thread = 1'(rnd(2));
         cy.flush_domain = rnd(4);
       end
@@ -425,6 +450,7 @@ class kx_bench;
       end
     endcase
     op.addr = op.addr & 'hFFF;
+    if ((op.addr >> 2) > (REG_LAST >> 2)) allow_protocol("apb_unmapped");
     return op;
   endfunction
 
@@ -948,6 +974,7 @@ class kx_bench;
     end
     if (!selftest && !PORTS_ONLY) compare_entries();
     for (int a = 0; a <= REG_LAST; a += 4) apb_read(a, 1'b1, data);
+    allow_protocol("apb_unmapped");
     apb_read('h040 + 4 * rnd(1000), 1'b1, data);
     debug_sample(PORTS_ONLY ? 16 : 4);
     quiet_checks++;

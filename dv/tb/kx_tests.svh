@@ -775,6 +775,7 @@ task test_debug_read();
   int          owner;
   int          first [2];
   int          blocks = 30;
+  int          done;
   longint unsigned blk [2];
   kx_obs_t     o;
 
@@ -832,16 +833,25 @@ task test_debug_read();
   blk[1] = blk_off_set(set_of(make_pc(blk[0], 4)));
   long_log(1, blk[1], 12, first[1]);
   long_log(0, blk[0], blocks, first[0]);
+  done = 0;
   for (int depth = 1; depth < blocks; depth += 9) begin
     s_redirect(0, ftq_of_pos(first[0] + blocks - 1 - depth), 1'b1, 1'(rnd(2)), 1'(rnd(2)));
-    if (depth > 1) s_lane(0, 1, ftq_of_pos(first[1] + depth / 9 - 1), 1'b0, make_pc(blk[1], 4), 1'b0, 1'b1, 1'b0);
-    if (depth > 1) s_lane(1, 1, ftq_of_pos(first[1] + depth / 9 - 1), 1'b1, make_pc(blk[1], 5), 1'b0, 1'b1, 1'b0);
+    if (depth > 1) begin
+      s_lane(0, 1, ftq_of_pos(first[1] + done), 1'b0, make_pc(blk[1], 4), 1'b0, 1'b1, 1'b0);
+      s_lane(1, 1, ftq_of_pos(first[1] + done), 1'b1, make_pc(blk[1], 5), 1'b0, 1'b1, 1'b0);
+      done++;
+    end
     step();
     wait_ready();
     quiet_check();
     debug_all();
     figure($sformatf("debug_read after a rewind of %0d blocks, %0d records left", depth, kx_model_log_occupancy(0)));
   end
+
+  // Thread 1 commits its other blocks first, because the reallocation below
+  // commits a younger block and would otherwise leave them as orphans.
+  s_drain_fill(1, blk[1], first[1] + done, 12 - done);
+  idle(2);
 
   // Invalid entries of both generations after a flush
   s_flush(2, 0, 0);
@@ -965,6 +975,7 @@ task test_orphan();
   int              expected;
   int unsigned     status;
 
+  expect_protocol("orphan");
   fresh_start();
   s_alloc(0, make_pc(blk, 4), o);
   expect_alloc(o, "orphan entry");

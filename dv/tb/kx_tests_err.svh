@@ -93,6 +93,7 @@ task commit_early_case(int t, longint unsigned blk, int lag, int lanes, int endi
       step();
     end
     default: begin
+      expect_protocol("orphan");
       s_fetch(t, blk, 2'b01, 8'h04, 2'b00, young);
       idle(3);
       for (int guard = 0; kx_model_log_occupancy(t) > 0 && guard < 4; guard++) begin
@@ -113,6 +114,7 @@ task test_commit_early();
   int              early = 0;
   int              seen;
 
+  expect_protocol("early_commit");
   fresh_start();
   apb_write(REG_CTRL, 32'h0000_0039);
   blk[0] = blk_in_set(rnd(SETS));
@@ -138,15 +140,8 @@ task test_commit_early();
 endtask
 
 // --------------------------------------------------------------------------
-// Expected checker flags
+// Scripted helpers
 // --------------------------------------------------------------------------
-
-// The run rule of tb.mk accepts a simulator error only from an assertion
-// named in an EXPECT_CHK line printed before it, and fails a run in which a
-// named assertion never fired.
-function void expect_chk(string label);
-  $display("EXPECT_CHK %s", label);
-endfunction
 
 // Request of one block in this cycle, without waiting for ready
 function void s_request(int t, int ftq, longint unsigned blk, bit [1:0] slot_valid, bit [7:0] slot_off,
@@ -185,7 +180,9 @@ endtask
 // cycles r - 3 (delivered before r), r - 2, r - 1 and r. The redirect in
 // cycle r names B, whose response comes in cycle r, or C, which it
 // squashes itself, or a pointer five blocks past A that no request carried.
-// C and D are squashed in every case.
+// C and D are squashed in every case. The blocks left are committed after a
+// redirect at B or C. The pointer past A is also a far point, behind which
+// the surviving records are not specified, so its case ends in a reset.
 task rdr_undelivered_case(int t, longint unsigned blk, int which, bit slot, bit mispredict, bit taken);
   int    pos = s_pos[t];
   int    point;
@@ -198,6 +195,10 @@ task rdr_undelivered_case(int t, longint unsigned blk, int which, bit slot, bit 
     s_request(t, ftq_of_pos(pos + k), blk, 2'b11, 8'h54, 2'b00);
     if (k == 3) begin
       point = which == 2 ? pos + 5 : pos + 1 + which;
+
+      // The point two positions past the youngest request lies 94 positions
+      // before it in the order of interface section 4.2, a far point as well.
+      if (which == 2) expect_protocol("redirect_far");
       s_redirect(t, ftq_of_pos(point), slot, mispredict, taken);
     end
     step();
@@ -206,6 +207,10 @@ task rdr_undelivered_case(int t, longint unsigned blk, int which, bit slot, bit 
   end
   s_pos[t] = (point + 1) % LOG_DEPTH;
   wait_ready();
+
+  // Which records of A and B a far point removes is not specified, and the
+  // caller resets before anything depends on them.
+  if (which == 2) return;
 
   // Commit what the model keeps, A first, each record as its final direction
   left = kx_model_log_occupancy(t);
@@ -228,11 +233,15 @@ task test_rdr_undelivered();
   longint unsigned blk [2];
   int              entry [2];
   err_setup(blk, entry);
-  expect_chk("a_redirect_names_delivered");
+  expect_protocol("redirect_undelivered");
   for (int t = 0; t < 2; t++)
     for (int which = 0; which < 3; which++)
       for (int variant = 0; variant < 4; variant++) begin
         rdr_undelivered_case(t, blk[t], which, 1'(variant), variant >= 2, 1'(rnd(2)));
+        if (which == 2) begin
+          err_setup(blk, entry);
+          continue;
+        end
         quiet_check();
         debug_entry(entry[t]);
       end
@@ -252,6 +261,7 @@ task test_cmt_wrong_set();
   int              ftq;
   int              dead = 0;
   int              allocs = 0;
+  expect_protocol("record_set");
   err_setup(blk, entry);
   for (int t = 0; t < 2; t++)
     for (int variant = 0; variant < 6; variant++) begin
@@ -333,6 +343,8 @@ endtask
 // its own cycle, and a redirect at (0, 1) in the next cycle, or two cycles
 // later, lies FTQ_DEPTH + 1 positions before that request. The ordering
 // rule of interface section 4.2 finds every record younger than (0, 1).
+// Block FTQ_DEPTH + 1 is accepted with FTQ_DEPTH blocks in flight, so it is
+// an in_flight error as well.
 task rdr_far_case(int t, longint unsigned blk, int gap);
   longint unsigned pc = make_pc(blk, 4);
   int              ftq;
@@ -369,6 +381,8 @@ endtask
 task test_rdr_far_point();
   longint unsigned blk [2];
   int              entry [2];
+  expect_protocol("redirect_far");
+  expect_protocol("in_flight");
   err_setup(blk, entry);
   for (int t = 0; t < 2; t++)
     for (int gap = 1; gap <= 2; gap++) begin

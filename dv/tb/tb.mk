@@ -174,16 +174,25 @@ $(TB_BIN): $(TB_SRCS) $(TB_RTL) $(TB_MODEL_LIB)
 
 # A run counts as passed only with its own PASS line, a zero exit code and no
 # simulator error, so a crash, an assertion stop or a time-out is a failure.
-# A test of a protocol error prints EXPECT_CHK and the name of the assertion
-# that must flag it. Failures of that assertion after the line are then
-# accepted, any other simulator error still fails the run, and so does a
-# named assertion that never fired.
-TB_SIMERR := awk '/^EXPECT_CHK / { want[$$2] = 1; next } \
-                  /^(\[[0-9]+\] )?%Error/ { hit = 0; \
-                    for (k in want) if (index($$0, "." k ":")) { seen[k] = 1; hit = 1 } \
-                    if (!hit && bad == "") bad = $$0 } \
+# A protocol warning of kx_top_chk fails the run as well, unless the run
+# printed EXPECT_PROTOCOL or ALLOW_PROTOCOL with its flag before it. An
+# expected flag that was never raised fails the run, and so do an unknown
+# flag name and a KX_PROTOCOL line of another format.
+TB_FLAGS  := orphan early_commit in_flight redirect_undelivered record_set flush_kind redirect_far apb_unmapped
+TB_SIMERR := awk -v flags="$(TB_FLAGS)" ' \
+                  BEGIN { n = split(flags, f, " "); for (i = 1; i <= n; i++) known[f[i]] = 1 } \
+                  /^(EXPECT|ALLOW)_PROTOCOL / { \
+                    if (NF != 2 || !($$2 in known)) { if (bad == "") bad = "unknown protocol flag in: " $$0; next } \
+                    ok[$$2] = 1; if ($$1 == "EXPECT_PROTOCOL") want[$$2] = 1; next } \
+                  /^(\[[0-9]+\] )?%Error/ { if (bad == "") bad = $$0; next } \
+                  /KX_PROTOCOL/ { \
+                    if (!match($$0, /^(\[[0-9]+\] )?%Warning: [^ ]+: [^ ]+: KX_PROTOCOL [a-z_]+:/)) { \
+                      if (bad == "") bad = "unparsed protocol line: " $$0; next } \
+                    flag = substr($$0, RSTART, RLENGTH); sub(/.* KX_PROTOCOL /, "", flag); sub(/:$$/, "", flag); \
+                    seen[flag] = 1; \
+                    if (!(flag in ok) && bad == "") bad = "protocol error not announced: " $$0 } \
                   END { if (bad != "") { print bad; exit } \
-                        for (k in want) if (!(k in seen)) { print "expected flag of " k " not raised"; exit } }'
+                        for (k in want) if (!(k in seen)) { print "expected protocol flag " k " not raised"; exit } }'
 
 $(TB_RUN)/%.result: $(TB_BIN)
 	@mkdir -p $(TB_RUN)
