@@ -304,7 +304,7 @@ The whole test list was run with ``make -f dv/tb/tb.mk test-small``,
 at the reduced size are those whose scripts keep more blocks of one thread
 in flight than its 8 FTQ entries (``equal_point``, ``corr_retire``,
 ``gen_collision``, ``redirect_wrap``, ``flush_rewind``, ``flush_alloc``,
-``flush_realloc``, ``debug_read``) and those that place loops in sets drawn
+``flush_realloc``, ``debug_read``, ``tokens``, ``debug_bound``) and those that place loops in sets drawn
 from 64 (``quota_drop``, ``quota_lower``, ``idle_reach4``, ``quota_flush``,
 ``mode_same_cycle``). The ports-only build leaves out the tests whose checks
 read the observation nets (the same five sharing tests and ``tokens``).
@@ -316,9 +316,9 @@ the runs on this tree is given below.
 ====================  =====  ======  ======  ====================================
 Target                Runs   Passed  Failed  Runs left out
 ====================  =====  ======  ======  ====================================
-``test-small``        45     45      0       18
+``test-small``        43     43      0       20
 ``test-ports``        54     54      0       9
-``test-small-ports``  44     44      0       19
+``test-small-ports``  43     43      0       20
 ====================  =====  ======  ======  ====================================
 
 In a first run of the whole list at the reduced size, the tests left out
@@ -328,7 +328,11 @@ ended and was stopped after four minutes, and three of them ended on the
 cycle watchdog. ``equal_point``, ``corr_retire`` and ``debug_read`` also
 failed bound assertions, after their scripts had redirected at blocks that
 were refused. ``orphan`` removed 44 orphans in its three rounds and failed
-before its change. In a first run at the ports-only option, the tests left
+before its change. Once protocol warnings were scored, ``tokens`` and
+``debug_bound`` failed at the reduced size on ``in_flight``, because their
+blocks log few records, so ready stays high while more than 8 blocks of a
+thread are in flight. ``spacing`` did as well and now keeps 4 blocks in each
+of its two phases at that size. In a first run at the ports-only option, the tests left
 out failed on their reads of the observation nets (``tokens`` on the
 design's count of allocation attempts), and ``rand_init`` did as well
 before its change.

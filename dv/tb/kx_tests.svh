@@ -588,16 +588,17 @@ task test_spacing();
   longint unsigned blk = 64'({2'(rnd(4)), 32'(rnd32())});
   int              ftq;
   int              spaced_errors;
+  int              blocks = FTQ_DEPTH < 12 ? FTQ_DEPTH / 2 : 6;
   fresh_start();
   s_alloc(0, make_pc(blk, 4), o);
   expect_alloc(o, "spacing entry");
   idle(3);
-  for (int i = 0; i < 6; i++) begin
+  for (int i = 0; i < blocks; i++) begin
     s_fetch(0, blk, 2'b01, 8'h04, 2'b01, ftq);
     idle(3);
   end
   spaced_errors = errors;
-  for (int i = 0; i < 6; i++) s_fetch(0, blk, 2'b01, 8'h04, 2'b01, ftq);
+  for (int i = 0; i < blocks; i++) s_fetch(0, blk, 2'b01, 8'h04, 2'b01, ftq);
   idle(3);
   quiet_check();
   figure($sformatf("spacing errors_spaced=%0d errors_back_to_back=%0d", spaced_errors, errors - spaced_errors));

@@ -78,9 +78,10 @@ TB_TESTS += commit_early__1 rdr_undelivered__1 cmt_wrong_set__1 inflight_limit__
 # --------------------------------------------------------------------------
 
 # Scripts that keep more blocks of one thread in flight than the 8 FTQ
-# entries of the reduced size (20 to 48 blocks, or 94 records)
+# entries of the reduced size (20 to 48 blocks, or 94 records), so kx_top_chk
+# flags in_flight in tokens and debug_bound, whose blocks log few records
 TB_SKIP_SMALL_FTQ  := equal_point corr_retire gen_collision redirect_wrap flush_rewind \
-                      flush_alloc flush_realloc debug_read
+                      flush_alloc flush_realloc debug_read tokens debug_bound
 
 # Scripts that place loops in sets drawn from 64, or draw distinct sets
 # until they have four, which 2 sets never give
