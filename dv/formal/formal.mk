@@ -4,8 +4,8 @@
 
 FV_BUILD   := $(BUILD)/formal
 FV_SBY     := dv/formal/kx_formal.sby
-FV_TASKS   ?= rewind log share
-FV_JOBS    ?= 3
+FV_TASKS   ?= rewind wait log share
+FV_JOBS    ?= 4
 FV_TIMEOUT ?= 1260
 
 .PHONY: formal

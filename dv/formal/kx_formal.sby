@@ -4,25 +4,44 @@
 
 # The earliest full log is complete in step 10, because its entry must be
 # allocated by a commit in step 5 before three blocks of two hits respond in
-# steps 8 to 10. A redirect in step 10 then rewinds all 6 records, and the
-# first quiet point after it, where the counts are compared, is step 15.
-# The rewind task keeps the inputs free up to step 10 and idle from step 11,
-# and its depth of 16 includes that quiet point.
+# steps 8 to 10. A redirect in step 10 then rewinds all 6 records. Ready is
+# back and the counts are compared at the first quiet point in step 15, and
+# the progress bound of 5 cycles is checked in step 16. A request in step 15
+# responds in step 17, its commit in step 18 retires a new record, the
+# commit result is compared in step 20 and the counts again at the quiet
+# point in step 23.
+#
+# rewind keeps redirects free up to step 10. From step 11 it allows only one
+# request and the commits of its block, and only after a redirect that
+# squashed a full FTQ, and every input is idle from step 19. Its depth of 24
+# includes steps 15, 16, 20 and 23 above.
+#
+# wait keeps thread 0 free up to step 10 and lets thread 1, which never
+# requests, redirect in steps 11 to 13 while a rewind of thread 0 runs. The
+# first quiet point after a rewind that waited behind a full one is step 17,
+# so its depth is 18.
+#
+# reach and reach_wait run the cover goals in the scopes of rewind and wait.
+# They are not part of make formal.
 
 [tasks]
-rewind  logset window
-log     logset bmc
-share   shareset bmc
-reach   logset cover
+rewind     logset window
+wait       logset bmc
+log        logset bmc
+share      shareset bmc
+reach      logset cover
+reach_wait logset cover
 
 [options]
 window: mode bmc
-window: depth 16
+rewind: depth 24
 bmc: mode bmc
+wait: depth 18
 log: depth 12
 share: depth 11
 cover: mode cover
-cover: depth 17
+reach: depth 24
+reach_wait: depth 19
 timeout 1200
 multiclock off
 
@@ -32,10 +51,12 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-rewind: read_slang -D FORMAL -D FV_P_COUNT -D FV_P_PROGRESS -D FV_WINDOW=11 -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
+rewind: read_slang -D FORMAL -D FV_P_FIFO -D FV_P_COUNT -D FV_P_PROGRESS -D FV_RDR_WINDOW=11 -D FV_WINDOW=19 -D FV_FULL_TAIL -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
+wait: read_slang -D FORMAL -D FV_P_COUNT -D FV_P_PROGRESS -D FV_WINDOW=11 -D FV_RDR_WINDOW=14 -D FV_T1_WAIT -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
 log: read_slang -D FORMAL -D FV_P_FIFO -D FV_P_COUNT -D FV_P_PROGRESS -D FV_NO_APB -D FV_NO_FLUSH -D FV_FEW_PC -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
 share: read_slang -D FORMAL -D FV_P_QUOTA -D FV_P_UNIQUE -D FV_P_ISOLATION -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
-reach: read_slang -D FORMAL -D FV_WINDOW=11 -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
+reach: read_slang -D FORMAL -D FV_RDR_WINDOW=11 -D FV_WINDOW=19 -D FV_FULL_TAIL -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
+reach_wait: read_slang -D FORMAL -D FV_WINDOW=11 -D FV_RDR_WINDOW=14 -D FV_T1_WAIT -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
 prep -top kx_fv_top
 memory_map
 opt -fast

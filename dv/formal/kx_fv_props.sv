@@ -124,15 +124,37 @@ module kx_fv_props #(
   // --------------------------------------------------------------------------
   // Reach
   // --------------------------------------------------------------------------
-  // Sticky marks of a full-log rewind and of the end of that rewind
-  logic full_rewind_seen, full_rewind_done;
+  // Sticky marks of a full-log rewind, of its end and of a retire after it
+  logic full_rewind_seen, full_rewind_done, retire_after_full;
+  wire  retire_now = (obs_cmt_valid & obs_cmt_retire) != 2'b00;
   always @(posedge clk) begin
     if (!active) begin
-      full_rewind_seen <= 1'b0;
-      full_rewind_done <= 1'b0;
+      full_rewind_seen  <= 1'b0;
+      full_rewind_done  <= 1'b0;
+      retire_after_full <= 1'b0;
     end else begin
       if (redirect_event && removed_count == LOG_DEPTH) full_rewind_seen <= 1'b1;
       if (full_rewind_seen && !obs_busy) full_rewind_done <= 1'b1;
+      if (retire_now && full_rewind_done) retire_after_full <= 1'b1;
+    end
+  end
+
+  // A redirect of the other thread that waits behind a full rewind which
+  // started alone
+  logic full_running, full_thread, wait_seen;
+  wire  wait_behind_full = full_running && obs_busy && redirect_event && s_rdr_thread != full_thread;
+  always @(posedge clk) begin
+    if (!active) begin
+      full_running <= 1'b0;
+      wait_seen    <= 1'b0;
+    end else begin
+      if (redirect_event && !obs_busy) begin
+        full_running <= (removed_count == LOG_DEPTH);
+        full_thread  <= s_rdr_thread;
+      end else if (!obs_busy) begin
+        full_running <= 1'b0;
+      end
+      if (wait_behind_full) wait_seen <= 1'b1;
     end
   end
 
@@ -143,8 +165,12 @@ module kx_fv_props #(
       r_quiet_after_rewind : cover (quiet_after_rewind);
       r_count_after_full : cover (quiet && full_rewind_seen);
       r_commit_after_full : cover (obs_cmt_valid != 2'b00 && full_rewind_done);
+      r_retire_after_full : cover (retire_now && full_rewind_done);
+      r_count_after_retire : cover (quiet && retire_after_full);
       r_ready_after_full : cover (s_req_ready && full_rewind_seen);
       r_pending : cover (redirect_pending != 2'b00);
+      r_wait_behind_full : cover (wait_behind_full);
+      r_quiet_after_wait : cover (quiet && wait_seen);
       r_mode_flush : cover (mode_flush != 2'b00);
     end
   end

@@ -169,14 +169,32 @@ module kx_fv_top #(
   // Traffic window
   // With FV_WINDOW set, the inputs go idle from that step on, so that every
   // rewind started inside the window ends and reaches a quiet point before
-  // the proof depth.
-`ifdef FV_WINDOW
+  // the proof depth. FV_RDR_WINDOW moves the last redirect step apart from
+  // the other inputs.
   logic [4:0] step = 5'd0;
   always @(posedge clk) if (step != 5'd31) step <= step + 1'b1;
+`ifdef FV_WINDOW
   wire idle_tail = (step >= `FV_WINDOW);
 `else
   wire idle_tail = 1'b0;
 `endif
+`ifdef FV_RDR_WINDOW
+  wire redirect_closed = (step >= `FV_RDR_WINDOW);
+`else
+  wire redirect_closed = idle_tail;
+`endif
+
+  // With FV_FULL_TAIL set, the redirect window closes before the traffic
+  // window, and in between only a redirect that squashed a full FTQ is
+  // followed by one request and the commits of its block. This keeps the
+  // tail to the traces that rewind a full log and then commit again.
+  // FV_T1_WAIT lets thread 1, which never requests, redirect only between
+  // the two windows, so that its rewind waits behind one of thread 0.
+  logic squash_full = 1'b0;
+  always @(posedge clk)
+    if (rst_n && s_rdr_valid && rdr_before_oldest && count[s_rdr_thread] == FTQ_DEPTH)
+      squash_full <= 1'b1;
+  logic tail_request = 1'b0;
 
   // Slot 1 lies on the final path of its block when slot 0 is absent or
   // goes not taken. A live slot must commit before any younger branch, since
@@ -188,11 +206,19 @@ module kx_fv_top #(
 
   // Input rules
   always @(*) begin
-    if (idle_tail) begin
-      assume (!s_req_valid && s_cmt_valid == 2'b00 && !s_rdr_valid && !s_flush_valid && !apb_start);
-    end
+    if (idle_tail) assume (!s_req_valid && s_cmt_valid == 2'b00 && !s_flush_valid && !apb_start);
+    if (redirect_closed) assume (!s_rdr_valid);
+`ifdef FV_FULL_TAIL
+    if (redirect_closed) assume (!s_req_valid || (squash_full && !tail_request));
+    if (redirect_closed) assume (s_cmt_valid == 2'b00 || squash_full);
+`endif
 `ifdef FV_ONE_THREAD
-    assume (!s_req_thread && s_cmt_thread == 2'b00 && !s_rdr_thread);
+    assume (!s_req_thread && s_cmt_thread == 2'b00);
+`ifdef FV_T1_WAIT
+    assume (!s_rdr_valid || s_rdr_thread == idle_tail);
+`else
+    assume (!s_rdr_thread);
+`endif
 `endif
     if (rst_n) begin
       // at most FTQ_DEPTH blocks of a thread in flight
@@ -202,6 +228,7 @@ module kx_fv_top #(
       // and never squashes a committed slot
       if (s_rdr_valid) begin
         assume (rdr_back <= count[s_rdr_thread]);
+        assume (s_rdr_slot || next_slot[s_rdr_thread][rdr_pos] != 2'd2);
         // a mispredicted branch commits in the redirect cycle or later
         assume (!s_rdr_mispredict || (!rdr_before_oldest &&
                                       next_slot[s_rdr_thread][rdr_pos] <= {1'b0, s_rdr_slot}));
@@ -210,7 +237,6 @@ module kx_fv_top #(
           assume (count[s_rdr_thread] == 0 || next_slot[s_rdr_thread][oldest[s_rdr_thread]] == 2'd0);
         end else begin
           assume (delivered[s_rdr_thread][rdr_pos]);
-          assume (s_rdr_slot || next_slot[s_rdr_thread][rdr_pos] != 2'd2);
         end
       end
 
@@ -289,6 +315,9 @@ module kx_fv_top #(
       end
     end
   end
+
+  // Request after the redirect window
+  always @(posedge clk) if (req_fire && redirect_closed) tail_request <= 1'b1;
 
   // --------------------------------------------------------------------------
   // APB master
