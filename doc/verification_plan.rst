@@ -496,17 +496,26 @@ direction and along its final path, so a live slot commits before any
 younger branch of its thread unless a redirect removes it. Reset is low in
 step 0 only, and step 1 is the ignored cycle after it.
 
-The tasks below run in parallel, each with a time-out of 1,200 s. Every task
-is a bounded proof with ``abc bmc3``. smtbmc with bitwuzla was far slower per
-step on the ``log`` properties, and no unbounded engine (``abc pdr`` or
-k-induction) was run to completion.
+The four tasks below run in parallel (``FV_JOBS`` 4), each with a time-out
+of 1,200 s. Every task is a bounded proof with ``abc bmc3``. smtbmc with
+bitwuzla was far slower per step on the ``log`` properties, and no
+unbounded engine (``abc pdr`` or k-induction) was run to completion in
+these tasks.
 
 ============  ==================  =====  ==========================================
 Task          Properties          Depth  Inputs
 ============  ==================  =====  ==========================================
-``rewind``    count, progress     16     Thread 0 only, no flush and no APB access;
-                                         one block address with both slots in one
-                                         4-byte word; every input idle from step 11
+``rewind``    log_fifo, count,    24     Thread 0 only, no flush and no APB access;
+              progress                   one block address with both slots in one
+                                         4-byte word; redirects free through step
+                                         10; from step 11 one request and the
+                                         commits of its block, only after a
+                                         redirect that squashed a full FTQ; every
+                                         input idle from step 19
+``wait``      count, progress     18     As ``rewind`` through step 10; in steps
+                                         11 to 13 only redirects of thread 1,
+                                         which never requests; every input idle
+                                         from step 14
 ``log``       log_fifo, count,    12     Both threads, no flush and no APB access;
               progress                   two blocks, one per set, with both slots in
                                          one 4-byte word
@@ -521,27 +530,68 @@ rewinds a full log of 6 records (cover goal ``r_full_rewind``). Its rewind
 takes 3 walk cycles, ready is high again in step 15, and step 15 is also the
 first quiet point after it, four cycles after the last traffic, at which the
 counts are compared (goals ``r_ready_after_full`` and
-``r_count_after_full``). These steps were found by the ``reach`` task,
-which runs the cover goals in the scope of ``rewind`` with smtbmc and yices.
-The ``rewind`` task therefore leaves every input free through step 10 and
-idle from step 11, and its depth of 16 compares the counts after the rewind
-of a full log. The idle tail makes the later steps cheaper than free inputs
-would, and the task keeps to one thread and one block address because with
-both threads or two addresses the step time grows too fast for the
-time-out. The progress check of a full rewind falls in step 16, when its
-budget of 5 cycles runs out, so it needs a depth of 17 and is not covered. The ``log`` and ``share`` tasks check both threads with free inputs
-at every step, to depths 12 and 11. ``share`` at depth 12 did not decide
-step 11 within the time-out. The ``reach`` task is not part of ``make
-formal``. Its goals ``r_commit_after_full``, ``r_pending`` and
-``r_mode_flush`` lie outside its scope and stay unreached.
+``r_count_after_full``). The progress bound of a full rewind is 5 cycles
+counted from step 11, so its check falls in step 16. A full rewind removes
+every record of its thread, so the next commit that retires a record needs
+a new request. The shortest one is accepted in step 15, responds in step 17
+and commits in step 18, and its commit result is compared with the shadow
+log in step 20 (goal ``r_retire_after_full``). The counts are compared again
+at the quiet point in step 23 (goal ``r_count_after_retire``).
 
-No task reaches a commit after a full rewind, a rewind of one thread waiting
-behind a full rewind of the other, or an orphan. An orphan is kept out by the
-commit rule above, because after an orphan removal the speculative count
-stays advanced by the removed record while the committed count does not move,
-so the count invariant of interface section 6.1 does not hold for that
-entry. Before that rule, a windowed run failed ``p_count`` in step 14 on a
-commit of slot 1 whose slot 0 had gone taken.
+The ``rewind`` task therefore runs to depth 24, which includes steps 15, 16,
+20 and 23. Its inputs narrow after step 10 to the traces that squash a full
+FTQ and then commit one new block. With any number of requests in that tail
+the run had decided 21 steps when it was stopped after 1,130 s, and without
+the squash condition it had decided 17 steps after 636 s. A trace whose
+redirects in the window squash less goes idle from step 11 and is checked
+to the full depth. The task keeps to one thread and one block address
+because with both threads or two addresses the step time grows too fast for
+the time-out.
+
+The ``wait`` task reaches a rewind that waits behind a full rewind of the
+other thread (interface section 6.5, second paragraph). A redirect of
+thread 1 in step 11, 12 or 13 arrives while the full rewind of thread 0 from
+step 10 runs (goal ``r_wait_behind_full``, first in step 11), and the first
+quiet point after both rewinds is step 17 (goal ``r_quiet_after_wait``), so
+its depth of 18 compares the counts there. Thread 1 never requests, so its
+waiting rewind removes no record. With redirects of thread 1 allowed from
+step 2 on, a run to depth 18 had decided 17 steps when it was stopped after
+693 s, so they are kept to steps 11 to 13.
+
+The ``log`` and ``share`` tasks check both threads with free inputs at every
+step, to depths 12 and 11. Both depths include the full log and its rewind
+in step 10, but no quiet point or commit after that rewind. ``share`` at
+depth 12 did not decide step 11 within the time-out.
+
+The steps above were found by the tasks ``reach`` (scope of ``rewind``,
+depth 24) and ``reach_wait`` (scope of ``wait``, depth 19), which run the
+cover goals of ``dv/formal/kx_fv_props.sv`` with smtbmc and yices and are
+not part of ``make formal``. Every goal is reached by one of them except
+``r_mode_flush``, which needs an APB write that neither scope has. The
+goals of a waiting rewind lie outside the scope of ``reach``, and those of a
+commit after a full rewind outside that of ``reach_wait``.
+
+The scopes leave several cases open. A full rewind, its count check and
+the commit after it are reached for thread 0 and one block address only.
+No task has a full rewind of one thread while the other thread holds
+records, because ``log``, the only task with records of both threads, is
+too short for it, and no waiting rewind removes a record. The progress
+property follows only a redirect that starts alone and stops following it
+at a second redirect, so the bound of a waiting rewind is not checked, and a
+waiting rewind that never ends would not fail ``wait``. No task reaches an
+orphan. An orphan is kept out by the commit rule above, because after an
+orphan removal the speculative count stays advanced by the removed record
+while the committed count does not move, so the count invariant of interface
+section 6.1 does not hold for that entry. Before that rule, a windowed run
+failed ``p_count`` in step 14 on a commit of slot 1 whose slot 0 had gone
+taken.
+
+The rule that a redirect never squashes a committed slot also covers the
+block before the oldest. Before it did, a run with thread 1 redirects failed
+``p_count`` in step 16 on a redirect that named slot 0 of that block after
+its slot 1 had committed. Such a point does not name the last surviving slot
+(interface section 6.3), so the input is outside the rules. kx_top then left
+the speculative count at 1 where the reference model gives 0.
 
 7.5 Mutants
 -----------
@@ -667,21 +717,25 @@ the times are upper figures. The targets are those of the requirements.
      - 15 min 22 s for the whole target, 6 min 32 s with only the
        top-level build redone
      - ``make coverage`` in steps (see below)
-   * - ``rewind`` at depth 16
+   * - ``rewind`` at depth 24
      - pass
-     - pass, 391 s
-     - ``make formal``
+     - pass, 358 s
+     - ``make formal FV_TASKS=rewind``
+   * - ``wait`` at depth 18
+     - pass
+     - pass, 354 s
+     - ``make formal FV_TASKS=wait``
    * - ``log`` at depth 12
      - pass
-     - pass, 147 s
-     - ``make formal``
+     - pass, 57 s
+     - ``make formal FV_TASKS=log``
    * - ``share`` at depth 11
      - pass
-     - pass, 185 s
-     - ``make formal``
-   * - Formal wall time, three tasks at once
+     - pass, 63 s
+     - ``make formal FV_TASKS=share``
+   * - Formal wall time, four tasks at once
      - none stated
-     - 391 s
+     - 442 s
      - ``make formal``
    * - Mutant rows killed
      - all 30, at most 2 waived
@@ -709,9 +763,12 @@ table except the first time comes from that run.
 
 The mutant figures were measured on the same integrated RTL.
 
-The formal figures were measured on this tree in one run. In an earlier
-run with ``share`` at depth 12 beside the other two, ``rewind`` took 693 s and
-``share`` was stopped undecided after 1,010 s.
+The formal figures were measured on this tree, each task alone and then
+the four at once with ``FV_JOBS`` 4, while a layout run and other formal
+runs loaded the machine (load average 10 to 19 on 8 cores). In the run of
+all four, ``rewind`` took 421 s, ``wait`` 442 s, ``log`` 128 s and ``share``
+152 s. In an earlier run, ``share`` at depth 12 was stopped undecided after
+1,010 s.
 
 8 Limits
 ========
@@ -764,10 +821,12 @@ The checks below are partial or skipped, each for the stated reason.
 * The isolation property accepts a hit when a matching way is seen in the
   P1 or P2 cycle or an allocation is reported in the P1 cycle, which is
   weaker than a check of the entry that the lookup read.
-* The formal proofs are bounded (section 7.4). The count check after a full
-  rewind is reached for thread 0 and one entry only, the ready bound of a
-  full rewind and a commit after it are not reached, and no property is
-  proved for all depths.
+* The formal proofs are bounded (section 7.4), and no property is proved
+  for all depths. A full rewind, its ready bound and a commit after it are
+  reached for thread 0 and one block address only, with the inputs after
+  step 10 narrowed to one new block. A rewind waiting behind a full rewind is
+  reached only for a thread 1 without records, and its ready bound is not
+  checked.
 * Two mutant rows are waived and none is proved equivalent (section 7.5).
   The rows that name a test at ``TB_SIZE=small`` are killed at that size,
   while ``make test`` runs the same tests at full size. Row 22 runs

@@ -21,6 +21,10 @@
 # first quiet point after a rewind that waited behind a full one is step 17,
 # so its depth is 18.
 #
+# log and share keep both threads and their inputs free at every step. Their
+# depths of 12 and 11 include the full log and its rewind in step 10, but no
+# quiet point or commit after that rewind.
+#
 # reach and reach_wait run the cover goals in the scopes of rewind and wait.
 # They are not part of make formal.
 
