@@ -735,7 +735,7 @@ the times are upper figures. The targets are those of the requirements.
      - ``make formal FV_TASKS=share``
    * - Formal wall time, four tasks at once
      - none stated
-     - 442 s
+     - 384 s
      - ``make formal``
    * - Mutant rows killed
      - all 30, at most 2 waived
@@ -766,8 +766,8 @@ The mutant figures were measured on the same integrated RTL.
 The formal figures were measured on this tree, each task alone and then
 the four at once with ``FV_JOBS`` 4, while a layout run and other formal
 runs loaded the machine (load average 10 to 19 on 8 cores). In the run of
-all four, ``rewind`` took 421 s, ``wait`` 442 s, ``log`` 128 s and ``share``
-152 s. In an earlier run, ``share`` at depth 12 was stopped undecided after
+all four, ``rewind`` took 384 s, ``wait`` 375 s, ``log`` 84 s and ``share``
+107 s. In an earlier run, ``share`` at depth 12 was stopped undecided after
 1,010 s.
 
 8 Limits
