@@ -372,7 +372,9 @@ of ``t``. Its effect is complete in its acceptance cycle:
 To squash a whole block, the front end names the last slot of the block
 before it. The redirect must name a block whose response was delivered in an
 earlier cycle. That block may have committed already, and every block of
-``t`` in flight must lie 0 to 48 positions after it. In particular, the
+``t`` in flight must lie 0 to 48 positions after it. A committed slot always
+survives, so the point is never older than a slot of ``t`` that has
+committed. In particular, the
 block immediately older than the oldest block in flight squashes every record
 of the thread.
 
@@ -804,6 +806,10 @@ The errors, their effects and their flags are listed below.
      - ``redirect_far``, raised by a redirect whose pointer lies more than
        48 positions before the latest request of its thread, counting a
        request accepted in the same cycle
+   * - Redirect point older than a committed slot of its thread
+     - Not specified. The speculative count of an entry whose record was
+       retired by that slot can differ from the invariant of section 6.1.
+     - Not flagged
    * - APB access to an unmapped address
      - ``PSLVERR``, no effect
      - ``apb_unmapped``, raised by every transfer that completes with
