@@ -743,7 +743,7 @@ exactly. Its other fields are unspecified.
 
 The block never stalls a commit, a redirect or a flush. The protocol errors
 below have the stated effect, and the bound checker ``kx_top_chk`` flags
-each one from the port transactions alone. It keeps a copy of every thread's
+each one that the table gives a flag from the port transactions alone. It keeps a copy of every thread's
 log, in which a hitting slot of a response appends a record, a redirect
 removes the records younger than its point and a commit retires or orphans
 the oldest record. Every occurrence of an error is reported once as a
