@@ -8,6 +8,11 @@ FV_TASKS   ?= rewind log share
 FV_JOBS    ?= 3
 FV_TIMEOUT ?= 1260
 
+# Unbounded proofs run from their own file beside the bounded tasks
+FV_PROVE   := prove_quota prove_unique prove_isolation
+FV_TASKS   += $(FV_PROVE)
+$(addprefix fv-task-,$(FV_PROVE)): FV_SBY := dv/formal/kx_prove.sby
+
 .PHONY: formal
 
 # Tasks run in parallel, each under its own time-out. Every task must end in

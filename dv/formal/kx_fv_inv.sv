@@ -1,0 +1,390 @@
+// ============================================================================
+// kx_fv_inv.sv : Strengthening invariants for the unbounded proofs
+// ============================================================================
+
+`include "kx_params.vh"
+
+module kx_fv_inv #(
+    parameter SETS      = 2,
+    parameter FTQ_DEPTH = 3,
+    parameter ENTRIES   = SETS * `KX_WAYS,
+    parameter ENTRY_W   = $clog2(SETS) + `KX_WAY_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Register fields and flush
+    input logic [            `KX_THREADS-1:0] ctrl_active,
+    input logic [          `KX_THREADS*3-1:0] quota,
+    input logic [  `KX_THREADS*`KX_DOM_W-1:0] dom_reg,
+    input logic [            `KX_THREADS-1:0] mode_flush,
+
+    // T2 candidate query
+    input logic [          `KX_THREADS*3-1:0] cd_quota,
+    input logic [     `KX_LANES*`KX_WAYS-1:0] cd_valid,
+    input logic [     `KX_LANES*`KX_WAYS-1:0] cd_owner,
+    input logic [              `KX_LANES-1:0] tk_commit,
+
+    // Row writes of this cycle and the last
+    input logic [                  `KX_LANES-1:0] tw_valid,
+    input logic [     `KX_LANES*$clog2(SETS)-1:0] tw_set,
+    input logic [         `KX_LANES*`KX_WAYS-1:0] tw_row_valid,
+    input logic [         `KX_LANES*`KX_WAYS-1:0] tw_row_thread,
+    input logic [`KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] tw_row_domain,
+    input logic [`KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] tw_row_tag,
+    input logic [         `KX_LANES*`KX_WAYS-1:0] tw_alloc,
+    input logic [                  `KX_LANES-1:0] wq_valid,
+    input logic [         `KX_LANES*`KX_WAYS-1:0] wq_row_valid,
+    input logic [         `KX_LANES*`KX_WAYS-1:0] wq_row_thread,
+    input logic [`KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] wq_row_domain,
+    input logic [`KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] wq_row_tag,
+
+    // Commit results
+    input logic [        `KX_LANES-1:0] obs_cmt_alloc,
+    input logic [        `KX_LANES-1:0] obs_cmt_attempt,
+    input logic [`KX_LANES*ENTRY_W-1:0] obs_cmt_alloc_entry,
+
+    // Entry state
+    input logic [          ENTRIES-1:0] obs_valid,
+    input logic [          ENTRIES-1:0] obs_thread,
+    input logic [ENTRIES*`KX_DOM_W-1:0] obs_domain,
+    input logic [ENTRIES*`KX_TAG_W-1:0] obs_tag
+);
+
+  localparam WAYS = `KX_WAYS;
+  localparam DOM_W = `KX_DOM_W;
+  localparam SET_W = $clog2(SETS);
+  localparam TAG_W = `KX_TAG_W;
+  localparam FTQ_PTR_W = $clog2(FTQ_DEPTH) + 1;
+  localparam IDX_W = FTQ_PTR_W - 1;
+  localparam OFF_W = `KX_OFF_W;
+  localparam PC_W = `KX_PC_W;
+
+  `include "kx_func.vh"
+
+  // Invariants hold from the cycle after reset on, so that an induction
+  // window that starts there sees them too.
+  logic live;
+  assign live = rst_n;
+
+  // --------------------------------------------------------------------------
+  // Register shadow against the register block
+  // --------------------------------------------------------------------------
+`ifdef FV_I_REGS
+  always @(*) begin
+    if (live) begin
+      i_ctrl_active : assert (ctrl_active == u_fv_props.ctrl_value[5:4]);
+      i_quota : assert (quota == {u_fv_props.quota_value[6:4], u_fv_props.quota_value[2:0]});
+      i_domain : assert (dom_reg == u_fv_props.domain_value);
+    end
+  end
+`endif
+
+  // --------------------------------------------------------------------------
+  // Block domains against the shadow copy
+  // --------------------------------------------------------------------------
+`ifdef FV_I_BLOCK
+  // The shadow copy has no reset and is started at the reset value of the
+  // RTL copy. Its words are read only for blocks that were requested.
+  genvar index;
+  generate
+    for (index = 0; index < FTQ_DEPTH; index = index + 1) begin : g_block
+      always @(*) begin
+        if (!rst_n) begin
+          assume (u_fv_props.u_shadow.block_domain[0][index] == '0);
+          assume (u_fv_props.u_shadow.block_domain[1][index] == '0);
+        end
+        if (live) begin
+          i_block_domain0 : assert (u_iso.blk_dom0_reg[index*DOM_W+:DOM_W] ==
+                                    u_fv_props.u_shadow.block_domain[0][index]);
+          i_block_domain1 : assert (u_iso.blk_dom1_reg[index*DOM_W+:DOM_W] ==
+                                    u_fv_props.u_shadow.block_domain[1][index]);
+        end
+      end
+    end
+  endgenerate
+`endif
+
+  // --------------------------------------------------------------------------
+  // Holding within the T2 quota in every cycle
+  // --------------------------------------------------------------------------
+`ifdef FV_I_HELD
+  // The mode-change flush is exactly the drop between the CTRL and QUOTA
+  // values of the last cycle, kept in the T1 copies of kx_share, and the
+  // current ones.
+  function automatic [2:0] cap(input [2:0] value);
+    cap = (value > 3'd4) ? 3'd4 : value;
+  endfunction
+
+  logic [  `KX_THREADS-1:0] active_last;
+  logic [`KX_THREADS*3-1:0] quota_last;
+  logic [  `KX_THREADS-1:0] drop;
+  assign active_last = u_share.active_t1_reg;
+  assign quota_last  = u_share.quota_t1_reg;
+  always @(*) begin
+    drop[0] = (ctrl_active[1] ? cap(quota[2:0]) : 3'd4) <
+              (active_last[1] ? cap(quota_last[2:0]) : 3'd4);
+    drop[1] = (ctrl_active[0] ? cap(quota[5:3]) : 3'd4) <
+              (active_last[0] ? cap(quota_last[5:3]) : 3'd4);
+  end
+  always @(*) begin
+    if (live) i_mode_flush : assert (mode_flush == ((active_last & ~ctrl_active) | drop));
+  end
+
+  // cd_quota is the effective quota of two cycles earlier, the bound that
+  // a_within_quota of kx_top_chk holds the entry state to.
+  integer set, way, thread;
+  logic [2:0] held;
+  logic held_ok;
+  always @(*) begin
+    held_ok = 1'b1;
+    for (set = 0; set < SETS; set = set + 1) begin
+      for (thread = 0; thread < `KX_THREADS; thread = thread + 1) begin
+        held = 3'd0;
+        for (way = 0; way < WAYS; way = way + 1)
+          held = held + (obs_valid[set*WAYS+way] && obs_thread[set*WAYS+way] == thread);
+        if (held > cd_quota[thread*3+:3]) held_ok = 1'b0;
+      end
+    end
+  end
+  always @(*) begin
+    if (live) i_held : assert (held_ok);
+  end
+
+  // Rows that a T2 commit queries hold both threads within its quotas,
+  // because they stand for the state just before the commit. The flush of
+  // the T1 cycle is applied only to the rows written afterwards.
+  integer lane, row_way, row_thread;
+  logic [2:0] row_held;
+  logic row_ok;
+  always @(*) begin
+    row_ok = 1'b1;
+    for (lane = 0; lane < `KX_LANES; lane = lane + 1) begin
+      for (row_thread = 0; row_thread < `KX_THREADS; row_thread = row_thread + 1) begin
+        row_held = 3'd0;
+        for (row_way = 0; row_way < WAYS; row_way = row_way + 1)
+          row_held = row_held +
+                     (cd_valid[lane*WAYS+row_way] && cd_owner[lane*WAYS+row_way] == row_thread);
+        if (tk_commit[lane] && row_held > cd_quota[row_thread*3+:3]) row_ok = 1'b0;
+      end
+    end
+  end
+  always @(*) begin
+    if (live) i_row_quota : assert (row_ok);
+  end
+`endif
+
+  // --------------------------------------------------------------------------
+  // Unique triples in the rows in flight
+  // --------------------------------------------------------------------------
+  // The T1 snapshot of each lane and the rows written in the last cycle hold
+  // no thread, domain and tag triple twice among their valid ways.
+`ifdef FV_I_ROWS
+  function automatic logic row_unique(input [WAYS-1:0] valid, input [WAYS-1:0] thread,
+                                      input [WAYS*DOM_W-1:0] domain,
+                                      input [WAYS*`KX_TAG_W-1:0] tag);
+    integer a, b;
+    begin
+      row_unique = 1'b1;
+      for (a = 0; a < WAYS; a = a + 1)
+        for (b = a + 1; b < WAYS; b = b + 1)
+          if (valid[a] && valid[b] && thread[a] == thread[b] &&
+              domain[a*DOM_W+:DOM_W] == domain[b*DOM_W+:DOM_W] &&
+              tag[a*`KX_TAG_W+:`KX_TAG_W] == tag[b*`KX_TAG_W+:`KX_TAG_W])
+            row_unique = 1'b0;
+    end
+  endfunction
+
+  localparam ROW_DOM_W = WAYS * DOM_W;
+  localparam ROW_TAG_W = WAYS * `KX_TAG_W;
+
+  integer row_lane;
+  logic rows_ok;
+  always @(*) begin
+    rows_ok = 1'b1;
+    for (row_lane = 0; row_lane < `KX_LANES; row_lane = row_lane + 1) begin
+      if (wq_valid[row_lane] && !row_unique(
+              wq_row_valid[row_lane*WAYS+:WAYS],
+              wq_row_thread[row_lane*WAYS+:WAYS],
+              wq_row_domain[row_lane*ROW_DOM_W+:ROW_DOM_W],
+              wq_row_tag[row_lane*ROW_TAG_W+:ROW_TAG_W]
+          ))
+        rows_ok = 1'b0;
+      if (u_train.t2_valid_reg[row_lane] && !row_unique(
+              u_train.t2_row_valid_reg[row_lane*WAYS+:WAYS],
+              u_train.t2_row_thread_reg[row_lane*WAYS+:WAYS],
+              u_train.t2_row_domain_reg[row_lane*ROW_DOM_W+:ROW_DOM_W],
+              u_train.t2_row_tag_reg[row_lane*ROW_TAG_W+:ROW_TAG_W]
+          ))
+        rows_ok = 1'b0;
+    end
+  end
+  always @(*) begin
+    if (live) i_rows_unique : assert (rows_ok);
+  end
+`endif
+
+  // --------------------------------------------------------------------------
+  // Lookup stages against the shadow request pipeline
+  // --------------------------------------------------------------------------
+  // Each accepted request in P1 and P2 carries the thread, domain, set and
+  // tag that the shadow computes from its own copy, and a registered P1 hit
+  // matched a way of the state that P1 read.
+`ifdef FV_I_LOOKUP
+  integer slot;
+  logic lookup_ok;
+  logic [`KX_PC_W-1:0] stage_pc;
+  always @(*) begin
+    lookup_ok = 1'b1;
+    if (u_pred.p1_valid_reg) begin
+      if (!u_fv_props.u_shadow.p_valid[0]) lookup_ok = 1'b0;
+      if (u_pred.p1_thread_reg != u_fv_props.u_shadow.p_thread[0]) lookup_ok = 1'b0;
+      if (u_pred.p1_domain_reg != u_fv_props.u_shadow.p_domain[0]) lookup_ok = 1'b0;
+      for (slot = 0; slot < `KX_SLOTS; slot = slot + 1) begin
+        stage_pc = {u_fv_props.u_shadow.p_pc[0], u_fv_props.u_shadow.p_off[0][slot*OFF_W+:OFF_W]};
+        if (u_pred.p1_set_reg[slot*SET_W+:SET_W] != kx_fold_set(stage_pc)) lookup_ok = 1'b0;
+        if (u_pred.p1_tag_reg[slot*TAG_W+:TAG_W] != kx_fold_tag(stage_pc)) lookup_ok = 1'b0;
+      end
+    end
+    if (u_pred.p2_valid_reg) begin
+      if (!u_fv_props.u_shadow.p_valid[1]) lookup_ok = 1'b0;
+      if (u_pred.p2_thread_reg != u_fv_props.u_shadow.p_thread[1]) lookup_ok = 1'b0;
+      if (u_pred.p2_domain_reg != u_fv_props.u_shadow.p_domain[1]) lookup_ok = 1'b0;
+      for (slot = 0; slot < `KX_SLOTS; slot = slot + 1) begin
+        stage_pc = {u_fv_props.u_shadow.p_pc[1], u_fv_props.u_shadow.p_off[1][slot*OFF_W+:OFF_W]};
+        if (u_pred.p2_tag_reg[slot*TAG_W+:TAG_W] != kx_fold_tag(stage_pc)) lookup_ok = 1'b0;
+        if (u_pred.p2_hit_reg[slot] && !u_fv_props.u_shadow.own_before[slot]) lookup_ok = 1'b0;
+      end
+    end
+  end
+  always @(*) begin
+    if (live) i_lookup : assert (lookup_ok);
+  end
+`endif
+
+  // --------------------------------------------------------------------------
+  // Training stages against the shadow commit pipeline
+  // --------------------------------------------------------------------------
+  // A commit in the C and T2 stages carries an index below FTQ_DEPTH and the
+  // thread, set, tag and block domain of the shadow copy. In the C stage it
+  // names the oldest block of the harness, which is still in flight, so its
+  // index is not requested again before its T2 cycle and the shadow block
+  // domain still holds it.
+`ifdef FV_I_COMMIT
+  function automatic [FTQ_PTR_W-1:0] head_ptr(input [FTQ_PTR_W-1:0] position);
+    head_ptr = (position >= FTQ_DEPTH) ? {1'b1, IDX_W'(position - FTQ_DEPTH)}
+                                       : {1'b0, IDX_W'(position)};
+  endfunction
+
+  integer commit_lane;
+  logic commit_ok;
+  logic [PC_W-1:0] commit_pc;
+  logic [IDX_W-1:0] commit_index;
+  logic commit_thread;
+  always @(*) begin
+    commit_ok = 1'b1;
+    for (commit_lane = 0; commit_lane < `KX_LANES; commit_lane = commit_lane + 1) begin
+      commit_thread = u_fv_props.u_shadow.c_thread[0][commit_lane];
+      commit_pc = u_fv_props.u_shadow.c_pc[0][commit_lane*PC_W+:PC_W];
+      commit_index = u_fv_props.u_shadow.c_ftq[0][commit_lane*FTQ_PTR_W+:IDX_W];
+      if (u_train.c_valid_reg[commit_lane]) begin
+        if (commit_index >= FTQ_DEPTH) commit_ok = 1'b0;
+        if (u_fv_props.u_shadow.c_ftq[0][commit_lane*FTQ_PTR_W+:FTQ_PTR_W] !=
+            head_ptr(kx_fv_top.oldest[commit_thread]))
+          commit_ok = 1'b0;
+        if (kx_fv_top.count[commit_thread] == 0) commit_ok = 1'b0;
+        if (u_train.c_thread_reg[commit_lane] != commit_thread) commit_ok = 1'b0;
+        if (u_train.c_set_reg[commit_lane*SET_W+:SET_W] != kx_fold_set(commit_pc)) commit_ok = 1'b0;
+        if (u_train.c_tag_reg[commit_lane*TAG_W+:TAG_W] != kx_fold_tag(commit_pc)) commit_ok = 1'b0;
+        if (u_iso.t1_domain_reg[commit_lane*DOM_W+:DOM_W] !=
+            u_fv_props.u_shadow.block_domain[commit_thread][commit_index])
+          commit_ok = 1'b0;
+      end
+      commit_thread = u_fv_props.u_shadow.c_thread[1][commit_lane];
+      commit_pc = u_fv_props.u_shadow.c_pc[1][commit_lane*PC_W+:PC_W];
+      commit_index = u_fv_props.u_shadow.c_ftq[1][commit_lane*FTQ_PTR_W+:IDX_W];
+      if (u_train.t2_valid_reg[commit_lane]) begin
+        if (commit_index >= FTQ_DEPTH) commit_ok = 1'b0;
+        if (u_train.t2_thread_reg[commit_lane] != commit_thread) commit_ok = 1'b0;
+        if (u_train.t2_set_reg[commit_lane*SET_W+:SET_W] != kx_fold_set(commit_pc)) commit_ok = 1'b0;
+        if (u_train.t2_tag_reg[commit_lane*TAG_W+:TAG_W] != kx_fold_tag(commit_pc)) commit_ok = 1'b0;
+        if (u_train.t2_domain_reg[commit_lane*DOM_W+:DOM_W] !=
+            u_fv_props.u_shadow.block_domain[commit_thread][commit_index])
+          commit_ok = 1'b0;
+      end
+    end
+  end
+  always @(*) begin
+    if (live) i_commit : assert (commit_ok);
+  end
+
+  // Harness pointers in range
+  always @(*) begin
+    if (live) begin
+      i_oldest : assert (kx_fv_top.oldest[0] < 2 * FTQ_DEPTH &&
+                         kx_fv_top.oldest[1] < 2 * FTQ_DEPTH);
+      i_count : assert (kx_fv_top.count[0] <= FTQ_DEPTH && kx_fv_top.count[1] <= FTQ_DEPTH);
+    end
+  end
+`endif
+
+  // --------------------------------------------------------------------------
+  // Rows written by T2 against the entry state
+  // --------------------------------------------------------------------------
+  // A valid way of a written row is either an allocation that a commit
+  // result reports, with the triple of that commit, or a way that the entry
+  // state of the same cycle already holds with the same triple.
+`ifdef FV_I_WRITE
+  localparam ROW_DOM = WAYS * DOM_W;
+  localparam ROW_TAG = WAYS * TAG_W;
+
+  integer write_lane, write_way, owner_lane;
+  logic write_ok, owner_found;
+  logic [SET_W-1:0] write_set;
+  logic [ENTRY_W-1:0] write_entry;
+  always @(*) begin
+    write_ok = 1'b1;
+    owner_found = 1'b0;
+    write_set = '0;
+    write_entry = '0;
+    for (write_lane = 0; write_lane < `KX_LANES; write_lane = write_lane + 1) begin
+      write_set = tw_set[write_lane*SET_W+:SET_W];
+      for (write_way = 0; write_way < WAYS; write_way = write_way + 1) begin
+        write_entry = {write_set, write_way[`KX_WAY_W-1:0]};
+        if (tw_valid[write_lane] && tw_row_valid[write_lane*WAYS+write_way]) begin
+          if (!tw_alloc[write_lane*WAYS+write_way]) begin
+            if (!obs_valid[write_entry] ||
+                obs_thread[write_entry] != tw_row_thread[write_lane*WAYS+write_way] ||
+                obs_domain[write_entry*DOM_W+:DOM_W] !=
+                tw_row_domain[write_lane*ROW_DOM+write_way*DOM_W+:DOM_W] ||
+                obs_tag[write_entry*TAG_W+:TAG_W] !=
+                tw_row_tag[write_lane*ROW_TAG+write_way*TAG_W+:TAG_W])
+              write_ok = 1'b0;
+          end else begin
+            owner_found = 1'b0;
+            for (owner_lane = 0; owner_lane <= write_lane; owner_lane = owner_lane + 1)
+              if (obs_cmt_alloc[owner_lane] && obs_cmt_attempt[owner_lane] &&
+                  obs_cmt_alloc_entry[owner_lane*ENTRY_W+:ENTRY_W] == write_entry &&
+                  tw_row_thread[write_lane*WAYS+write_way] == u_train.t2_thread_reg[owner_lane] &&
+                  tw_row_domain[write_lane*ROW_DOM+write_way*DOM_W+:DOM_W] ==
+                  u_train.t2_domain_reg[owner_lane*DOM_W+:DOM_W] &&
+                  tw_row_tag[write_lane*ROW_TAG+write_way*TAG_W+:TAG_W] ==
+                  u_train.t2_tag_reg[owner_lane*TAG_W+:TAG_W])
+                owner_found = 1'b1;
+            if (!owner_found) write_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+  always @(*) begin
+    if (live) i_write : assert (write_ok);
+  end
+`endif
+
+endmodule
+
+bind kx_top kx_fv_inv #(
+    .SETS     (SETS),
+    .FTQ_DEPTH(FTQ_DEPTH)
+) u_fv_inv (.*);

@@ -1,0 +1,51 @@
+# ============================================================================
+# kx_prove.sby : Unbounded proofs of kx_top at the formal size
+# ============================================================================
+
+# The prove_ tasks are k-induction proofs over every input of the harness.
+# Each carries the strengthening invariants of kx_fv_inv.sv that its
+# induction step needs, and every invariant is asserted and proved with it.
+# The pdr tasks were tried and do not close within the time-out, so they
+# are left out of make formal.
+
+[tasks]
+prove_quota      quota kind
+prove_unique     unique kind
+prove_isolation  isolation kind
+unique_pdr       unique_bare pdr
+fifo_pdr         fifo pdr
+count_pdr        count pdr
+
+[options]
+mode prove
+quota: depth 4
+unique: depth 3
+isolation: depth 1
+timeout 1200
+multiclock off
+
+[engines]
+kind: smtbmc yices
+pdr: abc pdr
+
+[script]
+quota:       read_slang -D FORMAL -D FV_P_QUOTA -D FV_I_REGS -D FV_I_HELD -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
+unique:      read_slang -D FORMAL -D FV_P_UNIQUE -D FV_I_ROWS -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
+isolation:   read_slang -D FORMAL -D FV_P_ISOLATION -D FV_I_REGS -D FV_I_BLOCK -D FV_I_LOOKUP -D FV_I_COMMIT -D FV_I_WRITE -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
+unique_bare: read_slang -D FORMAL -D FV_P_UNIQUE -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
+fifo:        read_slang -D FORMAL -D FV_P_FIFO -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
+count:       read_slang -D FORMAL -D FV_P_COUNT -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
+prep -top kx_fv_top
+memory_map
+opt -fast
+techmap
+opt -fast
+# out-of-range reads give x, which the engines need as a free value
+setundef -anyseq
+
+[files]
+rtl rtl
+kx_shadow.sv dv/cover/kx_shadow.sv
+kx_fv_props.sv dv/formal/kx_fv_props.sv
+kx_fv_inv.sv dv/formal/kx_fv_inv.sv
+kx_fv_top.sv dv/formal/kx_fv_top.sv
