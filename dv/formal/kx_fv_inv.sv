@@ -7,6 +7,8 @@
 module kx_fv_inv #(
     parameter SETS      = 2,
     parameter FTQ_DEPTH = 3,
+    parameter LOG_DEPTH = 6,
+    parameter LOG_BANKS = 2,
     parameter ENTRIES   = SETS * `KX_WAYS,
     parameter ENTRY_W   = $clog2(SETS) + `KX_WAY_W
 ) (
@@ -382,9 +384,140 @@ module kx_fv_inv #(
   end
 `endif
 
+  // --------------------------------------------------------------------------
+  // RTL logs against the shadow log
+  // --------------------------------------------------------------------------
+  // Read from the head, each RTL log starts with the shadow records of its
+  // thread. The records after them are younger than the held redirect
+  // point, because the shadow removes at once what the walk pops later.
+  // Record and point indices lie below FTQ_DEPTH, where the order compares
+  // of kx_spec are exact.
+`ifdef FV_I_LOG
+  localparam LOG_POS_W = $clog2(LOG_DEPTH);
+  localparam LOG_CNT_W = $clog2(LOG_DEPTH + 1);
+
+  // Record layout of kx_spec
+  localparam R_SLOT = DOM_W + 5 + `KX_CNT_W + 1 + ENTRY_W;
+  localparam R_FTQ = R_SLOT + 1;
+  localparam REC_W = R_FTQ + FTQ_PTR_W;
+
+  function automatic integer line_pos(input [FTQ_PTR_W-1:0] ptr);
+    line_pos = ptr[IDX_W-1:0] + (ptr[FTQ_PTR_W-1] ? FTQ_DEPTH : 0);
+  endfunction
+
+  function automatic logic point_after(input [FTQ_PTR_W-1:0] a, input sa,
+                                       input [FTQ_PTR_W-1:0] b, input sb);
+    integer d;
+    begin
+      d = line_pos(a) - line_pos(b);
+      if (d < 0) d = d + 2 * FTQ_DEPTH;
+      point_after = ((d >= 1) && (d <= FTQ_DEPTH)) || ((a == b) && sa && !sb);
+    end
+  endfunction
+
+  function automatic [LOG_DEPTH-1:0] window_of(input [LOG_POS_W-1:0] top);
+    integer index;
+    begin
+      window_of = '0;
+      for (index = 0; index < LOG_BANKS; index = index + 1)
+        window_of[(top + LOG_DEPTH - index) % LOG_DEPTH] = 1'b1;
+    end
+  endfunction
+
+  logic [LOG_DEPTH-1:0] head_hot[0:`KX_THREADS-1];
+  logic [LOG_POS_W-1:0] tail_pos[0:`KX_THREADS-1];
+  logic [LOG_POS_W-1:0] top_pos[0:`KX_THREADS-1];
+  logic [LOG_DEPTH-1:0] window[0:`KX_THREADS-1];
+  logic [LOG_BANKS-1:0] top_bank[0:`KX_THREADS-1];
+  logic [LOG_CNT_W-1:0] occupancy[0:`KX_THREADS-1];
+  logic [LOG_DEPTH*REC_W-1:0] records[0:`KX_THREADS-1];
+
+  assign head_hot[0]  = u_spec.gen_log[0].u_log.head_hot_reg;
+  assign head_hot[1]  = u_spec.gen_log[1].u_log.head_hot_reg;
+  assign tail_pos[0]  = u_spec.gen_log[0].u_log.tail_reg;
+  assign tail_pos[1]  = u_spec.gen_log[1].u_log.tail_reg;
+  assign top_pos[0]   = u_spec.gen_log[0].u_log.top_reg;
+  assign top_pos[1]   = u_spec.gen_log[1].u_log.top_reg;
+  assign window[0]    = u_spec.gen_log[0].u_log.window_reg;
+  assign window[1]    = u_spec.gen_log[1].u_log.window_reg;
+  assign top_bank[0]  = u_spec.gen_log[0].u_log.top_bank_reg;
+  assign top_bank[1]  = u_spec.gen_log[1].u_log.top_bank_reg;
+  assign occupancy[0] = u_spec.gen_log[0].u_log.occ_reg;
+  assign occupancy[1] = u_spec.gen_log[1].u_log.occ_reg;
+  assign records[0]   = u_spec.gen_log[0].u_log.rec_reg;
+  assign records[1]   = u_spec.gen_log[1].u_log.rec_reg;
+
+  integer log_thread, log_index, head_index;
+  logic log_ok, hot_seen;
+  logic [LOG_POS_W-1:0] head_pos, record_pos;
+  logic [REC_W-1:0] record;
+  logic [FTQ_PTR_W-1:0] hold_ptr;
+  logic record_held;
+  logic [LOG_CNT_W-1:0] shadow_count;
+  always @(*) begin
+    log_ok = 1'b1;
+    head_pos = '0;
+    record_pos = '0;
+    record = '0;
+    hold_ptr = '0;
+    record_held = 1'b0;
+    shadow_count = '0;
+    hot_seen = 1'b0;
+    for (log_thread = 0; log_thread < `KX_THREADS; log_thread = log_thread + 1) begin
+      // pointer copies of the log
+      hot_seen = 1'b0;
+      head_pos = '0;
+      for (head_index = 0; head_index < LOG_DEPTH; head_index = head_index + 1) begin
+        if (head_hot[log_thread][head_index]) begin
+          if (hot_seen) log_ok = 1'b0;
+          hot_seen = 1'b1;
+          head_pos = head_index[LOG_POS_W-1:0];
+        end
+      end
+      if (!hot_seen) log_ok = 1'b0;
+      if (occupancy[log_thread] > LOG_DEPTH) log_ok = 1'b0;
+      if (tail_pos[log_thread] != (head_pos + occupancy[log_thread]) % LOG_DEPTH) log_ok = 1'b0;
+      if ((top_pos[log_thread] + 1) % LOG_DEPTH != tail_pos[log_thread]) log_ok = 1'b0;
+      if (window[log_thread] != window_of(top_pos[log_thread])) log_ok = 1'b0;
+      if (top_bank[log_thread] != (LOG_BANKS'(1) << (top_pos[log_thread] % LOG_BANKS)))
+        log_ok = 1'b0;
+
+      // shadow records first, held younger records after them
+      shadow_count = u_fv_props.u_shadow.r_count[log_thread];
+      hold_ptr = u_spec.hold_ftq[log_thread*FTQ_PTR_W+:FTQ_PTR_W];
+      if (shadow_count > occupancy[log_thread]) log_ok = 1'b0;
+      if (u_spec.hold_valid[log_thread] && hold_ptr[IDX_W-1:0] >= FTQ_DEPTH) log_ok = 1'b0;
+      for (log_index = 0; log_index < LOG_DEPTH; log_index = log_index + 1) begin
+        record_pos = (head_pos + log_index) % LOG_DEPTH;
+        record = records[log_thread][record_pos*REC_W+:REC_W];
+        record_held = u_spec.hold_valid[log_thread] &&
+                      point_after(record[R_FTQ+:FTQ_PTR_W], record[R_SLOT], hold_ptr,
+                                  u_spec.hold_slot[log_thread]);
+        if (log_index < occupancy[log_thread] && record[R_FTQ+:IDX_W] >= FTQ_DEPTH)
+          log_ok = 1'b0;
+        if (log_index < shadow_count) begin
+          if (record[R_FTQ+:FTQ_PTR_W] !=
+              u_fv_props.u_shadow.r_ftq[log_thread*LOG_DEPTH+log_index])
+            log_ok = 1'b0;
+          if (record[R_SLOT] != u_fv_props.u_shadow.r_slot[log_thread*LOG_DEPTH+log_index])
+            log_ok = 1'b0;
+          if (record_held) log_ok = 1'b0;
+        end else if (log_index < occupancy[log_thread]) begin
+          if (!record_held) log_ok = 1'b0;
+        end
+      end
+    end
+  end
+  always @(*) begin
+    if (live) i_log : assert (log_ok);
+  end
+`endif
+
 endmodule
 
 bind kx_top kx_fv_inv #(
     .SETS     (SETS),
-    .FTQ_DEPTH(FTQ_DEPTH)
+    .FTQ_DEPTH(FTQ_DEPTH),
+    .LOG_DEPTH(LOG_DEPTH),
+    .LOG_BANKS(LOG_BANKS)
 ) u_fv_inv (.*);

@@ -5,8 +5,10 @@
 # The prove_ tasks are k-induction proofs over every input of the harness.
 # Each carries the strengthening invariants of kx_fv_inv.sv that its
 # induction step needs, and every invariant is asserted and proved with it.
-# The pdr tasks were tried and do not close within the time-out, so they
-# are left out of make formal.
+# The other tasks were tried and do not close, so they are left out of make
+# formal. The pdr tasks time out, and fifo_kind, which adds the log
+# invariant of kx_fv_inv.sv, fails in its induction step from a state whose
+# records and redirect points do not lie within one FTQ window.
 
 [tasks]
 prove_quota      quota kind
@@ -15,12 +17,14 @@ prove_isolation  isolation kind
 unique_pdr       unique_bare pdr
 fifo_pdr         fifo pdr
 count_pdr        count pdr
+fifo_kind        fifo_inv kind
 
 [options]
 mode prove
 quota: depth 4
 unique: depth 3
 isolation: depth 1
+fifo_inv: depth 8
 timeout 1200
 multiclock off
 
@@ -34,6 +38,7 @@ unique:      read_slang -D FORMAL -D FV_P_UNIQUE -D FV_I_ROWS -f rtl/kx.f kx_sha
 isolation:   read_slang -D FORMAL -D FV_P_ISOLATION -D FV_I_REGS -D FV_I_BLOCK -D FV_I_LOOKUP -D FV_I_COMMIT -D FV_I_WRITE -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
 unique_bare: read_slang -D FORMAL -D FV_P_UNIQUE -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
 fifo:        read_slang -D FORMAL -D FV_P_FIFO -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
+fifo_inv:    read_slang -D FORMAL -D FV_P_FIFO -D FV_I_LOG -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
 count:       read_slang -D FORMAL -D FV_P_COUNT -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
 prep -top kx_fv_top
 memory_map
