@@ -757,6 +757,45 @@ its slot 1 had committed. Such a point does not name the last surviving slot
 (interface section 6.3), so the input is outside the rules. kx_top then left
 the speculative count at 1 where the reference model gives 0.
 
+The tasks of ``dv/formal/kx_prove.sby`` prove quota, unique and isolation
+for every depth by k-induction with smtbmc and yices. Every input of the
+harness is free within the rules. Each task asserts, beside its property,
+the strengthening invariants of ``dv/formal/kx_fv_inv.sv`` that its
+induction step needs, and proves them in the same run. The invariants tie
+the register and block-domain copies of ``kx_shadow`` to the RTL, hold each
+thread to the quota of a T2 commit in every row that the commit queries,
+keep the rows in flight free of duplicate triples, and tie the request and
+commit stages of the RTL to the shadow and harness pipelines. The shadow
+block-domain copy has no reset and is assumed to start at the RTL reset
+value 0, and no other assumption is added to the input rules. The three
+tasks run in ``make formal`` beside the bounded tasks, each with a time-out
+of 1,200 s, as listed below.
+
+===================  =========  =====  =========  ===============================================
+Task                 Property   Depth  Induction  Invariants
+===================  =========  =====  =========  ===============================================
+``prove_quota``      quota      4      2 steps    Register copies, mode flush, holding, queried
+                                                  rows
+``prove_unique``     unique     3      2 steps    Rows in flight
+``prove_isolation``  isolation  1      1 step     Register and block-domain copies, lookup
+                                                  stages, commit stages, written rows
+===================  =========  =====  =========  ===============================================
+
+Without these invariants, unique also closes by k-induction at depth 6, in
+426 s. quota then fails its induction step from states in which a quota has
+dropped without its mode-change flush, and isolation did not close within
+the time-out at depths 6, 3 and 2 with yices, nor at depth 2 with
+boolector. ``abc pdr`` did not close on the three share properties together
+or on unique alone, which timed out after 1,200 s in frame 6. log_fifo and
+count remain bounded proofs. In the narrowest scope (thread 0 only, one
+block address, no flush and no APB access), ``abc pdr`` timed out after
+1,200 s on each. An added invariant that reads each RTL log from its head
+as the shadow records of its thread, followed by records younger than the
+held redirect point, passed a bounded run to depth 14, but its induction
+step fails at depths 3 and 8 from states whose records and redirect points
+do not lie within one FTQ window and whose rewind state no invariant yet
+constrains. These tried tasks are not part of ``make formal``.
+
 7.5 Mutants
 -----------
 
@@ -897,9 +936,13 @@ the times are upper figures. The targets are those of the requirements.
      - pass
      - pass, 63 s
      - ``make formal FV_TASKS=share``
-   * - Formal wall time, four tasks at once
+   * - ``prove_quota``, ``prove_unique``, ``prove_isolation``, all depths
+     - pass
+     - pass, 61, 44 and 96 s
+     - ``make formal FV_TASKS=prove_quota`` (and the other two)
+   * - Formal wall time, seven tasks four at a time
      - none stated
-     - 384 s
+     - 178 to 368 s in two runs under load
      - ``make formal``
    * - Mutant rows killed
      - all 30, at most 2 waived
@@ -991,8 +1034,8 @@ The checks below are partial or skipped, each for the stated reason.
 * The isolation property accepts a hit when a matching way is seen in the
   P1 or P2 cycle or an allocation is reported in the P1 cycle, which is
   weaker than a check of the entry that the lookup read.
-* The formal proofs are bounded (section 7.4), and no property is proved
-  for all depths. A full rewind, its ready bound and a commit after it are
+* Quota, unique and isolation are proved for all depths (section 7.4),
+  while log_fifo, count and progress are bounded proofs. A full rewind, its ready bound and a commit after it are
   reached for thread 0 and one block address only, with the inputs after
   step 10 narrowed to one new block. A rewind waiting behind a full rewind is
   reached only for a thread 1 without records, and its ready bound is not
