@@ -15,7 +15,7 @@ YOSYS      ?= yosys
 
 VLT_LINT   := $(VERILATOR) --lint-only -Wall --top-module $(TOP)
 
-.PHONY: all lint elab test test-model test-unit test-top test-workload test-workload-full ci ci-lint ci-elab clean
+.PHONY: all lint elab test test-model test-unit test-top test-known test-workload test-workload-full ci ci-lint ci-elab clean
 
 all: lint elab
 
@@ -56,7 +56,7 @@ define collect
 	     /^(PASS|FAIL) / { print }' $(KNOWN_LIST) $(1) > $(RESULTS)/$(2).txt
 endef
 
-test: test-model test-unit test-top test-workload
+test: test-model test-unit test-top test-known test-workload
 
 test-model:
 	@mkdir -p $(RESULTS)
@@ -64,6 +64,14 @@ test-model:
 	 then echo "PASS model_selftest" > $(RESULTS)/model.txt; \
 	 else echo "FAIL model_selftest see $(BUILD)/model.log" > $(RESULTS)/model.txt; fi
 	@cat $(RESULTS)/model.txt
+
+# Icarus on the RTL, because Verilator has two states
+test-known:
+	@mkdir -p $(RESULTS)
+	@if $(MAKE) --no-print-directory -f dv/gl/gl.mk rsp-known > $(BUILD)/known.log 2>&1; \
+	 then echo "PASS rsp_known" > $(RESULTS)/known.txt; \
+	 else echo "FAIL rsp_known see $(BUILD)/known.log" > $(RESULTS)/known.txt; fi
+	@cat $(RESULTS)/known.txt
 
 test-unit:
 	@rm -f $(BUILD)/unit_spec/results.txt

@@ -21,7 +21,7 @@ GL_LIBS         := $(GL_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                    $(GL_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 GL_FLAT         := $(GL_BUILD)/kx_top_flat.v
 
-.PHONY: gl-reset gl-flat gl-top
+.PHONY: gl-reset gl-flat gl-top rsp-known
 
 # ----------------------------------------------------------------------------
 # Reset from unknown state in Icarus
@@ -72,3 +72,19 @@ gl-top: $(GL_FLAT)
 	  TB_SIZE=small TB_PORTS_ONLY=1 TB_DUT_PARAMS=0 TB_DEBUG_REGS=$(GL_DEBUG_REGS) \
 	  TB_DUT_SRCS=$(GL_FLAT) TB_TESTS="$(GL_TB_TESTS)"
 	@test -f $(GL_BUILD)/tb/results.txt || { echo "FAIL gl_top no results"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Known response fields under unknown main inputs, on the RTL in Icarus
+# ----------------------------------------------------------------------------
+# Verilator has two states, so only a 4-state simulator shows an unknown
+# main input reaching the response.
+RSP_SRCS := $(addprefix $(GL_ROOT)/,$(filter-out +%,$(shell cat $(GL_ROOT)/rtl/kx.f)))
+
+rsp-known:
+	@mkdir -p $(GL_BUILD)
+	@$(IVERILOG) -g2005 -I$(GL_ROOT)/rtl -s rsp_known_tb -o $(GL_BUILD)/rsp_known.vvp \
+	  $(GL_ROOT)/dv/gl/rsp_known_tb.v $(RSP_SRCS) > $(GL_BUILD)/rsp_known_build.log 2>&1 || \
+	  { cat $(GL_BUILD)/rsp_known_build.log; echo "FAIL rsp_known build"; exit 1; }
+	@status=0; timeout 300 $(VVP) -n $(GL_BUILD)/rsp_known.vvp > $(GL_BUILD)/rsp_known.log 2>&1 || status=$$?; \
+	grep -E '^(ERROR|PASS|FAIL) ' $(GL_BUILD)/rsp_known.log; \
+	test $$status -eq 0 && grep -q '^PASS rsp_known' $(GL_BUILD)/rsp_known.log
