@@ -59,7 +59,7 @@ bit and, for a way of a written row, the generation of the written row.
 The response is formed apart from the record and bump requests, in two
 sub-modules of kx_pred that synthesis keeps as their own modules. Synthesis
 sees no input arrival times and would otherwise move the late main inputs
-deep into the table logic.
+deep into the slot logic.
 
 * kx_pred_pick is a copy of the candidate select that the wide count select
   does not load. Per slot it selects the eligibility for an override and the
@@ -73,8 +73,10 @@ deep into the table logic.
 The selects are written as ternaries. An unknown main input therefore gives
 known response fields in a 4-state simulation whenever the selected values
 agree, which holds in every cycle without a request in P2 and, for slot 0's
-inputs, for a request whose slot 0 is absent. ``make test-known`` checks both
-cases with Icarus on the RTL.
+inputs, for a request whose slot 0 is absent. The thread select of
+``s_req_ready`` is a ternary as well, so ready is known for an unknown thread
+when both threads have room. ``make test-known`` checks these cases with
+Icarus on the RTL.
 
 2.2 Commit
 ----------
