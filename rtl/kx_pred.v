@@ -535,16 +535,20 @@ module kx_pred #(
         wire forward_1 = forward[1];
 
         wire [CNT_W-1:0] stored_inc = kx_adv(stored, 1'b1);
+        wire zero_loop = (trip != {CNT_W{1'b0}});
         wire stored_loop;
 
+        // The allocation select follows the compare, because wq_alloc fans
+        // out to every count bit of both slots.
         if (cand == 0) begin : g_read_stored
           assign stored_loop = p2_stored_loop_reg[slot];
         end else begin : g_written_stored
-          assign stored_loop = (stored != trip);
+          wire read_loop = (read_count[FIELD_WAY*CNT_W+:CNT_W] != trip);
+
+          assign stored_loop = wq_alloc[FIELD] ? zero_loop : read_loop;
         end
         wire bump_0_loop = (bump_0 != trip);
         wire bump_1_loop = (bump_1 != trip);
-        wire zero_loop = (trip != {CNT_W{1'b0}});
 
         // Slot 1 on slot 0's entry is live only after a not-taken slot 0,
         // which leaves the count at 0.
