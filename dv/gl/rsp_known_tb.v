@@ -1,5 +1,5 @@
 // ============================================================================
-// rsp_known_tb.v : Known response under unknown main inputs
+// rsp_known_tb.v : Known outputs under unknown idle inputs
 // ============================================================================
 
 `timescale 1ns / 10ps
@@ -258,6 +258,21 @@ module rsp_known_tb;
     settle;
     expect_bits("after m_rsp_valid", m_rsp_valid, 1'b0);
     expect_bits("after m_rsp_hit", m_rsp_hit, 2'b00);
+
+    // Idle commit lanes with an unknown thread and pointer
+    @(negedge clk);
+    idle_inputs;
+    s_cmt_thread = 2'bxx;
+    s_cmt_ftq    = {(`KX_LANES * FTQ_W) {1'bx}};
+    s_cmt_slot   = 2'bxx;
+    repeat (2) @(negedge clk);
+    idle_inputs;
+    for (cycle = 0; cycle < 4; cycle = cycle + 1) begin
+      @(negedge clk);
+      settle;
+      expect_bits("commit X s_req_ready", s_req_ready, 1'b1);
+      expect_bits("commit X m_rsp_valid", m_rsp_valid, 1'b0);
+    end
 
     if (errors != 0) begin
       $display("FAIL rsp_known %0d of %0d checks", errors, checks);
