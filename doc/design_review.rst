@@ -115,7 +115,8 @@ test or run that covers it. A test name refers to ``make test``, and
      - A redirect names only a block whose response was delivered in an
        earlier cycle, flagged by a warning in every run (interface section 12).
      - ``KX_PROTOCOL redirect_undelivered`` warning of kx_top_chk, on in every
-       top-level run
+       top-level run, which fails every run that does not announce it;
+       ``rdr_undelivered`` (top level)
    * - 12
      - Control fields read late saw a register write one transaction early.
      - Minor
@@ -202,7 +203,8 @@ findings and their cover are listed below.
      - Minor
      - A commit must follow its block's response (interface section 6.2),
        listed with its effect in section 12.
-     - Not yet covered
+     - ``commit_early`` (top level), ``KX_PROTOCOL early_commit`` warning of
+       kx_top_chk
    * - 22
      - The rewind bound used a literal 8, which fails at the formal size of
        2 banks.
