@@ -897,11 +897,11 @@ the times are upper figures. The targets are those of the requirements.
      - Source
    * - Lines, block
      - 90% or more
-     - 100% (1,156 of 1,156)
+     - 100% (1,150 of 1,150)
      - ``make coverage``
    * - Branches, block
      - 90% or more
-     - 100% (1,003 of 1,003)
+     - 100% (1,007 of 1,007)
      - ``make coverage``
    * - Lines and branches, lowest unit
      - 90% or more
@@ -913,36 +913,31 @@ the times are upper figures. The targets are those of the requirements.
      - ``make coverage``
    * - Instrumented runs passing
      - all
-     - 54 of 54 top-level runs and 40 of 40 unit runs
+     - 63 of 63 top-level runs and 40 of 40 unit runs
      - ``make coverage``
-   * - Coverage run time
-     - none stated
-     - 15 min 22 s for the whole target, 6 min 32 s with only the
-       top-level build redone
-     - ``make coverage`` in steps (see below)
    * - ``rewind`` at depth 24
      - pass
-     - pass, 358 s
+     - pass, 380 s
      - ``make formal FV_TASKS=rewind``
    * - ``wait`` at depth 18
      - pass
-     - pass, 354 s
+     - pass, 407 s
      - ``make formal FV_TASKS=wait``
    * - ``log`` at depth 12
      - pass
-     - pass, 57 s
+     - pass, 53 s
      - ``make formal FV_TASKS=log``
    * - ``share`` at depth 11
      - pass
-     - pass, 63 s
+     - pass, 79 s
      - ``make formal FV_TASKS=share``
    * - ``prove_quota``, ``prove_unique``, ``prove_isolation``, all depths
      - pass
-     - pass, 61, 44 and 96 s
+     - pass, 46, 56 and 145 s
      - ``make formal FV_TASKS=prove_quota`` (and the other two)
    * - Formal wall time, seven tasks four at a time
      - none stated
-     - 178 to 368 s in two runs under load
+     - 407 s
      - ``make formal``
    * - Mutant rows killed
      - all 30, at most 2 waived
@@ -950,32 +945,17 @@ the times are upper figures. The targets are those of the requirements.
      - ``make mutants``
    * - Mutant run time, 30 rows
      - none stated
-     - 9 min 34 s with ``MUT_JOBS=4`` and the compiler cache of earlier
-       runs (base copies built in 110 s at full size and 52 s at the reduced
-       size, faults built in 44 to 57 s at the reduced size and in 117 s at
-       full size, test runs up to 10 s)
+     - 189 s with ``MUT_JOBS`` 8
      - ``make mutants``
 
-The coverage figures were measured on the integrated RTL and testbench of
-this tree. To stay within three parallel jobs on the shared machine, the
-target was run in its steps: ``make coverage-build COV_JOBS=1``, then ``make
--j2 cov-run-tb cov-run-unit COV_JOBS=2`` and ``make coverage-report``. The
-builds took 10 min 1 s, the runs 5 min 18 s and the report 3 s, while a
-layout run, formal proofs, mutant builds and workload replays shared the
-machine (load average 12 to 18 on 8 cores). The default ``COV_JOBS=2`` runs
-the three builds with six compile jobs. The last run, after the cover points
-were changed, redid only the top-level build with ``COV_JOBS=2`` (3 min 17 s)
-and took 3 min 12 s for the runs and 3 s for the report. Every figure of the
-table except the first time comes from that run.
-
-The mutant figures were measured on the same integrated RTL.
-
-The formal figures were measured on this tree, each task alone and then
-the four at once with ``FV_JOBS`` 4, while a layout run and other formal
-runs loaded the machine (load average 10 to 19 on 8 cores). In the run of
-all four, ``rewind`` took 384 s, ``wait`` 375 s, ``log`` 84 s and ``share``
-107 s. In an earlier run, ``share`` at depth 12 was stopped undecided after
-1,010 s.
+The figures of the table were measured in one run of ``.ci/run`` on this
+tree (131 passed, 0 failed, 19 min 12 s), while a layout run loaded the
+machine. The compiler cache held objects of earlier builds. The formal
+tasks ran four at a time with ``FV_JOBS`` 4, and the mutants with
+``MUT_JOBS`` 8, whose base copies built in 53 s at full size and 31 s at the
+reduced size. The coverage and mutant run times of earlier runs without a
+warm cache were 15 min 22 s and 9 min 34 s. In an earlier run, ``share`` at
+depth 12 was stopped undecided after 1,010 s.
 
 8 Limits
 ========
