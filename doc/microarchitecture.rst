@@ -30,13 +30,12 @@ P0     Accept; kx_iso writes the block domain; fold set and tag of both slots;
        capture thread domain and control fields into P1
 P1     Two kx_table lookup reads and two kx_spec count reads of the slot sets,
        tag compare, hit way, stored count against trip; set match against
-       the T2 writes of the cycle; chain cases of slot 1; entry match
-       against the bumps of the cycle; sample the usefulness gate; register
+       the T2 writes of the cycle; sample the usefulness gate; register
        into P2
 P2     For a matched set, tag compare again on the written row; forward the
-       previous cycle's landed bumps by the registered entry match and the
-       generation, chain slot 1 to slot 0, loop direction, override, late
-       main selection, response, record and bump requests to kx_spec
+       previous cycle's landed bumps by entry and generation, chain slot 1
+       to slot 0, loop direction, override, late main selection, response,
+       record and bump requests to kx_spec
 =====  =======================================================================
 
 For a matched set P2 takes hit, way, generation, trip, confidence and count
@@ -44,39 +43,6 @@ from the written row, and a way that the write allocated counts 0. The P1
 result is used only when the set did not match. The count, its advance and
 the loop direction are formed for the P1 result and for every way of both
 written rows in parallel, so the lookup and the forwarding only select.
-
-Slot 1 takes slot 0's entry in two cases, both found in P1 and registered.
-Either both slots hit one way in P1 and no T2 write matched the set, or both
-slots carry the same set and tag and the set matched a T2 write, because
-both slots then pick the same way of the written row. A chained candidate of
-slot 1 counts 0 and advances from 0.
-
-The bumps that P2 forwards are those that the previous request issued in
-the P1 cycle, so P1 compares their entries with the P1 result and with
-every way of the slot's set and registers the matches. P2 adds the landed
-bit and, for a way of a written row, the generation of the written row.
-
-The response is formed apart from the record and bump requests, in two
-sub-modules of kx_pred that synthesis keeps as their own modules. Synthesis
-sees no input arrival times and would otherwise move the late main inputs
-deep into the slot logic.
-
-* kx_pred_pick is a copy of the candidate select that the wide count select
-  does not load. Per slot it selects the eligibility for an override and the
-  hit with its loop direction, both already gated with the response valid
-  and the slot's presence.
-* kx_pred_rsp holds only the late selects. Each slot's main confidence
-  indexes a four-entry table of the compare with ``CONF_LIMIT``. Slot 1's
-  liveness selects between slot 0's loop direction and main direction, and a
-  final AND applies the slot terms.
-
-The selects are written as ternaries. An unknown main input therefore gives
-known response fields in a 4-state simulation whenever the selected values
-agree, which holds in every cycle without a request in P2 and, for slot 0's
-inputs, for a request whose slot 0 is absent. The thread select of
-``s_req_ready`` is a ternary as well, so ready is known for an unknown thread
-when both threads have room. ``make test-known`` checks these cases with
-Icarus on the RTL.
 
 2.2 Commit
 ----------
@@ -454,9 +420,6 @@ cycle without a lane 1 commit in T1.
 
 4.3 kx_pred
 -----------
-
-The ports of kx_pred are listed below. Its sub-modules kx_pred_pick and
-kx_pred_rsp (section 2.1) have no ports outside it.
 
 =======================  ==================  ===  ======================================
 Port                     Width               Dir  Meaning

@@ -162,13 +162,12 @@ module kx_pred #(
   reg [  SLOTS*TAG_W-1:0] p2_tag_reg;
   reg [SLOTS*WAYS*CNT_W-1:0] p2_row_count_reg;
   reg [SLOTS*LANES-1:0] p2_row_hit_reg;
-  reg                     p2_chain_read_reg;
-  reg                     p2_chain_row_reg;
-  reg [  SLOTS*SLOTS-1:0] p2_fwd_read_reg;
-  reg [SLOTS*SLOTS*WAYS-1:0] p2_fwd_way_reg;
+  reg                     p2_same_set_reg;
+  reg                     p2_same_way_reg;
   reg [        SLOTS-1:0] p2_stored_loop_reg;
 
   reg [        SLOTS-1:0] fwd_valid_reg;
+  reg [SLOTS*ENTRY_W-1:0] fwd_entry_reg;
   reg [        SLOTS-1:0] fwd_gen_reg;
   reg [  SLOTS*CNT_W-1:0] fwd_count_reg;
 
@@ -202,11 +201,7 @@ module kx_pred #(
     end
   endgenerate
 
-  // A select rather than an index, so that an unknown thread with equal
-  // room on both threads still gives a known ready.
-  wire thread_room = s_req_thread ? room[1] : room[0];
-
-  assign s_req_ready = rst_n && ready_en_reg && !rewind_busy && !dbg_hold && thread_room;
+  assign s_req_ready = rst_n && ready_en_reg && !rewind_busy && !dbg_hold && (s_req_thread ? room[1] : room[0]);
 
   // --------------------------------------------------------------------------
   // P0 acceptance
@@ -332,44 +327,6 @@ module kx_pred #(
     end
   endgenerate
 
-  // Slot 1 chained to slot 0
-  // Both slots on one set substitute the same row, so slot 1 takes slot 0's
-  // entry either on two P1 hits of one way or, on a written row, when both
-  // slots carry the same tag. Both cases are decided here and registered.
-  wire p1_same_set = (p1_set_reg[0+:SET_W] == p1_set_reg[SET_W+:SET_W]);
-  wire p1_same_way = (p1_entry[0+:WAY_W] == p1_entry[ENTRY_W+:WAY_W]);
-  wire p1_same_tag = (p1_tag_reg[0+:TAG_W] == p1_tag_reg[TAG_W+:TAG_W]);
-  wire p1_row_free = !(|p1_row_hit);
-
-  wire p1_chain_read = p1_same_set && p1_row_free && p1_hit[0] && p1_hit[1] && p1_same_way;
-  wire p1_chain_row = p1_same_set && p1_same_tag && p1_en_reg && (&p1_present_reg);
-
-  // Forwarding matches against the bumps of this cycle, which are the
-  // forwarded bumps of the P2 cycle. Only the generation of a written way is
-  // left to P2.
-  wire [SLOTS*SLOTS-1:0] p1_fwd_read;
-  wire [SLOTS*SLOTS*WAYS-1:0] p1_fwd_way;
-
-  generate
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_fwd_slot
-      genvar bump;
-      for (bump = 0; bump < SLOTS; bump = bump + 1) begin : g_fwd_bump
-        localparam PAIR = slot * SLOTS + bump;
-
-        wire [ENTRY_W-1:0] bump_entry = pq_entry[bump*ENTRY_W+:ENTRY_W];
-        wire bump_set = (bump_entry[WAY_W+:SET_W] == p1_set_reg[slot*SET_W+:SET_W]);
-
-        assign p1_fwd_read[PAIR] = (bump_entry == p1_entry[slot*ENTRY_W+:ENTRY_W]) &&
-                                   (pq_gen[bump] == p1_gen[slot]);
-
-        for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin : g_way
-          assign p1_fwd_way[PAIR*WAYS+way_index] = bump_set &&
-                                                   (bump_entry[0+:WAY_W] == way_index);
-        end
-      end
-    end
-  endgenerate
-
   // A flush in this cycle comes after the request in order, so the request
   // still sees the entries and only its records are marked dead.
   wire p1_dead = kx_flush_hit(fl_threads, fl_dom_valid, fl_domain, p1_thread_reg, p1_domain_reg);
@@ -401,10 +358,8 @@ module kx_pred #(
       p2_tag_reg        <= p1_tag_reg;
       p2_row_count_reg  <= cr_spec;
       p2_row_hit_reg    <= p1_row_hit;
-      p2_chain_read_reg <= p1_chain_read;
-      p2_chain_row_reg  <= p1_chain_row;
-      p2_fwd_read_reg   <= p1_fwd_read;
-      p2_fwd_way_reg    <= p1_fwd_way;
+      p2_same_set_reg   <= (p1_set_reg[0+:SET_W] == p1_set_reg[SET_W+:SET_W]);
+      p2_same_way_reg   <= (p1_entry[0+:WAY_W] == p1_entry[ENTRY_W+:WAY_W]);
       p2_stored_loop_reg <= p1_stored_loop;
     end
   end
@@ -427,15 +382,13 @@ module kx_pred #(
   wire [  SLOTS*CNT_W-1:0] sub_count;
   wire [  SLOTS*CNT_W-1:0] sub_count_inc;
   wire [        SLOTS-1:0] sub_loop;
-  wire [        SLOTS-1:0] rsp_hit;
-  wire [        SLOTS-1:0] rsp_hit_loop;
-  wire [        SLOTS-1:0] rsp_eligible;
+  wire [        SLOTS-1:0] sub_zero_loop;
+  wire [SLOTS*CANDIDATES-1:0] sub_pick;
 
   wire [CNT_W-1:0] bump_0 = fwd_count_reg[0+:CNT_W];
   wire [CNT_W-1:0] bump_1 = fwd_count_reg[CNT_W+:CNT_W];
   wire [CNT_W-1:0] bump_0_inc = kx_adv(bump_0, 1'b1);
   wire [CNT_W-1:0] bump_1_inc = kx_adv(bump_1, 1'b1);
-  wire [CNT_W-1:0] zero_inc = kx_adv({CNT_W{1'b0}}, 1'b1);
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_sub
@@ -443,7 +396,6 @@ module kx_pred #(
       wire use_0 = p2_row_hit_reg[slot*LANES+0] && !use_1;
       wire [SET_W-1:0] set = p2_entry_reg[slot*ENTRY_W+WAY_W+:SET_W];
       wire [ WAYS*CNT_W-1:0] read_count = p2_row_count_reg[slot*WAYS*CNT_W+:WAYS*CNT_W];
-      wire rsp_live = p2_valid_reg && p2_present_reg[slot];
 
       // Candidate 0 is the P1 result, candidate 1 + lane * WAYS + way a way
       // of a written row
@@ -451,21 +403,16 @@ module kx_pred #(
       wire [CANDIDATES*WAY_W-1:0] cand_way;
       wire [CANDIDATES-1:0] cand_gen;
       wire [CANDIDATES-1:0] cand_confident;
-      wire [CANDIDATES-1:0] cand_hit;
       wire [CANDIDATES*CNT_W-1:0] cand_count;
       wire [CANDIDATES*CNT_W-1:0] cand_count_inc;
       wire [CANDIDATES-1:0] cand_loop;
-      wire [CANDIDATES-1:0] cand_hit_loop;
-      wire [CANDIDATES-1:0] cand_eligible;
-      wire [LANES*WAYS-1:0] row_owner;
-      wire [LANES*WAYS-1:0] row_tag;
+      wire [CANDIDATES-1:0] cand_zero_loop;
       wire [LANES-1:0] lane_hit;
 
       assign pick[0] = !use_1 && !use_0;
       assign cand_way[0+:WAY_W] = p2_entry_reg[slot*ENTRY_W+:WAY_W];
       assign cand_gen[0] = p2_gen_reg[slot];
       assign cand_confident[0] = p2_confident_reg[slot];
-      assign cand_hit[0] = p2_hit_reg[slot];
 
       genvar writer;
       for (writer = 0; writer < LANES; writer = writer + 1) begin : g_writer
@@ -478,11 +425,10 @@ module kx_pred #(
           localparam CAND = 1 + FIELD;
           localparam [WAY_W-1:0] WAY = way_index;
 
-          assign row_owner[FIELD] = wq_row_valid[FIELD] &&
+          assign match[way_index] = wq_row_valid[FIELD] &&
                                     (wq_row_thread[FIELD] == p2_thread_reg) &&
-                                    (wq_row_domain[FIELD*DOM_W+:DOM_W] == p2_domain_reg);
-          assign row_tag[FIELD] = (wq_row_tag[FIELD*TAG_W+:TAG_W] == p2_tag_reg[slot*TAG_W+:TAG_W]);
-          assign match[way_index] = row_owner[FIELD] && row_tag[FIELD];
+                                    (wq_row_domain[FIELD*DOM_W+:DOM_W] == p2_domain_reg) &&
+                                    (wq_row_tag[FIELD*TAG_W+:TAG_W] == p2_tag_reg[slot*TAG_W+:TAG_W]);
 
           // Lowest matching way
           if (way_index == 0) begin : g_lowest
@@ -495,7 +441,6 @@ module kx_pred #(
           assign cand_way[CAND*WAY_W+:WAY_W] = WAY;
           assign cand_gen[CAND] = wq_row_gen[FIELD];
           assign cand_confident[CAND] = (wq_row_conf[FIELD*CONF_W+:CONF_W] == `KX_CONF_MAX);
-          assign cand_hit[CAND] = p2_en_reg && p2_present_reg[slot];
         end
 
         assign lane_hit[writer] = |match;
@@ -517,62 +462,28 @@ module kx_pred #(
           assign stored = wq_alloc[FIELD] ? {CNT_W{1'b0}} : read_count[FIELD_WAY*CNT_W+:CNT_W];
         end
 
-        wire [SLOTS-1:0] forward;
-
-        genvar bump;
-        for (bump = 0; bump < SLOTS; bump = bump + 1) begin : g_forward
-          localparam PAIR = slot * SLOTS + bump;
-
-          if (cand == 0) begin : g_read_forward
-            assign forward[bump] = fwd_valid_reg[bump] && p2_fwd_read_reg[PAIR];
-          end else begin : g_written_forward
-            assign forward[bump] = fwd_valid_reg[bump] && p2_fwd_way_reg[PAIR*WAYS+FIELD_WAY] &&
-                                   (fwd_gen_reg[bump] == cand_gen[cand]);
-          end
-        end
-
-        wire forward_0 = forward[0];
-        wire forward_1 = forward[1];
+        wire [ENTRY_W-1:0] entry = {set, cand_way[cand*WAY_W+:WAY_W]};
+        wire forward_0 = fwd_valid_reg[0] && (fwd_entry_reg[0+:ENTRY_W] == entry) &&
+                         (fwd_gen_reg[0] == cand_gen[cand]);
+        wire forward_1 = fwd_valid_reg[1] && (fwd_entry_reg[ENTRY_W+:ENTRY_W] == entry) &&
+                         (fwd_gen_reg[1] == cand_gen[cand]);
 
         wire [CNT_W-1:0] stored_inc = kx_adv(stored, 1'b1);
-        wire zero_loop = (trip != {CNT_W{1'b0}});
         wire stored_loop;
 
-        // The allocation select follows the compare, because wq_alloc fans
-        // out to every count bit of both slots.
         if (cand == 0) begin : g_read_stored
           assign stored_loop = p2_stored_loop_reg[slot];
         end else begin : g_written_stored
-          wire read_loop = (read_count[FIELD_WAY*CNT_W+:CNT_W] != trip);
-
-          assign stored_loop = wq_alloc[FIELD] ? zero_loop : read_loop;
+          assign stored_loop = (stored != trip);
         end
         wire bump_0_loop = (bump_0 != trip);
         wire bump_1_loop = (bump_1 != trip);
 
-        // Slot 1 on slot 0's entry is live only after a not-taken slot 0,
-        // which leaves the count at 0.
-        wire chained;
-
-        if (slot == 0) begin : g_unchained
-          assign chained = 1'b0;
-        end else if (cand == 0) begin : g_chain_read
-          assign chained = p2_chain_read_reg;
-        end else begin : g_chain_row
-          assign chained = p2_chain_row_reg;
-        end
-
-        assign cand_count[cand*CNT_W+:CNT_W] = chained ? {CNT_W{1'b0}} :
-                                               forward_1 ? bump_1 : forward_0 ? bump_0 : stored;
-        assign cand_count_inc[cand*CNT_W+:CNT_W] = chained ? zero_inc : forward_1 ? bump_1_inc :
+        assign cand_count[cand*CNT_W+:CNT_W] = forward_1 ? bump_1 : forward_0 ? bump_0 : stored;
+        assign cand_count_inc[cand*CNT_W+:CNT_W] = forward_1 ? bump_1_inc :
                                                    forward_0 ? bump_0_inc : stored_inc;
-        assign cand_loop[cand] = chained ? zero_loop : forward_1 ? bump_1_loop :
-                                 forward_0 ? bump_0_loop : stored_loop;
-
-        // Response terms, gated before the select
-        assign cand_hit_loop[cand] = rsp_live && cand_hit[cand] && cand_loop[cand];
-        assign cand_eligible[cand] = rsp_live && p2_ovr_ok_reg && cand_hit[cand] &&
-                                     cand_confident[cand];
+        assign cand_loop[cand] = forward_1 ? bump_1_loop : forward_0 ? bump_0_loop : stored_loop;
+        assign cand_zero_loop[cand] = (trip != {CNT_W{1'b0}});
       end
 
       // One-hot select among the candidates
@@ -582,6 +493,7 @@ module kx_pred #(
       reg [CNT_W-1:0] count_sel;
       reg [CNT_W-1:0] count_inc_sel;
       reg             loop_sel;
+      reg             zero_loop_sel;
       integer         index;
 
       always @* begin
@@ -591,6 +503,7 @@ module kx_pred #(
         count_sel     = {CNT_W{1'b0}};
         count_inc_sel = {CNT_W{1'b0}};
         loop_sel      = 1'b0;
+        zero_loop_sel = 1'b0;
         for (index = 0; index < CANDIDATES; index = index + 1) begin
           way_sel       = way_sel | ({WAY_W{pick[index]}} & cand_way[index*WAY_W+:WAY_W]);
           gen_sel       = gen_sel | (pick[index] & cand_gen[index]);
@@ -599,26 +512,9 @@ module kx_pred #(
           count_inc_sel = count_inc_sel |
                           ({CNT_W{pick[index]}} & cand_count_inc[index*CNT_W+:CNT_W]);
           loop_sel      = loop_sel | (pick[index] & cand_loop[index]);
+          zero_loop_sel = zero_loop_sel | (pick[index] & cand_zero_loop[index]);
         end
       end
-
-      // Response copy of the select
-      wire [2*CANDIDATES-1:0] rsp_values;
-      wire [             1:0] rsp_selected;
-
-      for (cand = 0; cand < CANDIDATES; cand = cand + 1) begin : g_rsp_value
-        assign rsp_values[cand*2+:2] = {cand_eligible[cand], cand_hit_loop[cand]};
-      end
-
-      kx_pred_pick #(
-          .WIDTH(2)
-      ) u_rsp_pick (
-          .owner   (row_owner),
-          .tag     (row_tag),
-          .row_hit (p2_row_hit_reg[slot*LANES+:LANES]),
-          .values  (rsp_values),
-          .selected(rsp_selected)
-      );
 
       assign sub_hit[slot] = use_1 ? (p2_en_reg && p2_present_reg[slot] && lane_hit[1]) :
                              use_0 ? (p2_en_reg && p2_present_reg[slot] && lane_hit[0]) :
@@ -629,19 +525,40 @@ module kx_pred #(
       assign sub_count[slot*CNT_W+:CNT_W] = count_sel;
       assign sub_count_inc[slot*CNT_W+:CNT_W] = count_inc_sel;
       assign sub_loop[slot] = loop_sel;
-      assign rsp_hit[slot] = rsp_live && sub_hit[slot];
-      assign rsp_hit_loop[slot] = rsp_selected[0];
-      assign rsp_eligible[slot] = rsp_selected[1];
+      assign sub_zero_loop[slot] = zero_loop_sel;
+      assign sub_pick[slot*CANDIDATES+:CANDIDATES] = pick;
     end
   endgenerate
 
-  wire [SLOTS*CNT_W-1:0] count = sub_count;
-  wire [SLOTS*CNT_W-1:0] count_inc = sub_count_inc;
-  wire [      SLOTS-1:0] loop_dir = sub_loop;
+  // Slot 1 on the entry of slot 0 is live only after a not-taken slot 0,
+  // which leaves the count at 0.
+  // Both slots on one set substitute the same row, so a chain is either two
+  // P1 hits on one way or both slots picking one written way.
+  wire [CANDIDATES-1:0] both_pick = sub_pick[0+:CANDIDATES] & sub_pick[CANDIDATES+:CANDIDATES];
+  wire chain = p2_same_set_reg &&
+               ((both_pick[0] && p2_hit_reg[0] && p2_hit_reg[1] && p2_same_way_reg) ||
+                (p2_en_reg && p2_present_reg[0] && p2_present_reg[1] &&
+                 (|both_pick[CANDIDATES-1:1])));
+
+  wire [CNT_W-1:0] zero_inc = kx_adv({CNT_W{1'b0}}, 1'b1);
+
+  wire [SLOTS*CNT_W-1:0] count;
+  wire [SLOTS*CNT_W-1:0] count_inc;
+  wire [      SLOTS-1:0] loop_dir;
+
+  assign count[0+:CNT_W]         = sub_count[0+:CNT_W];
+  assign count_inc[0+:CNT_W]     = sub_count_inc[0+:CNT_W];
+  assign loop_dir[0]             = sub_loop[0];
+  assign count[CNT_W+:CNT_W]     = chain ? {CNT_W{1'b0}} : sub_count[CNT_W+:CNT_W];
+  assign count_inc[CNT_W+:CNT_W] = chain ? zero_inc : sub_count_inc[CNT_W+:CNT_W];
+  assign loop_dir[1]             = chain ? sub_zero_loop[1] : sub_loop[1];
+
+  wire unused_zero_loop = sub_zero_loop[0];
 
   // --------------------------------------------------------------------------
   // P2 override and final direction
   // --------------------------------------------------------------------------
+  // Everything below the main inputs is a select, to keep the late path short.
   wire [SLOTS-1:0] override_raw;
   wire [SLOTS-1:0] final_raw;
 
@@ -666,42 +583,89 @@ module kx_pred #(
   // --------------------------------------------------------------------------
   // Response
   // --------------------------------------------------------------------------
-  // The main confidence only indexes this table. The slot terms are 0 while
-  // no request is in P2.
+  // The response has its own copy of the late selects, so that the bump
+  // enables in kx_spec do not load it. Each slot 1 field is tabulated over
+  // the slot 0 main confidence for both values of the slot 0 main
+  // direction, and the main inputs only index the tables.
   localparam MCONF_VALUES = 1 << MCONF_W;
 
-  reg [MCONF_VALUES-1:0] low_table;
+  reg  [MCONF_VALUES-1:0] low_table;
+  reg  [MCONF_VALUES-1:0] hit1_if_taken;
+  reg  [MCONF_VALUES-1:0] hit1_if_not_taken;
+  reg  [MCONF_VALUES-1:0] ovr1_if_taken;
+  reg  [MCONF_VALUES-1:0] ovr1_if_not_taken;
+  reg  [MCONF_VALUES-1:0] loop1_if_taken;
+  reg  [MCONF_VALUES-1:0] loop1_if_not_taken;
 
-  always @* begin : rsp_low_table
+  wire [       SLOTS-1:0] rsp_eligible;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_rsp_eligible
+      assign rsp_eligible[slot] = p2_valid_reg && sub_hit[slot] && sub_confident[slot] &&
+                                  p2_ovr_ok_reg;
+    end
+  endgenerate
+
+  wire slot0_absent = !p2_present_reg[0];
+  wire hit1_base = p2_valid_reg && p2_present_reg[1] && sub_hit[1];
+  wire ovr1_base = rsp_eligible[1] && p2_present_reg[1];
+
+  always @* begin : rsp_tables
     integer value;
+    reg     ovr0;
+    reg     live1_taken;
+    reg     live1_not_taken;
 
     for (value = 0; value < MCONF_VALUES; value = value + 1) begin
-      low_table[value] = ({1'b0, value[MCONF_W-1:0]} < p2_conf_limit_reg);
+      low_table[value]          = ({1'b0, value[MCONF_W-1:0]} < p2_conf_limit_reg);
+      ovr0                      = rsp_eligible[0] && low_table[value];
+      live1_taken               = slot0_absent || (ovr0 && !loop_dir[0]);
+      live1_not_taken           = slot0_absent || !(ovr0 && loop_dir[0]);
+      hit1_if_taken[value]      = hit1_base && live1_taken;
+      hit1_if_not_taken[value]  = hit1_base && live1_not_taken;
+      ovr1_if_taken[value]      = ovr1_base && live1_taken;
+      ovr1_if_not_taken[value]  = ovr1_base && live1_not_taken;
+      loop1_if_taken[value]     = hit1_base && loop_dir[1] && live1_taken;
+      loop1_if_not_taken[value] = hit1_base && loop_dir[1] && live1_not_taken;
     end
   end
+
+  // The tables are read through a tree of selects rather than an index, so
+  // that an unknown confidence over equal entries stays known in a 4-state
+  // simulation.
+  function automatic conf_pick;
+    input [MCONF_VALUES-1:0] values;
+    input [MCONF_W-1:0] conf;
+    reg [MCONF_VALUES-1:0] level;
+    integer bit_index;
+    integer value;
+    begin
+      level = values;
+      for (bit_index = 0; bit_index < MCONF_W; bit_index = bit_index + 1) begin
+        for (value = 0; value < (MCONF_VALUES >> (bit_index + 1)); value = value + 1) begin
+          level[value] = conf[bit_index] ? level[2*value+1] : level[2*value];
+        end
+      end
+      conf_pick = level[0];
+    end
+  endfunction
 
   wire [MCONF_W-1:0] conf0 = s_main_conf[0+:MCONF_W];
   wire [MCONF_W-1:0] conf1 = s_main_conf[MCONF_W+:MCONF_W];
   wire               dir0 = s_main_dir[0];
-
-  kx_pred_rsp u_rsp (
-      .main_dir0     (dir0),
-      .main_conf0    (conf0),
-      .main_conf1    (conf1),
-      .hit           (rsp_hit),
-      .hit_loop      (rsp_hit_loop),
-      .eligible      (rsp_eligible),
-      .present0      (p2_present_reg[0]),
-      .low_table     (low_table),
-      .m_rsp_hit     (m_rsp_hit),
-      .m_rsp_override(m_rsp_override),
-      .m_rsp_loop_dir(m_rsp_loop_dir)
-  );
+  wire               rsp_hit0 = p2_valid_reg && p2_present_reg[0] && sub_hit[0];
 
   // Fields are held at 0 between responses so that no unreset state shows.
   assign m_rsp_valid = p2_valid_reg;
   assign m_rsp_thread = p2_valid_reg && p2_thread_reg;
   assign m_rsp_ftq = {FTQ_PTR_W{p2_valid_reg}} & p2_ftq_reg;
+  assign m_rsp_hit[0] = rsp_hit0;
+  assign m_rsp_hit[1] = dir0 ? conf_pick(hit1_if_taken, conf0) : conf_pick(hit1_if_not_taken, conf0);
+  assign m_rsp_override[0] = p2_present_reg[0] && rsp_eligible[0] && conf_pick(low_table, conf0);
+  assign m_rsp_override[1] = conf_pick(low_table, conf1) &&
+                             (dir0 ? conf_pick(ovr1_if_taken, conf0) : conf_pick(ovr1_if_not_taken, conf0));
+  assign m_rsp_loop_dir[0] = rsp_hit0 && loop_dir[0];
+  assign m_rsp_loop_dir[1] = dir0 ? conf_pick(loop1_if_taken, conf0) : conf_pick(loop1_if_not_taken, conf0);
 
   // --------------------------------------------------------------------------
   // Record and bump requests
@@ -745,6 +709,7 @@ module kx_pred #(
   end
 
   always @(posedge clk) begin
+    fwd_entry_reg <= pq_entry;
     fwd_gen_reg   <= pq_gen;
     fwd_count_reg <= count_new;
   end

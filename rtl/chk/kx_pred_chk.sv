@@ -167,10 +167,6 @@ module kx_pred_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_rsp_valid |-> (stage2_valid && !stage2_squash));
 
-  assert_fields_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !m_rsp_valid |-> ((m_rsp_hit == '0) && (m_rsp_override == '0) && (m_rsp_loop_dir == '0)));
-
   assert_squash_silent :
   assert property (@(posedge clk) disable iff (!rst_n)
       (stage2_valid && stage2_squash) |-> (!m_rsp_valid && (pq_valid == '0)));
