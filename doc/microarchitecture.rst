@@ -44,6 +44,16 @@ result is used only when the set did not match. The count, its advance and
 the loop direction are formed for the P1 result and for every way of both
 written rows in parallel, so the lookup and the forwarding only select.
 
+The slot 1 response fields are tabulated over slot 0's main confidence for
+both values of slot 0's main direction, and the late main inputs only
+select among the table entries. The tables are read through trees of
+selects rather than by an index, and the thread select of ``s_req_ready`` is
+a select as well. An unknown main input therefore gives known response
+fields in a 4-state simulation whenever the selected entries agree, which
+holds in every cycle without a request in P2 and, for slot 0's inputs, for
+a request whose slot 0 is absent. ``make test-known`` checks these cases and
+idle commit lanes with an unknown thread, with Icarus on the RTL.
+
 2.2 Commit
 ----------
 
