@@ -358,3 +358,85 @@ now settles: the committed count is read from the state of the T1 cycle,
 lane 1 wins when both lanes write one entry's count, the youngest accepted
 pointer includes squashed requests, and the comparison of effective quotas
 alone triggers a mode-change flush.
+
+5 Review of the release RTL
+===========================
+
+Before the release, every RTL file and the top-level and kx_spec checkers
+were read against the interface specification by a reviewer who had not
+written them, with 4-state simulations in Icarus to confirm each bug. The
+verifiers' findings from the tests and proofs of the same period are listed
+with them. The findings and their cover are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Cover
+   * - 36
+     - An unknown ``s_cmt_thread`` on idle commit lanes indexed the log
+       heads, so both logs' occupancy, ``STATUS`` and ``s_req_ready`` stayed
+       unknown until reset in a 4-state simulation.
+     - Serious
+     - Each lane's match and orphan select is gated by its valid bit.
+     - ``make test-known`` (idle commit lanes with an unknown thread)
+   * - 37
+     - An unknown slot 0 main confidence gave unknown slot 1 response
+       fields without a request in P2 or with slot 0 absent, and an unknown
+       request thread gave an unknown ready.
+     - Minor
+     - The tables and the thread select are read through select trees
+       (microarchitecture section 2.1).
+     - ``make test-known``
+   * - 38
+     - Interface section 12 said that the protocol errors were flagged by
+       the bound checkers, while only a redirect to an undelivered block
+       had a check.
+     - Serious
+     - kx_top_chk flags every row from the port transactions with a
+       ``KX_PROTOCOL`` warning, and the testbench fails a run on a flag
+       that its test did not announce.
+     - ``commit_early``, ``rdr_undelivered``, ``cmt_wrong_set``,
+       ``rdr_far_point``, ``orphan``, ``flush_random`` and ``regs`` (top
+       level)
+   * - 39
+     - No checker stated that ready returns once its causes end, so a hang
+       was caught only by the testbench's cycle watchdog.
+     - Serious
+     - ``a_ready_progress`` in kx_top_chk holds ready to the bound of
+       interface section 6.5, with a waiting rewind's budget added after the
+       running one.
+     - ``a_ready_progress``, on in every top-level run, and the progress
+       property of ``make formal``
+   * - 40
+     - The error table said that more than 48 blocks in flight hold ready
+       low, which the block does not do for blocks without records.
+     - Minor
+     - The table states the effect that interface section 5.4 gives.
+     - ``inflight_limit`` (top level)
+   * - 41
+     - A commit in its block's response cycle, and the records beyond 48
+       positions after a far redirect point, had no stated outcome.
+     - Minor
+     - The commit is an early commit (interface section 6.2), and the
+       removal of those records is stated as unspecified.
+     - ``commit_early`` (top level), ``rdr_undelivered`` avoids the
+       unspecified case
+   * - 42
+     - A redirect point older than a committed slot of its thread, found
+       when a formal harness allowed it, left an entry's speculative count
+       at 1 where the reference model gives 0.
+     - Minor
+     - Interface section 6.3 states that a committed slot always survives,
+       and section 12 lists the error as not flagged.
+     - The input rules of ``make formal``; no flag (known issue)
+
+The review also found a stale lint waiver and two misstated timings in the
+microarchitecture (the committed-count read in T1 and the reset of the
+block domains), which are corrected. Its style remarks on
+``verible-verilog-format``, the ``wq_*`` register names and the mixed
+``a_``/``assert_`` labels of the checkers were not acted on.
