@@ -3,7 +3,6 @@ rtl/kx_table.v
 rtl/kx_spec_log.v
 rtl/kx_spec_rewind.v
 rtl/kx_spec.v
-rtl/kx_pred_rsp.v
 rtl/kx_pred.v
 rtl/kx_share.v
 rtl/kx_train_select.v

@@ -630,6 +630,26 @@ module kx_pred #(
     end
   end
 
+  // The tables are read through a tree of selects rather than an index, so
+  // that an unknown confidence over equal entries stays known in a 4-state
+  // simulation.
+  function automatic conf_pick;
+    input [MCONF_VALUES-1:0] values;
+    input [MCONF_W-1:0] conf;
+    reg [MCONF_VALUES-1:0] level;
+    integer bit_index;
+    integer value;
+    begin
+      level = values;
+      for (bit_index = 0; bit_index < MCONF_W; bit_index = bit_index + 1) begin
+        for (value = 0; value < (MCONF_VALUES >> (bit_index + 1)); value = value + 1) begin
+          level[value] = conf[bit_index] ? level[2*value+1] : level[2*value];
+        end
+      end
+      conf_pick = level[0];
+    end
+  endfunction
+
   wire [MCONF_W-1:0] conf0 = s_main_conf[0+:MCONF_W];
   wire [MCONF_W-1:0] conf1 = s_main_conf[MCONF_W+:MCONF_W];
   wire               dir0 = s_main_dir[0];
@@ -640,25 +660,12 @@ module kx_pred #(
   assign m_rsp_thread = p2_valid_reg && p2_thread_reg;
   assign m_rsp_ftq = {FTQ_PTR_W{p2_valid_reg}} & p2_ftq_reg;
   assign m_rsp_hit[0] = rsp_hit0;
+  assign m_rsp_hit[1] = dir0 ? conf_pick(hit1_if_taken, conf0) : conf_pick(hit1_if_not_taken, conf0);
+  assign m_rsp_override[0] = p2_present_reg[0] && rsp_eligible[0] && conf_pick(low_table, conf0);
+  assign m_rsp_override[1] = conf_pick(low_table, conf1) &&
+                             (dir0 ? conf_pick(ovr1_if_taken, conf0) : conf_pick(ovr1_if_not_taken, conf0));
   assign m_rsp_loop_dir[0] = rsp_hit0 && loop_dir[0];
-
-  kx_pred_rsp u_rsp (
-      .main_dir0         (dir0),
-      .main_conf0        (conf0),
-      .main_conf1        (conf1),
-      .eligible0         (p2_present_reg[0] && rsp_eligible[0]),
-      .low_table         (low_table),
-      .hit1_if_taken     (hit1_if_taken),
-      .hit1_if_not_taken (hit1_if_not_taken),
-      .ovr1_if_taken     (ovr1_if_taken),
-      .ovr1_if_not_taken (ovr1_if_not_taken),
-      .loop1_if_taken    (loop1_if_taken),
-      .loop1_if_not_taken(loop1_if_not_taken),
-      .override0         (m_rsp_override[0]),
-      .hit1              (m_rsp_hit[1]),
-      .override1         (m_rsp_override[1]),
-      .loop_dir1         (m_rsp_loop_dir[1])
-  );
+  assign m_rsp_loop_dir[1] = dir0 ? conf_pick(loop1_if_taken, conf0) : conf_pick(loop1_if_not_taken, conf0);
 
   // --------------------------------------------------------------------------
   // Record and bump requests

@@ -11,7 +11,7 @@ import sys
 UNITS = [
     ("kx_table", ["rtl/kx_table.v"]),
     ("kx_spec", ["rtl/kx_spec.v", "rtl/kx_spec_log.v", "rtl/kx_spec_rewind.v"]),
-    ("kx_pred", ["rtl/kx_pred.v", "rtl/kx_pred_rsp.v"]),
+    ("kx_pred", ["rtl/kx_pred.v"]),
     ("kx_train", ["rtl/kx_train.v", "rtl/kx_train_lane.v", "rtl/kx_train_select.v", "rtl/kx_train_sub.v",
                   "rtl/kx_train_try.v"]),
     ("kx_share", ["rtl/kx_share.v"]),
