@@ -46,10 +46,7 @@ written rows in parallel, so the lookup and the forwarding only select.
 
 The slot 1 response fields are tabulated over slot 0's main confidence for
 both values of slot 0's main direction, and the late main inputs only
-select among the table entries. These selects form the sub-module
-kx_pred_rsp, which synthesis keeps as its own module, because it sees no
-input arrival times and would otherwise fold the late main inputs deep into
-the table logic. The tables are read through trees of
+select among the table entries. The tables are read through trees of
 selects rather than by an index, and the thread select of ``s_req_ready`` is
 a select as well. An unknown main input therefore gives known response
 fields in a 4-state simulation whenever the selected entries agree, which
@@ -433,9 +430,6 @@ cycle without a lane 1 commit in T1.
 
 4.3 kx_pred
 -----------
-
-The ports of kx_pred are listed below. Its sub-module kx_pred_rsp (section
-2.1) has no port outside it.
 
 =======================  ==================  ===  ======================================
 Port                     Width               Dir  Meaning
