@@ -157,7 +157,7 @@ module kx_pred #(
   reg [        SLOTS-1:0] p2_confident_reg;
   reg                     p2_en_reg;
   reg                     p2_ovr_ok_reg;
-  reg [       CONF_W-1:0] p2_conf_limit_reg;
+  reg [(1<<MCONF_W)-1:0] p2_low_reg;
   reg                     p2_dead_reg;
   reg [  SLOTS*TAG_W-1:0] p2_tag_reg;
   reg [SLOTS*WAYS*CNT_W-1:0] p2_row_count_reg;
@@ -339,6 +339,18 @@ module kx_pred #(
     end
   end
 
+  // Every main confidence is compared with the limit in P1, so that in P2
+  // the late main inputs select among flops. Synthesis sees no input
+  // arrival times and would otherwise place them deep in a comparator.
+  reg [(1<<MCONF_W)-1:0] p1_low;
+
+  always @* begin : low_compare
+    integer value;
+    for (value = 0; value < (1 << MCONF_W); value = value + 1) begin
+      p1_low[value] = ({1'b0, value[MCONF_W-1:0]} < p1_conf_limit_reg);
+    end
+  end
+
   always @(posedge clk) begin
     if (p1_valid_reg) begin
       p2_thread_reg     <= p1_thread_reg;
@@ -353,7 +365,7 @@ module kx_pred #(
       p2_confident_reg  <= p1_confident;
       p2_en_reg         <= p1_en_reg;
       p2_ovr_ok_reg     <= p1_ovr_en_reg && p1_useful_ok;
-      p2_conf_limit_reg <= p1_conf_limit_reg;
+      p2_low_reg        <= p1_low;
       p2_dead_reg       <= p1_dead;
       p2_tag_reg        <= p1_tag_reg;
       p2_row_count_reg  <= cr_spec;
@@ -565,7 +577,7 @@ module kx_pred #(
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_override
       wire [MCONF_W-1:0] main_conf = s_main_conf[slot*MCONF_W+:MCONF_W];
-      wire               main_low = ({1'b0, main_conf} < p2_conf_limit_reg);
+      wire               main_low = conf_pick(p2_low_reg, main_conf);
       wire               eligible = sub_hit[slot] && sub_confident[slot] && p2_ovr_ok_reg;
 
       assign override_raw[slot] = eligible && main_low;
@@ -617,7 +629,7 @@ module kx_pred #(
     reg     live1_not_taken;
 
     for (value = 0; value < MCONF_VALUES; value = value + 1) begin
-      low_table[value]          = ({1'b0, value[MCONF_W-1:0]} < p2_conf_limit_reg);
+      low_table[value]          = p2_low_reg[value];
       ovr0                      = rsp_eligible[0] && low_table[value];
       live1_taken               = slot0_absent || (ovr0 && !loop_dir[0]);
       live1_not_taken           = slot0_absent || !(ovr0 && loop_dir[0]);
