@@ -897,11 +897,11 @@ the times are upper figures. The targets are those of the requirements.
      - Source
    * - Lines, block
      - 90% or more
-     - 100% (1,150 of 1,150)
+     - 100% (1,168 of 1,168)
      - ``make coverage``
    * - Branches, block
      - 90% or more
-     - 100% (1,007 of 1,007)
+     - 100% (1,005 of 1,005)
      - ``make coverage``
    * - Lines and branches, lowest unit
      - 90% or more
@@ -917,27 +917,27 @@ the times are upper figures. The targets are those of the requirements.
      - ``make coverage``
    * - ``rewind`` at depth 24
      - pass
-     - pass, 419 s
+     - pass, 478 s
      - ``make formal FV_TASKS=rewind``
    * - ``wait`` at depth 18
      - pass
-     - pass, 398 s
+     - pass, 397 s
      - ``make formal FV_TASKS=wait``
    * - ``log`` at depth 12
      - pass
-     - pass, 80 s
+     - pass, 53 s
      - ``make formal FV_TASKS=log``
    * - ``share`` at depth 11
      - pass
-     - pass, 110 s
+     - pass, 60 s
      - ``make formal FV_TASKS=share``
    * - ``prove_quota``, ``prove_unique``, ``prove_isolation``, all depths
      - pass
-     - pass, 62, 66 and 164 s
+     - pass, 46, 50 and 197 s
      - ``make formal FV_TASKS=prove_quota`` (and the other two)
    * - Formal wall time, seven tasks four at a time
      - none stated
-     - 419 s
+     - 478 s
      - ``make formal``
    * - Mutant rows killed
      - all 30, at most 2 waived
@@ -945,14 +945,14 @@ the times are upper figures. The targets are those of the requirements.
      - ``make mutants``
    * - Mutant run time, 30 rows
      - none stated
-     - 154 s with ``MUT_JOBS`` 8
+     - 204 s with ``MUT_JOBS`` 8
      - ``make mutants``
 
 The figures of the table were measured in one run of ``.ci/run`` on this
-tree (131 passed, 0 failed, 18 min 6 s), while a layout run loaded the
+tree (131 passed, 0 failed, 19 min 18 s), while a layout run loaded the
 machine. The compiler cache held objects of earlier builds. The formal
 tasks ran four at a time with ``FV_JOBS`` 4, and the mutants with
-``MUT_JOBS`` 8, whose base copies built in 42 s at full size and 29 s at the
+``MUT_JOBS`` 8, whose base copies built in 49 s at full size and 30 s at the
 reduced size. The coverage and mutant run times of earlier runs without a
 warm cache were 15 min 22 s and 9 min 34 s. In an earlier run, ``share`` at
 depth 12 was stopped undecided after 1,010 s.
