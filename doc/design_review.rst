@@ -440,3 +440,213 @@ microarchitecture (the committed-count read in T1 and the reset of the
 block domains), which are corrected. Its style remarks on
 ``verible-verilog-format``, the ``wq_*`` register names and the mixed
 ``a_``/``assert_`` labels of the checkers were not acted on.
+
+6 Review of the slot responses
+==============================
+
+Each slot's response is now given as if that slot is reached. Slot 1's hit,
+override and loop direction no longer depend on slot 0's main direction,
+main confidence or override, and the response tables of kx_pred go, while
+the live rule still decides records, bumps, the override counters and
+usefulness. The change was reviewed before its RTL by a reviewer who had no
+part in it. The interface specification, the microarchitecture, kx_pred and
+the checkers and shadows that observe the response (kx_pred_chk,
+kx_top_chk, kx_shadow, kx_cover, the formal wrapper) were read, with the
+front-end models of the testbench. Nothing was run.
+
+The cases worked were slot 0 taken and not taken, by override and by main,
+with slot 1 on another entry and on slot 0's entry, slot 1 absent, a flush
+in P2, a redirect in P2, the usefulness and override counters for a slot 1
+override that is not live, the front end after a taken slot 0, and the
+combinational path statement. All but the three findings below held. In
+particular, no counter moves for a slot 1 that is not live, because they
+count retired records only, and ``s_main_dir`` reaches no port, because
+``log_free`` and ``rewind_busy`` are registered. The loop direction of
+slot 1 on slot 0's entry is taken up with the learned direction (finding
+50). The tests named below are still to be written, so every finding is not
+yet covered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Cover
+   * - 43
+     - Slot 0 of block 5 is main-predicted taken and slot 1 hits E1 at
+       confidence 7. The response reports slot 1's hit and override, and
+       kx_pred logs no record. ``assert_slot1_live`` and
+       ``assert_live_hit_record`` of kx_pred_chk fail in P2, and the shadow
+       logs of kx_top_chk and kx_shadow append (5, 1). The commit of (6, 0)
+       then raises an unannounced ``KX_PROTOCOL orphan``, kx_shadow expects
+       an orphan that the commit results do not show, and its count chain
+       advances E1 once more than the block. ``c_both_slots_one_entry``
+       also fires for a taken slot 0.
+     - Serious
+     - The shadows append a record only for a live hitting slot, with
+       slot 0's presence carried from acceptance and its final direction
+       formed from the response and ``s_main_dir[0]``. The two assertions
+       and the cover point are restated on the live rule, and interface
+       section 12 says "a live hitting slot".
+     - ``rsp_slot0_taken_slot1_hit`` and ``rsp_both_one_entry_taken`` (top
+       level, every checker on)
+   * - 44
+     - Slot 0 on E0 is overridden taken, and slot 1 on E1 (trip 3, spec 3)
+       reports an override "not taken". Slot 0 resolves not taken, the
+       redirect names (p, 0), and a front end that continues into slot 1
+       reuses the stored override. E1 was never bumped, so its next
+       prediction reads 3 again and predicts the exit one iteration late.
+     - Minor
+     - Interface section 5.3 states that slot 1's fields of a block whose
+       slot 0 goes taken, or which a redirect ends at slot 0, describe no
+       prediction and are never committed under that block.
+     - ``rsp_slot0_taken_slot1_hit`` (top level) checks that slot 1 logs no
+       record and bumps nothing
+   * - 45
+     - Microarchitecture section 2.1 and the fix of finding 37 describe the
+       slot 1 tables and what ``make test-known`` shows for slot 0's
+       inputs, which no longer exist. The testbench figure of overrides
+       counts responses with any override bit, so it now includes slot 1
+       overrides that are not live.
+     - Minor
+     - Section 2.1 states that slot s's hit and loop direction depend on
+       no main input and its override only on its own confidence. The
+       figure counts live overrides or says what it counts.
+     - ``make test-known``
+
+7 Review of the learned loop direction
+======================================
+
+Every entry now holds a direction bit ``dir``, the direction in which its
+branch continues the loop. Allocation writes 1, learning compares the
+outcome with ``dir``, and a completed trip of 0 inverts ``dir`` with the
+effects of an allocation on that way while keeping its thread, domain and
+tag and taking no token. The change was reviewed before its RTL by a
+reviewer who had no part in it. The interface specification, the
+microarchitecture, kx_pred, the learning and lane 1 logic of kx_train
+(with kx_train_lane, kx_train_try and kx_train_sub), the allocation reset of
+kx_spec, the correction of kx_spec_rewind, the row write of kx_table, and
+the count checks of kx_spec_chk, kx_pred_chk and kx_shadow were read.
+Nothing was run.
+
+The cases worked were an inversion with records of the entry in flight in
+both logs and a redirect that rewinds across it, a redirect in the cycle of
+the inverting commit, the generation bit with a flush in each of C, T1 and
+T2, both lanes committing a zero trip and a normal trip of one entry in one
+cycle in either order, the other lane pairs on one entry, an inversion
+meeting an allocation in the same set, a trip past 16,383 with ``dir`` 0,
+the count invariant across the inversion, the debug read, the quota and
+token effects, a loop that exits when taken, and a normal loop entered once
+with no taken iteration. Apart from the findings below, these held. A loop
+that exits when taken after two or more not-taken iterations reaches
+confidence and is overridden correctly at every later exit, and a normal
+loop entered once with no taken iteration is allocated with ``dir`` 1 and
+changes nothing more. The new terms of the training chain lie beside the
+overflow terms at the same depth, but the two-lane chain had +35.3 ps at
+full size in ``make synth``, so that target must be run again before layout.
+An inversion followed by a flush in T1 or T2 leaves the entry invalid with
+its generation inverted twice, which has no test yet (``dir_change_flush``
+is proposed). The tests named below are still to be written, so every
+finding is not yet covered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Cover
+   * - 46
+     - E has ``dir`` 0, trip 3 and confidence 7, and every hit overrides.
+       The count still advances on taken, so each "not taken" final resets
+       spec to 0, every prediction sees 0 and overrides "not taken", also at
+       the exit. Learning counts the continues to 3 and stays confident, so
+       spec 0 and commit 3 disagree.
+     - Serious
+     - The advance is taken on continuation, ``adv(c, d) = (d == E.dir) ?
+       min(c + 1, 16383) : 0``, in interface sections 4.4, 5.2 step 6, 6.1
+       and 6.3 step 2.
+     - ``dir_exit_taken_loop`` (top level)
+   * - 47
+     - E has ``dir`` 0, trip 4 and spec 2. Block 10 is main-predicted taken
+       (an exit), so spec becomes 0, and B resolves not taken. The
+       correction of kx_spec_rewind writes ``adv(2, 0) = 0`` where the
+       specification gives 3, because kx_spec holds no ``dir``. The count
+       checks of kx_spec_chk, kx_pred_chk and kx_shadow also advance on
+       taken.
+     - Serious
+     - The record carries the entry's ``dir`` at prediction, which equals
+       ``E.dir`` while the record is live because every change of ``dir``
+       kills the entry's records. The correction and every count check
+       advance on ``final == dir``.
+     - ``dir_change_rewind`` (top level, with a mispredicting redirect on
+       an entry with ``dir`` 0), ``correction`` (kx_spec unit) extended to
+       ``dir`` 0
+   * - 48
+     - A backward branch alternates taken and not taken, each prediction
+       made after the previous commit. Allocation on a taken commit gives
+       ``dir`` 1 and count 0. The not-taken commit is a zero trip and
+       inverts, the next taken commit is a zero trip for ``dir`` 0 and
+       inverts back, and so on at every commit, so confidence never rises.
+       The earlier rule learned trip 1. The lock-in also occurs in flight
+       whenever the first live commit after an inversion is an odd number
+       of instances later.
+     - Serious
+     - The inverting commit counts as the first continue of the new
+       direction, so the inversion leaves ``commit = spec = 1``. The count
+       invariant still holds because the inversion kills every record of
+       the entry. kx_spec's reset, kx_pred's substituted count and
+       kx_train's count copy then carry 1 for an inverted way.
+     - ``dir_alternating`` (top level)
+   * - 49
+     - Commit A inverts E (spec 5) and is accepted in cycle C. A prediction
+       accepted in C + 1 reads 5 in P1 and, unless the written row marks
+       the way, keeps 5 in P2 with the new generation, so its live record
+       bumps the new direction from a count of the old one. Lane 1 retiring
+       a record of E in A's cycle stays live, because kx_train_try kills it
+       only on lane 0's invalidation or allocation. Driving the inversion as
+       an allocation trips ``a_alloc_candidate`` and raises
+       ``obs_cmt_alloc``.
+     - Serious
+     - Microarchitecture section 2.4 states that an inversion marks its
+       way in ``tw_alloc`` (or a bit of its own beside it), drives the kill
+       and count reset of its entry to kx_spec, kills lane 1's record of the
+       same entry, and stays out of the allocation, token, sharing and
+       observation paths. A lane 1 zero trip after lane 0's exit on one
+       entry takes its count from the chain.
+     - ``dir_two_lanes_one_entry`` (top level, both lane orders),
+       ``dir_change_next_request`` (top level, prediction one cycle after
+       the inverting commit)
+   * - 50
+     - E has ``dir`` 0, trip 2, confidence 7 and spec 1, and both slots of
+       block 20 hit E. Slot 0 goes not taken by main, so spec is 2, and slot
+       1 must see 2, exit and override taken. The rule that slot 1 on slot
+       0's entry sees count 0, which kx_pred wires in, makes slot 1 override
+       "not taken" on the exit and set spec to 1, while the committed count
+       advanced by the two logged records gives 3.
+     - Serious
+     - Slot 1 on slot 0's entry sees ``adv(c0, not taken)`` in the sense of
+       finding 46, which is 0 for ``dir`` 1 and ``min(c0 + 1, 16383)`` for
+       ``dir`` 0, in interface sections 5.2 and 5.3 and for a slot 1 that is
+       not live.
+     - ``dir_both_slots_inverted`` (top level), ``both_slots_one_entry``
+       for ``dir`` 1
+   * - 51
+     - The specification leaves open whether allocation writes 1 or the
+       outcome, which of the zero-trip and ``c == trip`` rows applies at
+       trip 0, and the age that an inversion writes. With age 3 a branch
+       that keeps inverting (taken, taken, not taken, not taken repeating)
+       refreshes its way and cannot be aged out. The debug read and the
+       entry arrays have no ``dir``, and the commit results cannot tell an
+       inversion from an exit.
+     - Minor
+     - Allocation writes 1 whatever the outcome, the zero-trip row comes
+       first, and an inversion keeps the age. ``DBG_ENTRY`` gains a DIR bit
+       in a free position, section 13.2 gains ``obs_dir`` and section 13.1
+       an inversion flag.
+     - ``dir_loop_once`` (top level), ``regs`` for the DIR bit
