@@ -609,9 +609,10 @@ finding is not yet covered.
        the way, keeps 5 in P2 with the new generation, so its live record
        bumps the new direction from a count of the old one. Lane 1 retiring
        a record of E in A's cycle stays live, because kx_train_try kills it
-       only on lane 0's invalidation or allocation. Driving the inversion as
-       an allocation trips ``a_alloc_candidate`` and raises
-       ``obs_cmt_alloc``.
+       only on lane 0's invalidation or allocation, so a lane 1 exit sees
+       the chained count 0 and inverts E back, generation included.
+       Driving the inversion as an allocation trips ``a_alloc_candidate``
+       and raises ``obs_cmt_alloc``.
      - Serious
      - Microarchitecture section 2.4 states that an inversion marks its
        way in ``tw_alloc`` (or a bit of its own beside it), drives the kill
