@@ -571,6 +571,26 @@ module kx_pred #(
   // P2 override and final direction
   // --------------------------------------------------------------------------
   // Everything below the main inputs is a select, to keep the late path short.
+  // The compare results are read through a tree of selects rather than an
+  // index, so that an unknown confidence over equal results stays known in a
+  // 4-state simulation.
+  function automatic conf_pick;
+    input [(1<<MCONF_W)-1:0] values;
+    input [MCONF_W-1:0] conf;
+    reg [(1<<MCONF_W)-1:0] level;
+    integer bit_index;
+    integer value;
+    begin
+      level = values;
+      for (bit_index = 0; bit_index < MCONF_W; bit_index = bit_index + 1) begin
+        for (value = 0; value < ((1 << MCONF_W) >> (bit_index + 1)); value = value + 1) begin
+          level[value] = conf[bit_index] ? level[2*value+1] : level[2*value];
+        end
+      end
+      conf_pick = level[0];
+    end
+  endfunction
+
   wire [SLOTS-1:0] override_raw;
   wire [SLOTS-1:0] final_raw;
 
@@ -595,89 +615,30 @@ module kx_pred #(
   // --------------------------------------------------------------------------
   // Response
   // --------------------------------------------------------------------------
-  // The response has its own copy of the late selects, so that the bump
-  // enables in kx_spec do not load it. Each slot 1 field is tabulated over
-  // the slot 0 main confidence for both values of the slot 0 main
-  // direction, and the main inputs only index the tables.
-  localparam MCONF_VALUES = 1 << MCONF_W;
-
-  reg  [MCONF_VALUES-1:0] low_table;
-  reg  [MCONF_VALUES-1:0] hit1_if_taken;
-  reg  [MCONF_VALUES-1:0] hit1_if_not_taken;
-  reg  [MCONF_VALUES-1:0] ovr1_if_taken;
-  reg  [MCONF_VALUES-1:0] ovr1_if_not_taken;
-  reg  [MCONF_VALUES-1:0] loop1_if_taken;
-  reg  [MCONF_VALUES-1:0] loop1_if_not_taken;
-
-  wire [       SLOTS-1:0] rsp_eligible;
+  // Each slot responds as if it is reached, so slot 1 does not see slot 0's
+  // main inputs or override, and the only late input of a slot is its own
+  // main confidence into its override. The override is built again here
+  // rather than taken from override_raw, so that the bump enables in kx_spec
+  // do not load the output path.
+  wire [SLOTS-1:0] rsp_hit;
+  wire [SLOTS-1:0] rsp_eligible;
+  wire [SLOTS-1:0] rsp_low;
 
   generate
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_rsp_eligible
-      assign rsp_eligible[slot] = p2_valid_reg && sub_hit[slot] && sub_confident[slot] &&
-                                  p2_ovr_ok_reg;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_rsp
+      assign rsp_hit[slot] = p2_valid_reg && sub_hit[slot];
+      assign rsp_eligible[slot] = rsp_hit[slot] && sub_confident[slot] && p2_ovr_ok_reg;
+      assign rsp_low[slot] = conf_pick(p2_low_reg, s_main_conf[slot*MCONF_W+:MCONF_W]);
     end
   endgenerate
 
-  wire slot0_absent = !p2_present_reg[0];
-  wire hit1_base = p2_valid_reg && p2_present_reg[1] && sub_hit[1];
-  wire ovr1_base = rsp_eligible[1] && p2_present_reg[1];
-
-  always @* begin : rsp_tables
-    integer value;
-    reg     ovr0;
-    reg     live1_taken;
-    reg     live1_not_taken;
-
-    for (value = 0; value < MCONF_VALUES; value = value + 1) begin
-      low_table[value]          = p2_low_reg[value];
-      ovr0                      = rsp_eligible[0] && low_table[value];
-      live1_taken               = slot0_absent || (ovr0 && !loop_dir[0]);
-      live1_not_taken           = slot0_absent || !(ovr0 && loop_dir[0]);
-      hit1_if_taken[value]      = hit1_base && live1_taken;
-      hit1_if_not_taken[value]  = hit1_base && live1_not_taken;
-      ovr1_if_taken[value]      = ovr1_base && live1_taken;
-      ovr1_if_not_taken[value]  = ovr1_base && live1_not_taken;
-      loop1_if_taken[value]     = hit1_base && loop_dir[1] && live1_taken;
-      loop1_if_not_taken[value] = hit1_base && loop_dir[1] && live1_not_taken;
-    end
-  end
-
-  // The tables are read through a tree of selects rather than an index, so
-  // that an unknown confidence over equal entries stays known in a 4-state
-  // simulation.
-  function automatic conf_pick;
-    input [MCONF_VALUES-1:0] values;
-    input [MCONF_W-1:0] conf;
-    reg [MCONF_VALUES-1:0] level;
-    integer bit_index;
-    integer value;
-    begin
-      level = values;
-      for (bit_index = 0; bit_index < MCONF_W; bit_index = bit_index + 1) begin
-        for (value = 0; value < (MCONF_VALUES >> (bit_index + 1)); value = value + 1) begin
-          level[value] = conf[bit_index] ? level[2*value+1] : level[2*value];
-        end
-      end
-      conf_pick = level[0];
-    end
-  endfunction
-
-  wire [MCONF_W-1:0] conf0 = s_main_conf[0+:MCONF_W];
-  wire [MCONF_W-1:0] conf1 = s_main_conf[MCONF_W+:MCONF_W];
-  wire               dir0 = s_main_dir[0];
-  wire               rsp_hit0 = p2_valid_reg && p2_present_reg[0] && sub_hit[0];
-
   // Fields are held at 0 between responses so that no unreset state shows.
-  assign m_rsp_valid = p2_valid_reg;
-  assign m_rsp_thread = p2_valid_reg && p2_thread_reg;
-  assign m_rsp_ftq = {FTQ_PTR_W{p2_valid_reg}} & p2_ftq_reg;
-  assign m_rsp_hit[0] = rsp_hit0;
-  assign m_rsp_hit[1] = dir0 ? conf_pick(hit1_if_taken, conf0) : conf_pick(hit1_if_not_taken, conf0);
-  assign m_rsp_override[0] = p2_present_reg[0] && rsp_eligible[0] && conf_pick(low_table, conf0);
-  assign m_rsp_override[1] = conf_pick(low_table, conf1) &&
-                             (dir0 ? conf_pick(ovr1_if_taken, conf0) : conf_pick(ovr1_if_not_taken, conf0));
-  assign m_rsp_loop_dir[0] = rsp_hit0 && loop_dir[0];
-  assign m_rsp_loop_dir[1] = dir0 ? conf_pick(loop1_if_taken, conf0) : conf_pick(loop1_if_not_taken, conf0);
+  assign m_rsp_valid    = p2_valid_reg;
+  assign m_rsp_thread   = p2_valid_reg && p2_thread_reg;
+  assign m_rsp_ftq      = {FTQ_PTR_W{p2_valid_reg}} & p2_ftq_reg;
+  assign m_rsp_hit      = rsp_hit;
+  assign m_rsp_override = rsp_eligible & rsp_low;
+  assign m_rsp_loop_dir = rsp_hit & loop_dir;
 
   // --------------------------------------------------------------------------
   // Record and bump requests

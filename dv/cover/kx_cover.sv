@@ -177,9 +177,12 @@ module kx_cover #(
   c_rdr_cmt_same_entry :
   cover property (@(posedge clk) active && |(rdr_cmt_word_q2 & obs_cmt_valid & obs_cmt_retire & obs_cmt_live));
 
+  // Slot 1 meets slot 0's entry only after a not-taken slot 0
+  wire rsp_final_0 = m_rsp_override[0] ? m_rsp_loop_dir[0] : s_main_dir[0];
+
   c_both_slots_one_entry :
   cover property (@(posedge clk) active && m_rsp_valid && m_rsp_hit == 2'b11 &&
-                  rsp_off[3:1] == rsp_off[7:5]);
+                  !rsp_final_0 && rsp_off[3:1] == rsp_off[7:5]);
 
   logic [1:0] cmt_thread_q1, cmt_thread_q2;
   always @(posedge clk) begin

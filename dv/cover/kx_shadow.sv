@@ -253,6 +253,7 @@ module kx_shadow #(
   logic [PTR_W-1:0] p_ftq[0:1];
   logic [`KX_BLK_W-1:0] p_pc[0:1];
   logic [`KX_SLOTS*`KX_OFF_W-1:0] p_off[0:1];
+  logic [`KX_SLOTS-1:0] p_present[0:1];
   logic [`KX_DOM_W-1:0] p_domain[0:1];
   logic p_thread[0:1];
 
@@ -260,18 +261,20 @@ module kx_shadow #(
     if (!rst_n) begin
       p_valid <= 2'b00;
     end else begin
-      p_valid[0]  <= req_fire;
-      p_valid[1]  <= p_valid[0];
-      p_ftq[0]    <= s_req_ftq;
-      p_ftq[1]    <= p_ftq[0];
-      p_pc[0]     <= s_req_pc;
-      p_pc[1]     <= p_pc[0];
-      p_off[0]    <= s_req_slot_off;
-      p_off[1]    <= p_off[0];
-      p_thread[0] <= s_req_thread;
-      p_thread[1] <= p_thread[0];
-      p_domain[0] <= s_req_thread ? domain_reg[7:4] : domain_reg[3:0];
-      p_domain[1] <= p_domain[0];
+      p_valid[0]   <= req_fire;
+      p_valid[1]   <= p_valid[0];
+      p_ftq[0]     <= s_req_ftq;
+      p_ftq[1]     <= p_ftq[0];
+      p_pc[0]      <= s_req_pc;
+      p_pc[1]      <= p_pc[0];
+      p_off[0]     <= s_req_slot_off;
+      p_off[1]     <= p_off[0];
+      p_present[0] <= s_req_slot_valid;
+      p_present[1] <= p_present[0];
+      p_thread[0]  <= s_req_thread;
+      p_thread[1]  <= p_thread[0];
+      p_domain[0]  <= s_req_thread ? domain_reg[7:4] : domain_reg[3:0];
+      p_domain[1]  <= p_domain[0];
     end
   end
 
@@ -444,7 +447,9 @@ module kx_shadow #(
     if (active && m_rsp_valid && m_rsp_hit[0])
       append(m_rsp_thread, m_rsp_ftq, 1'b0, way0,
              m_rsp_override[0] ? m_rsp_loop_dir[0] : s_main_dir[0], p_domain[1]);
-    if (active && m_rsp_valid && m_rsp_hit[1])
+    // slot 1 responds also after a taken slot 0, but logs only when reached
+    if (active && m_rsp_valid && m_rsp_hit[1] &&
+        (!p_present[1][0] || !(m_rsp_override[0] ? m_rsp_loop_dir[0] : s_main_dir[0])))
       append(m_rsp_thread, m_rsp_ftq, 1'b1, way1,
              m_rsp_override[1] ? m_rsp_loop_dir[1] : s_main_dir[1], p_domain[1]);
 

@@ -174,12 +174,13 @@ module kx_pred_chk #(
   // --------------------------------------------------------------------------
   // Slot liveness and response fields
   // --------------------------------------------------------------------------
+  // Every slot responds as if it is reached. Records, bumps and the override
+  // counts follow the slots that are live, and slot 1 is live only after a
+  // not-taken slot 0.
   wire final_0 = m_rsp_override[0] ? m_rsp_loop_dir[0] : s_main_dir[0];
-
-  assert_slot1_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (m_rsp_valid && (m_rsp_hit[1] || m_rsp_override[1])) |->
-      (p2_present_reg[1] && (!p2_present_reg[0] || !final_0)));
+  wire [SLOTS-1:0] live = {
+    p2_present_reg[1] && (!p2_present_reg[0] || !final_0), p2_present_reg[0]
+  };
 
   genvar slot;
   generate
@@ -203,11 +204,11 @@ module kx_pred_chk #(
       // Records for live hits only, and for every live hit
       assert_record_live_hit :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pq_valid[slot] |-> (m_rsp_valid && m_rsp_hit[slot]));
+          pq_valid[slot] |-> (m_rsp_valid && m_rsp_hit[slot] && live[slot]));
 
       assert_live_hit_record :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (m_rsp_valid && m_rsp_hit[slot]) |-> pq_valid[slot]);
+          (m_rsp_valid && m_rsp_hit[slot] && live[slot]) |-> pq_valid[slot]);
 
       assert_record_fields :
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -25,6 +25,9 @@ module kx_top_chk #(
     input logic                           m_rsp_thread,
     input logic [    $clog2(FTQ_DEPTH):0] m_rsp_ftq,
     input logic [          `KX_SLOTS-1:0] m_rsp_hit,
+    input logic [          `KX_SLOTS-1:0] m_rsp_override,
+    input logic [          `KX_SLOTS-1:0] m_rsp_loop_dir,
+    input logic [          `KX_SLOTS-1:0] s_main_dir,
 
     // Commit
     input logic [                      `KX_LANES-1:0] s_cmt_valid,
@@ -135,11 +138,13 @@ module kx_top_chk #(
   logic [FTQ_PTR_W-1:0] p1_ftq_q;
   logic                 p1_squash_q;
   logic [    SET_W-1:0] p1_set_q[SLOTS];
+  logic                 p1_first_q;
   logic                 p2_valid_q;
   logic                 p2_thread_q;
   logic [FTQ_PTR_W-1:0] p2_ftq_q;
   logic                 p2_squash_q;
   logic [    SET_W-1:0] p2_set_q[SLOTS];
+  logic                 p2_first_q;
 
   wire squash_p1 = p1_squash_q || (s_rdr_valid && (s_rdr_thread == p1_thread_q));
 
@@ -159,6 +164,8 @@ module kx_top_chk #(
       p2_thread_q <= 1'b0;
       p2_ftq_q    <= '0;
       p2_squash_q <= 1'b0;
+      p1_first_q  <= 1'b0;
+      p2_first_q  <= 1'b0;
       for (int slot = 0; slot < SLOTS; slot++) begin
         p1_set_q[slot] <= '0;
         p2_set_q[slot] <= '0;
@@ -172,6 +179,8 @@ module kx_top_chk #(
       p2_thread_q <= p1_thread_q;
       p2_ftq_q    <= p1_ftq_q;
       p2_squash_q <= p1_valid_q && squash_p1;
+      p1_first_q  <= s_req_slot_valid[0];
+      p2_first_q  <= p1_first_q;
       for (int slot = 0; slot < SLOTS; slot++) begin
         p1_set_q[slot] <= req_set[slot];
         p2_set_q[slot] <= p1_set_q[slot];
@@ -321,7 +330,7 @@ module kx_top_chk #(
   // Shadow log
   // --------------------------------------------------------------------------
   // Each thread's records are kept in order from the responses: a hitting
-  // slot appends one, a redirect removes those younger than its point, and a
+  // live slot appends one, a redirect removes those younger than its point, and a
   // commit retires or orphans the oldest. A redirect far behind the youngest
   // request can remove records out of the middle, so every place keeps a
   // valid bit and the buffer has room for twice the log.
@@ -349,6 +358,10 @@ module kx_top_chk #(
   logic [    LANES-1:0] orphan_event;
   logic [    LANES-1:0] record_set_event;
   logic                 shadow_full;
+
+  wire rsp_final_0 = m_rsp_override[0] ? m_rsp_loop_dir[0] : s_main_dir[0];
+  wire [SLOTS-1:0] rsp_live = {!p2_first_q || !rsp_final_0, 1'b1};
+  wire unused_slot_1 = ^{m_rsp_override[1], m_rsp_loop_dir[1], s_main_dir[1]};
 
   function automatic logic [SHADOW_W-1:0] shadow_index(input logic [SHADOW_W-1:0] head,
                                                        input int offset);
@@ -380,11 +393,12 @@ module kx_top_chk #(
     leading          = 1'b0;
     lead             = 0;
 
-    // Records of the response
+    // Records of the response. Slot 1 responds also when slot 0 is taken, but
+    // logs a record only after a not-taken slot 0.
     thread = m_rsp_thread;
     if (m_rsp_valid && live_q) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        if (m_rsp_hit[slot]) begin
+        if (m_rsp_hit[slot] && rsp_live[slot]) begin
           if (span_d[thread] == SPAN_W'(SHADOW_DEPTH)) begin
             shadow_full = 1'b1;
           end else begin
@@ -833,6 +847,9 @@ bind kx_top kx_top_chk #(
     .m_rsp_thread    (m_rsp_thread),
     .m_rsp_ftq       (m_rsp_ftq),
     .m_rsp_hit       (m_rsp_hit),
+    .m_rsp_override  (m_rsp_override),
+    .m_rsp_loop_dir  (m_rsp_loop_dir),
+    .s_main_dir      (s_main_dir),
     .s_cmt_valid     (s_cmt_valid),
     .s_cmt_thread    (s_cmt_thread),
     .s_cmt_ftq       (s_cmt_ftq),
