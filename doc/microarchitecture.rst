@@ -44,15 +44,24 @@ result is used only when the set did not match. The count, its advance and
 the loop direction are formed for the P1 result and for every way of both
 written rows in parallel, so the lookup and the forwarding only select.
 
-The slot 1 response fields are tabulated over slot 0's main confidence for
-both values of slot 0's main direction, and the late main inputs only
-select among the table entries. The tables are read through trees of
-selects rather than by an index, and the thread select of ``s_req_ready`` is
-a select as well. An unknown main input therefore gives known response
-fields in a 4-state simulation whenever the selected entries agree, which
-holds in every cycle without a request in P2 and, for slot 0's inputs, for
-a request whose slot 0 is absent. ``make test-known`` checks these cases and
-idle commit lanes with an unknown thread, with Icarus on the RTL.
+Each slot responds as if it is reached. Hit and loop direction come from
+registered state and the substituted rows alone, and the override of slot
+``s`` adds only the main confidence of slot ``s``, which selects one of the
+four limit compares registered in P1. The liveness of slot 1 (slot 0 absent
+or its final direction not taken) uses slot 0's main direction and override
+and gates only the record and bump requests, and through the records the
+override counts and usefulness. The response override is built apart from
+the one that drives the bump enables, so that their fanout into kx_spec
+does not load the output path. When both slots are on one entry, slot 1
+takes the count that a not-taken slot 0 leaves (0), in the response as well
+as in its record.
+
+The compare results and the thread select of ``s_req_ready`` are read
+through trees of selects rather than by an index. An unknown main input
+therefore gives known response fields in a 4-state simulation whenever the
+selected compares agree, which holds in every cycle without a request in
+P2. ``make test-known`` checks these cases and idle commit lanes with an
+unknown thread, with Icarus on the RTL.
 
 2.2 Commit
 ----------
