@@ -11,11 +11,14 @@ Kalix-LP Interface Specification
 
 Kalix-LP is a loop predictor for a two-thread decoupled front end. It holds
 256 entries in 64 sets of 4 ways. Each entry learns the trip count of one
-backward conditional branch, up to 16,383 taken iterations, and overrides the
-main direction predictor once the same trip has repeated until the entry's
-3-bit confidence saturates. A fetch block is an aligned 32-byte region with up
-to two conditional branches (slot 0 and slot 1), and both slots are predicted
-in one cycle. Commits train the table at two branches per cycle.
+backward conditional branch, up to 16,383 iterations in the direction that
+continues its loop, and overrides the main direction predictor once the same
+trip has repeated until the entry's 3-bit confidence saturates. That
+direction is taken for an ordinary loop, and an entry learns not taken for a
+branch that leaves its loop when taken. A fetch block is an aligned 32-byte
+region with up to two conditional branches (slot 0 and slot 1), and both
+slots are predicted in one cycle. Commits train the table at two branches per
+cycle.
 
 Each prediction that hits an entry advances the entry's speculative count and
 appends an undo record to its thread's log. A redirect removes the records
@@ -87,8 +90,11 @@ Port                          Width  Dir     Description
 3.3 Prediction response
 -----------------------
 
-The response is driven in the P2 cycle of the request and depends
-combinationally on ``s_main_dir`` and ``s_main_conf`` of that cycle.
+The response is driven in the P2 cycle of the request. Its only
+combinational paths from inputs run from the main confidence of slot ``s``
+(``s_main_conf[2*s +: 2]``) to ``m_rsp_override[s]`` of the same slot.
+``s_main_dir`` reaches no output, and no input of the P2 cycle reaches
+``m_rsp_hit`` or ``m_rsp_loop_dir``.
 
 ============================  =====  ======  =========================================
 Port                          Width  Dir     Description
@@ -96,7 +102,7 @@ Port                          Width  Dir     Description
 ``m_rsp_valid``               1      out     Response valid
 ``m_rsp_thread``              1      out     Thread of the request
 ``m_rsp_ftq``                 7      out     FTQ pointer of the request
-``m_rsp_hit``                 2      out     Slot is live and hit an entry
+``m_rsp_hit``                 2      out     Slot is present and hit an entry
 ``m_rsp_override``            2      out     Slot overrides the main direction
 ``m_rsp_loop_dir``            2      out     Loop direction of a hitting slot, else 0
 ============================  =====  ======  =========================================
@@ -212,6 +218,8 @@ valid           1      Entry in use
 thread          1      Owner thread
 domain          4      Owner domain
 tag             12     Tag fold of the branch PC
+dir             1      Loop direction, the direction in which the branch
+                       continues its loop (1 is taken)
 trip            14     Learned trip count
 conf            3      Confidence, 7 is full
 age             3      Replacement age
@@ -225,7 +233,9 @@ A thread, domain and tag triple never occupies two valid ways of one set.
 4.4 Count advance
 -----------------
 
-The advance of a count is ``adv(c, taken) = taken ? min(c + 1, 16383) : 0``.
+The advance of a count ``c`` of entry ``E`` by a direction ``d`` is
+``adv(c, d) = (d == E.dir) ? min(c + 1, 16383) : 0``. A direction equal to
+``E.dir`` continues the loop, and the other direction exits it.
 
 4.5 Undo record
 ---------------
@@ -271,27 +281,38 @@ A request of thread ``t`` uses domain ``d``, the value of ``DOMAIN`` field
 index)``. It also captures ``CTRL.EN``, ``CTRL.OVR_EN[t]`` and
 ``QUOTA.CONF_LIMIT`` at acceptance.
 
-Slot 0 is evaluated first, then slot 1, each on the state that the previous
-step left:
+Each slot is looked up as if the front end reaches it, so the response of
+one slot does not depend on the direction or the override of the other:
 
-1. Slot ``s`` is present when ``s_req_slot_valid[s]`` is set. Slot 0 is live
-   when present. Slot 1 is live when present and slot 0 is absent or its
-   final direction is not taken.
-2. A live slot hits when ``CTRL.EN`` is set and a valid way of
+1. Slot ``s`` is present when ``s_req_slot_valid[s]`` is set.
+2. A present slot hits when ``CTRL.EN`` is set and a valid way of
    ``set(pc_s)`` holds thread ``t``, domain ``d`` and ``tag(pc_s)``.
-3. For a hit on entry ``E`` with speculative count ``c``, the loop direction
-   is taken unless ``c == E.trip``.
-4. The slot overrides when it hits, ``E.conf == 7``, the usefulness counter
-   of ``t`` is not negative, ``OVR_EN[t]`` is set and the slot's main
+3. The count ``c`` of a hit on entry ``E`` is ``E.spec``. When slot 0 and
+   slot 1 both hit ``E``, slot 1 instead sees the count that a not-taken
+   slot 0 leaves, ``adv(c0, 0)`` with ``c0`` the count of slot 0. This is 0
+   when ``E.dir`` is 1 and ``min(c0 + 1, 16383)`` when ``E.dir`` is 0.
+4. The loop direction of a hit is ``E.dir``, or its inverse when
+   ``c == E.trip``.
+5. The slot overrides when it hits, ``E.conf == 7``, the usefulness counter
+   of ``t`` is not negative, ``OVR_EN[t]`` is set and the slot's own main
    confidence is below ``CONF_LIMIT``.
-5. The final direction is the loop direction on an override and the main
-   direction otherwise, also for a slot that misses.
-6. A hitting slot appends a record (ftq, slot, E, E.gen, old = c, loop
-   direction, main direction, override, confident = ``E.conf == 7``, d, not
-   dead) to the log of ``t`` and sets ``E.spec`` to ``adv(c, final)``.
 
-When both slots hit one entry, slot 1 therefore sees the count left by
-slot 0, which is 0 because slot 1 is live only after a not-taken slot 0.
+The request then updates the log and the counts, slot 0 first:
+
+6. The final direction of a slot is the loop direction on an override and
+   the main direction otherwise, also for a slot that misses.
+7. Slot 0 is live when present. Slot 1 is live when present and slot 0 is
+   absent or its final direction is not taken.
+8. A live slot that hits appends a record (ftq, slot, E, E.gen, old = c,
+   loop direction, main direction, override, confident = ``E.conf == 7``,
+   d, not dead) to the log of ``t`` and sets ``E.spec`` to
+   ``adv(c, final)``.
+
+A slot 1 that is not live reports its hit, override and loop direction as
+above, appends no record and changes no count. The override and usefulness
+counters follow from retired records (section 7.1), so they never count
+such a slot. The front end is expected to drop slot 1 after a taken
+slot 0.
 
 The usefulness counter, the entries and the counts seen by a request include
 every transaction accepted in an earlier cycle and the flush of the same
@@ -300,9 +321,9 @@ cycle, and nothing accepted after the request (section 10).
 5.3 Response
 ------------
 
-The response carries the request's thread and pointer and, per slot, hit
-(live and hit), override, and the loop direction of a hit (0 on a miss). A
-slot that is not live reports no hit and no override.
+The response carries the request's thread and pointer and, per slot, hit,
+override and the loop direction of a hit (0 on a miss), as given by steps 1
+to 5 of section 5.2. An absent slot reports no hit and no override.
 
 A redirect accepted in cycle ``r`` for thread ``t`` squashes the requests of
 ``t`` accepted in cycles ``r`` and ``r - 1``. A squashed request gets no
@@ -337,6 +358,10 @@ For every valid entry, ``spec`` equals ``commit`` advanced by ``adv()``, in
 log order, with the final direction of each live record of that entry. A
 final direction is the loop direction on an override and the main direction
 otherwise, or the corrected direction after a mispredict (section 6.4).
+The advance uses the entry's current ``dir``. This is exact because a change
+of ``dir`` kills every record of the entry and sets both counts to 0
+(section 7.5), so every live record of an entry was made under its current
+``dir``.
 
 6.2 Retire
 ----------
@@ -433,7 +458,8 @@ these steps in order:
    is treated as dead), its entry ``E`` learns with committed count
    ``c = E.commit`` as listed in section 7.2, and when the record overrode,
    its loop direction equals ``s_cmt_taken`` and its main direction does
-   not, ``E.age`` rises by one, saturating at 7.
+   not, ``E.age`` rises by one, saturating at 7. The rise also applies
+   after an inversion (section 7.5).
 4. The commit makes an allocation attempt when ``s_cmt_backward`` is set,
    ``s_cmt_main_dir`` differs from ``s_cmt_taken``, ``TRAIN_EN`` is set, and
    no valid way of ``set(pc)`` holds ``(t, b, tag(pc))`` after step 3
@@ -445,19 +471,24 @@ A commit without a live record changes no count, trip or confidence.
 7.2 Learning table
 ------------------
 
-The learning step of a live record is given below.
+The learning step of a live record compares the outcome ``s_cmt_taken`` with
+``E.dir``. An outcome equal to ``E.dir`` continues the loop and the other
+outcome exits it. The first row whose outcome and condition hold applies, as
+given below.
 
 ============  ===================  ===================================================
-Taken         Condition            Update
+Outcome       Condition            Update
 ============  ===================  ===================================================
-1             ``c == 16383``       Entry invalidated, its records killed
-1             otherwise            ``commit = c + 1``; ``conf = 0`` when ``conf != 0``
+Continue      ``c == 16383``       Entry invalidated, its records killed
+Continue      otherwise            ``commit = c + 1``; ``conf = 0`` when ``conf != 0``
                                    and ``c + 1 > trip``
-0             ``c == trip``        ``conf = min(conf + 1, 7)``; ``commit = 0``
-0             otherwise            ``trip = c``; ``conf = 0``; ``commit = 0``
+Exit          ``c == 0``           Inversion (section 7.5)
+Exit          ``c == trip``        ``conf = min(conf + 1, 7)``; ``commit = 0``
+Exit          otherwise            ``trip = c``; ``conf = 0``; ``commit = 0``
 ============  ===================  ===================================================
 
-The speculative count is not written by learning.
+A completed trip of 0 therefore never raises the confidence. Learning writes
+the speculative count only in an inversion.
 
 7.3 Allocation
 --------------
@@ -473,8 +504,9 @@ Otherwise it takes one token and looks at the candidate ways of ``set(pc)``
 * Otherwise every candidate ages down by one.
 
 An allocation kills every record of the way's entry in both logs, inverts the
-generation, and writes valid, thread ``t``, domain ``b``, ``tag(pc)``, trip 0,
-conf 0, age 3, and ``spec = commit = 0``.
+generation, and writes valid, thread ``t``, domain ``b``, ``tag(pc)``, dir 1,
+trip 0, conf 0, age 3, and ``spec = commit = 0``. A new entry continues on
+taken, whatever the outcome of the allocating commit.
 
 7.4 Token buckets
 -----------------
@@ -487,6 +519,23 @@ counter. Step 5 of every commit of ``t`` increments the refill counter of
 buckets to the new depth
 and clears both refill counters, after the commits accepted in cycle ``c``
 and before those of cycle ``c + 1``.
+
+7.5 Inversion
+-------------
+
+An inversion sets ``E.dir`` to its inverse and has the effects of an
+allocation on the way of ``E``: it kills every record of ``E`` in both logs,
+inverts the generation, and writes trip 0, conf 0 and ``spec = commit = 0``.
+It keeps valid, thread, domain, tag and age. It takes no token, and it is
+no allocation attempt. A rewind across an inversion therefore never restores
+a count of the old direction, because the records that held such counts are
+dead.
+
+A backward branch that leaves its loop when taken is allocated with
+``dir = 1``. Its first not-taken commit then exits with count 0 and inverts
+the entry, which from then on counts not-taken iterations and learns the
+trip of the loop. An entry of an ordinary loop inverts whenever the loop
+runs with no taken iteration.
 
 8 Isolation and flush
 =====================
@@ -590,15 +639,18 @@ Flush and commit                    The commit's record is dead if it matches
 Flush and redirect                  Dead records are removed without undo
 Prediction and redirect, thread t   The prediction is squashed (section 5.3)
 Prediction and commit, one entry    The prediction reads the state before the commit;
-                                    an allocation or invalidation by the commit
-                                    kills the prediction's record, and the response
-                                    stands
+                                    an allocation, invalidation or inversion by the
+                                    commit kills the prediction's record, and the
+                                    response stands
 Redirect and commit, one thread     The commit retires a record that the redirect
                                     cannot remove, and the correction stands; a
                                     commit whose record the redirect removes finds
                                     no record
 Commit lane 0 and lane 1            Lane 1 sees lane 0's effect on entries, counts,
                                     set, bucket and usefulness counter
+Both lanes on one entry             Lane 1 learns on the state that lane 0 left; an
+                                    inversion by lane 0 kills lane 1's record, which
+                                    lane 1 then retires as dead
 Both lanes allocate into one set    Lane 0 first; lane 1 sees the way that lane 0
                                     took
 Register write and any transaction  The write applies from the next cycle's
@@ -694,6 +746,7 @@ Register        Bits     Field         Description
 ``DBG_INDEX``   7:0      ENTRY         Entry number, ``set * 4 + way``
 ``DBG_ENTRY``   0        VALID         Entry valid
 ``DBG_ENTRY``   1        THREAD        Owner thread
+``DBG_ENTRY``   2        DIR           Loop direction (1 is taken)
 ``DBG_ENTRY``   7:4      DOMAIN        Owner domain
 ``DBG_ENTRY``   19:8     TAG           Tag
 ``DBG_ENTRY``   22:20    CONF          Confidence
@@ -743,10 +796,10 @@ exactly. Its other fields are unspecified.
 
 The block never stalls a commit, a redirect or a flush. The protocol errors
 below have the stated effect, and the bound checker ``kx_top_chk`` flags
-each one that the table gives a flag from the port transactions alone. It keeps a copy of every thread's
-log, in which a hitting slot of a response appends a record, a redirect
-removes the records younger than its point and a commit retires or orphans
-the oldest record. Every occurrence of an error is reported once as a
+each one that the table gives a flag from the port transactions alone. It
+keeps a copy of every thread's log, in which a slot of a response that hits
+and is live (section 5.2) appends a record, a redirect removes the records
+younger than its point and a commit retires or orphans the oldest record. Every occurrence of an error is reported once as a
 simulator warning whose message begins with ``KX_PROTOCOL`` and the flag
 name below. The warning is counted and covered and never stops the run, so
 that a test can commit these errors on purpose. A run with any flag
@@ -835,14 +888,15 @@ Net                         Width   Meaning
 ``obs_cmt_entry``           16      Entry of the retired record
 ``obs_cmt_count``           28      Committed count of that entry after learning
 ``obs_cmt_inval``           2       Learning invalidated the entry (overflow)
+``obs_cmt_invert``          2       Learning inverted the entry (section 7.5)
 ``obs_cmt_attempt``         2       It made an allocation attempt with a token
 ``obs_cmt_alloc``           2       The attempt allocated
 ``obs_cmt_alloc_entry``     16      The allocated entry
 ==========================  ======  ===============================================
 
 Fields other than valid are meaningful only under the bits that qualify
-them: entry under retire, inval under live, count under live without
-inval, alloc under attempt, and alloc_entry under alloc.
+them: entry under retire, inval and invert under live, count under live
+without inval, alloc under attempt, and alloc_entry under alloc.
 
 13.2 Entry state
 ----------------
@@ -855,6 +909,7 @@ Net                         Width   Meaning
 ==========================  ======  ===============================================
 ``obs_valid``               256     valid
 ``obs_thread``              256     thread
+``obs_dir``                 256     dir
 ``obs_domain``              1024    domain
 ``obs_tag``                 3072    tag
 ``obs_trip``                3584    trip
