@@ -359,9 +359,9 @@ log order, with the final direction of each live record of that entry. A
 final direction is the loop direction on an override and the main direction
 otherwise, or the corrected direction after a mispredict (section 6.4).
 The advance uses the entry's current ``dir``. This is exact because a change
-of ``dir`` kills every record of the entry and sets both counts to 0
-(section 7.5), so every live record of an entry was made under its current
-``dir``.
+of ``dir`` kills every record of the entry and sets both counts to the same
+value (section 7.5), so every live record of an entry was made under its
+current ``dir``.
 
 6.2 Retire
 ----------
@@ -523,13 +523,17 @@ and before those of cycle ``c + 1``.
 7.5 Inversion
 -------------
 
-An inversion sets ``E.dir`` to its inverse and has the effects of an
-allocation on the way of ``E``: it kills every record of ``E`` in both logs,
-inverts the generation, and writes trip 0, conf 0 and ``spec = commit = 0``.
-It keeps valid, thread, domain, tag and age. It takes no token, and it is
-no allocation attempt. A rewind across an inversion therefore never restores
-a count of the old direction, because the records that held such counts are
-dead.
+An inversion sets ``E.dir`` to its inverse and otherwise has the effects of
+an allocation on the way of ``E``: it kills every record of ``E`` in both
+logs, inverts the generation, and writes trip 0 and conf 0. It writes
+``spec = commit = 1``, because the outcome of the inverting commit is the
+first iteration in the new direction. Without it, an outer loop that
+alternates one taken and one not-taken commit and was allocated on a taken
+commit would invert at every commit and never reach confidence. The
+inversion keeps valid, thread, domain, tag and age. It takes no token, and
+it is no allocation attempt. A rewind across an inversion therefore never
+restores a count of the old direction, because the records that held such
+counts are dead.
 
 A backward branch that leaves its loop when taken is allocated with
 ``dir = 1``. Its first not-taken commit then exits with count 0 and inverts

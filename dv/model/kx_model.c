@@ -51,7 +51,7 @@
 #define KX_TOKEN_MASK     0x0000FF0Fu
 #define KX_DOMAIN_RESET   0x00000000u
 #define KX_DOMAIN_MASK    0x000000FFu
-#define KX_DBG_ENTRY_ALL  0x1777FFF3u
+#define KX_DBG_ENTRY_ALL  0x1777FFF7u
 #define KX_DBG_ENTRY_BARE 0x10000001u
 #define KX_DBG_TRIP_ALL   0x00003FFFu
 #define KX_DBG_COUNT_ALL  0x3FFF3FFFu
@@ -65,6 +65,7 @@ typedef struct {
     int thread;
     int domain;
     int tag;
+    int dir;
     int trip;
     int conf;
     int age;
@@ -304,9 +305,10 @@ static int point_equal(int a, int slot_a, int b, int slot_b)
     return ptr_pos(a) == ptr_pos(b) && slot_a == slot_b;
 }
 
-static int adv(int count, int taken)
+/* Advance by direction dir of an entry whose loop continues in loop_dir */
+static int adv(int count, int dir, int loop_dir)
 {
-    if (!taken)
+    if (dir != loop_dir)
         return 0;
     return count < KX_COUNT_MAX ? count + 1 : KX_COUNT_MAX;
 }
@@ -462,6 +464,7 @@ static int allocation_attempt(int thread, int domain, int set, int tag,
         e->thread = thread;
         e->domain = domain;
         e->tag    = tag;
+        e->dir    = 1;
         e->trip   = 0;
         e->conf   = 0;
         e->age    = KX_AGE_ALLOC;
@@ -527,6 +530,8 @@ void kx_model_predict(int thread, int ftq, uint64_t blk, int slot_valid,
     int      conf_limit;
     int      slot0_present;
     int      slot0_final = 0;
+    int      slot0_entry = -1;
+    int      slot0_count = 0;
     int      slot;
     uint64_t block_pc;
 
@@ -555,12 +560,12 @@ void kx_model_predict(int thread, int ftq, uint64_t blk, int slot_valid,
         int         entry          = -1;
         uint64_t    pc;
 
-        if (slot == 0)
-            live = present;
-        else
-            live = present && (!slot0_present || !slot0_final);
-        if (!live)
+        if (!present)
             continue;
+        if (slot == 0)
+            live = 1;
+        else
+            live = !slot0_present || !slot0_final;
 
         pc = block_pc | ((uint64_t)((slot_off >> (4 * slot)) & 0xF) << 1);
         if (enable)
@@ -569,10 +574,16 @@ void kx_model_predict(int thread, int ftq, uint64_t blk, int slot_valid,
         if (entry >= 0) {
             kx_entry_t *e     = &kx.entries[entry];
             int         count = e->spec;
-            int         dir   = count != e->trip;
+            int         dir;
             int         ovr   = e->conf == KX_CONF_FULL &&
                                 kx.useful[t] >= 0 && override_enable &&
                                 slot_main_conf < conf_limit;
+
+            /* Slot 1 on slot 0's entry sees the count that a not-taken
+             * slot 0 leaves, whatever slot 0's final direction. */
+            if (slot == 1 && entry == slot0_entry)
+                count = adv(slot0_count, 0, e->dir);
+            dir = count == e->trip ? !e->dir : e->dir;
 
             final_dir = ovr ? dir : slot_main_dir;
 
@@ -580,8 +591,13 @@ void kx_model_predict(int thread, int ftq, uint64_t blk, int slot_valid,
             *override_ |= ovr << slot;
             *loop_dir |= dir << slot;
 
-            /* Record and bump */
-            if (kx.logs[t].count < kx.log_depth) {
+            if (slot == 0) {
+                slot0_entry = entry;
+                slot0_count = count;
+            }
+
+            /* Record and bump, for a live slot only */
+            if (live && kx.logs[t].count < kx.log_depth) {
                 kx_record_t *r;
 
                 kx.logs[t].count++;
@@ -599,8 +615,8 @@ void kx_model_predict(int thread, int ftq, uint64_t blk, int slot_valid,
                 r->dead      = 0;
                 r->final_dir = final_dir;
                 r->pending   = 1;
-                e->spec = adv(count, final_dir);
-            } else if (!kx.log_full_warned) {
+                e->spec = adv(count, final_dir, e->dir);
+            } else if (live && !kx.log_full_warned) {
                 /* Ready would have been low, so the testbench broke the
                  * handshake. The record is dropped and the count kept. */
                 fprintf(stderr, "kx_model: prediction into a full log of "
@@ -685,7 +701,8 @@ void kx_model_redirect(int thread, int ftq, int slot, int mispredict,
     r = log_youngest(t);
     if (mispredict && r != NULL && point_equal(r->ftq, r->slot, ftq, slot) &&
         record_live(r)) {
-        kx.entries[r->entry].spec = adv(r->old, taken & 1);
+        kx.entries[r->entry].spec = adv(r->old, taken & 1,
+                                        kx.entries[r->entry].dir);
         r->final_dir = taken & 1;
     }
 }
@@ -697,8 +714,8 @@ void kx_model_redirect(int thread, int ftq, int slot, int mispredict,
 void kx_model_commit(int thread, int ftq, int slot, uint64_t pc, int taken,
                      int backward, int main_dir,
                      int *retire, int *orphan, int *live, int *entry,
-                     int *count, int *inval, int *attempt, int *alloc,
-                     int *alloc_entry)
+                     int *count, int *inval, int *invert, int *attempt,
+                     int *alloc, int *alloc_entry)
 {
     int          t;
     int          domain;
@@ -740,6 +757,7 @@ void kx_model_commit(int thread, int ftq, int slot, uint64_t pc, int taken,
     *entry       = 0;
     *count       = 0;
     *inval       = 0;
+    *invert      = 0;
     *attempt     = 0;
     *alloc       = 0;
     *alloc_entry = 0;
@@ -787,14 +805,23 @@ void kx_model_commit(int thread, int ftq, int slot, uint64_t pc, int taken,
         int         c = e->commit;
 
         *live = 1;
-        if (taken && c == KX_COUNT_MAX) {
+        if (taken == e->dir && c == KX_COUNT_MAX) {
             kill_entry_records(record.entry);
             invalidate(record.entry);
             *inval = 1;
-        } else if (taken) {
+        } else if (taken == e->dir) {
             e->commit = c + 1;
             if (e->conf != 0 && c + 1 > e->trip)
                 e->conf = 0;
+        } else if (c == 0) {
+            kill_entry_records(record.entry);
+            e->gen ^= 1;
+            e->dir ^= 1;
+            e->trip   = 0;
+            e->conf   = 0;
+            e->spec   = 1;
+            e->commit = 1;
+            *invert = 1;
         } else if (c == e->trip) {
             if (e->conf < KX_CONF_FULL)
                 e->conf++;
@@ -988,9 +1015,9 @@ uint32_t kx_model_debug_read(void)
     e = &kx.entries[kx.dbg_index % (uint32_t)(kx.sets * KX_WAYS)];
     if (e->valid) {
         kx.dbg_entry = 1u | ((uint32_t)e->thread << 1) |
-                       ((uint32_t)e->domain << 4) | ((uint32_t)e->tag << 8) |
-                       ((uint32_t)e->conf << 20) | ((uint32_t)e->age << 24) |
-                       ((uint32_t)e->gen << 28);
+                       ((uint32_t)e->dir << 2) | ((uint32_t)e->domain << 4) |
+                       ((uint32_t)e->tag << 8) | ((uint32_t)e->conf << 20) |
+                       ((uint32_t)e->age << 24) | ((uint32_t)e->gen << 28);
         kx.dbg_trip  = (uint32_t)e->trip;
         kx.dbg_count = (uint32_t)e->spec | ((uint32_t)e->commit << 16);
         kx.dbg_entry_defined = KX_DBG_ENTRY_ALL;
@@ -1042,6 +1069,14 @@ void kx_model_get_entry(int entry, int *valid, int *thread, int *domain,
     *gen    = e->gen;
     *spec   = e->spec;
     *commit = e->commit;
+}
+
+int kx_model_entry_dir(int entry)
+{
+    ensure_ready();
+    if (entry < 0 || entry >= kx.sets * KX_WAYS)
+        return 0;
+    return kx.entries[entry].dir;
 }
 
 int kx_model_log_occupancy(int thread)

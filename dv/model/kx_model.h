@@ -51,8 +51,8 @@ void kx_model_redirect(int thread, int ftq, int slot, int mispredict,
 void kx_model_commit(int thread, int ftq, int slot, uint64_t pc, int taken,
                      int backward, int main_dir,
                      int *retire, int *orphan, int *live, int *entry,
-                     int *count, int *inval, int *attempt, int *alloc,
-                     int *alloc_entry);
+                     int *count, int *inval, int *invert, int *attempt,
+                     int *alloc, int *alloc_entry);
 
 void kx_model_reg_write(int addr, uint32_t data, int strb);
 
@@ -76,6 +76,9 @@ uint32_t kx_model_debug_read(void);
 void kx_model_get_entry(int entry, int *valid, int *thread, int *domain,
                         int *tag, int *trip, int *conf, int *age, int *gen,
                         int *spec, int *commit);
+
+/* Loop direction of an entry, 1 when taken continues its loop. */
+int kx_model_entry_dir(int entry);
 
 /* Number of records in the log of a thread. */
 int kx_model_log_occupancy(int thread);

@@ -183,10 +183,10 @@ static void commit(const block_t *blk, long warmup, total_t *total)
 
     for (slot = 0; slot < blk->ncommit; slot++) {
         const branch_t *b = &stream[blk->first + slot];
-        int r, o, l, e, c, inv, att, al, ae;
+        int r, o, l, e, c, inv, flip, att, al, ae;
 
         kx_model_commit(0, blk->ftq, slot, b->pc, b->taken, b->back, b->main_dir,
-                        &r, &o, &l, &e, &c, &inv, &att, &al, &ae);
+                        &r, &o, &l, &e, &c, &inv, &flip, &att, &al, &ae);
         if (blk->first + slot >= warmup)
             count(total, b, (blk->override_ >> slot) & 1, (blk->loop_dir >> slot) & 1);
     }

@@ -61,6 +61,7 @@ typedef struct {
     int entry;
     int count;
     int inval;
+    int invert;
     int attempt;
     int alloc;
     int alloc_entry;
@@ -71,6 +72,7 @@ typedef struct {
     int thread;
     int domain;
     int tag;
+    int dir;
     int trip;
     int conf;
     int age;
@@ -149,7 +151,8 @@ static commit_t commit_one(int thread, int ftq, int slot, uint64_t pc,
 
     kx_model_commit(thread, ftq, slot, pc >> 1, taken, 1, main_dir,
                     &c.retire, &c.orphan, &c.live, &c.entry, &c.count,
-                    &c.inval, &c.attempt, &c.alloc, &c.alloc_entry);
+                    &c.inval, &c.invert, &c.attempt, &c.alloc,
+                    &c.alloc_entry);
     return c;
 }
 
@@ -159,6 +162,7 @@ static entry_t get_entry(int number)
 
     kx_model_get_entry(number, &e.valid, &e.thread, &e.domain, &e.tag,
                        &e.trip, &e.conf, &e.age, &e.gen, &e.spec, &e.commit);
+    e.dir = kx_model_entry_dir(number);
     return e;
 }
 
@@ -334,10 +338,11 @@ static void case_two_slots(void)
     EXPECT(get_entry(200).spec, 1);
     EXPECT(kx_model_log_occupancy(0), 3);
 
-    /* slot 0 final taken, so slot 1 is not live */
+    /* slot 0 final taken, so slot 1 is not live, reports its hit on the
+     * count 0 that a not-taken slot 0 would leave, and logs nothing */
     k3 = new_block(0);
     p  = predict_two(0, k3, block, 0x3, 4, 5, 0x3, 0);
-    EXPECT(p.hit, 0x1);
+    EXPECT(p.hit, 0x3);
     EXPECT(p.loop_dir, 0x1);
     EXPECT(get_entry(200).spec, 2);
     EXPECT(kx_model_log_occupancy(0), 4);
@@ -1326,7 +1331,7 @@ static void case_useful_saturation(void)
         predict_one(0, block, 0x2000, 0, 0);
         kx_model_commit(0, block, 0, 0x1000 >> 1, 0, 0, 0, &c.retire,
                         &c.orphan, &c.live, &c.entry, &c.count, &c.inval,
-                        &c.attempt, &c.alloc, &c.alloc_entry);
+                        &c.invert, &c.attempt, &c.alloc, &c.alloc_entry);
         EXPECT(c.retire, 1);
         EXPECT(c.live, 0);
         EXPECT(c.entry, 128);
@@ -1344,7 +1349,7 @@ static void case_useful_saturation(void)
         predict_one(0, block, 0x2000, 0, 0);
         kx_model_commit(0, block, 0, 0x1000 >> 1, 1, 0, 0, &c.retire,
                         &c.orphan, &c.live, &c.entry, &c.count, &c.inval,
-                        &c.attempt, &c.alloc, &c.alloc_entry);
+                        &c.invert, &c.attempt, &c.alloc, &c.alloc_entry);
     }
     EXPECT(kx_model_useful(0), 127);
     EXPECT(kx_model_reg_read(REG_USEFUL), 0x0000007F);
@@ -1542,7 +1547,11 @@ static void case_redirect_wrap(void)
     EXPECT(last, 64);
     EXPECT(kx_model_log_occupancy(0), 96);
     EXPECT(get_entry(68).spec, 49);
-    EXPECT(get_entry(64).spec, 0);
+
+    /* A's commit of block 0 exited with count 0 and inverted it, so its
+     * not-taken predictions count */
+    EXPECT(get_entry(64).dir, 0);
+    EXPECT(get_entry(64).spec, 48);
 
     other = new_block(1);
     predict_one(1, other, 0x2000, 1, 0);
@@ -1603,9 +1612,9 @@ static void case_debug_regs(void)
     EXPECT(get_entry(64).conf, 2);
 
     kx_model_reg_write(REG_DBG_INDEX, 64, 0x1);
-    EXPECT(kx_model_debug_read(), 0x13201091);
-    EXPECT(kx_model_reg_read(REG_DBG_ENTRY), 0x13201091);
-    EXPECT(kx_model_reg_defined(REG_DBG_ENTRY), 0x1777FFF3);
+    EXPECT(kx_model_debug_read(), 0x13201095);
+    EXPECT(kx_model_reg_read(REG_DBG_ENTRY), 0x13201095);
+    EXPECT(kx_model_reg_defined(REG_DBG_ENTRY), 0x1777FFF7);
     EXPECT(kx_model_reg_read(REG_DBG_TRIP), 4);
     EXPECT(kx_model_reg_read(REG_DBG_COUNT), 0x00010002);
     EXPECT(kx_model_reg_defined(REG_DBG_COUNT), 0x3FFF3FFF);
@@ -1625,9 +1634,9 @@ static void case_debug_regs(void)
     kx_model_flush(0, 1, 0);
     EXPECT(kx_model_debug_read(), 0x00000000);
     EXPECT(allocate_at(1, 0x1004).alloc_entry, 68);
-    EXPECT(kx_model_debug_read(), 0x13001003);
+    EXPECT(kx_model_debug_read(), 0x13001007);
     kx_model_flush(1, 0, 9);
-    EXPECT(kx_model_debug_read(), 0x13001003);
+    EXPECT(kx_model_debug_read(), 0x13001007);
 
     /* way 40 replaced at age 0 and then flushed is invalid with gen 1 */
     kx_model_reg_write(REG_TOKEN, 0x0000010F, 0xF);
@@ -1638,7 +1647,7 @@ static void case_debug_regs(void)
         EXPECT(allocate_at(0, PC_C).alloc, 0);
     EXPECT(allocate_at(0, PC_C).alloc_entry, 40);
     kx_model_reg_write(REG_DBG_INDEX, 40, 0xF);
-    EXPECT(kx_model_debug_read(), 0x03008201);
+    EXPECT(kx_model_debug_read(), 0x03008205);
     kx_model_flush(0, 0, 0);
     EXPECT(kx_model_debug_read(), 0x10000000);
     EXPECT(kx_model_reg_defined(REG_DBG_ENTRY), 0x10000001);
@@ -1654,7 +1663,7 @@ static void case_debug_regs(void)
     EXPECT(kx_model_reg_read(REG_DBG_INDEX), 5);
     EXPECT(allocate_at(0, 0x1000).alloc_entry, 4);
     kx_model_reg_write(REG_DBG_INDEX, 4, 0xF);
-    EXPECT(kx_model_debug_read(), 0x13001001);
+    EXPECT(kx_model_debug_read(), 0x13001005);
 }
 
 /* --------------------------------------------------------------------------
