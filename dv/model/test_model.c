@@ -1548,10 +1548,10 @@ static void case_redirect_wrap(void)
     EXPECT(kx_model_log_occupancy(0), 96);
     EXPECT(get_entry(68).spec, 49);
 
-    /* A's commit of block 0 exited with count 0 and inverted it, so its
-     * not-taken predictions count */
+    /* A's commit of block 0 exited with count 0 and inverted it to count
+     * 1, and its not-taken predictions count on */
     EXPECT(get_entry(64).dir, 0);
-    EXPECT(get_entry(64).spec, 48);
+    EXPECT(get_entry(64).spec, 49);
 
     other = new_block(1);
     predict_one(1, other, 0x2000, 1, 0);
@@ -1565,7 +1565,8 @@ static void case_redirect_wrap(void)
     EXPECT(kx_model_log_occupancy(0), 0);
     EXPECT(get_entry(68).spec, 1);
     EXPECT(get_entry(68).commit, 1);
-    EXPECT(get_entry(64).spec, 0);
+    EXPECT(get_entry(64).spec, 1);
+    EXPECT(get_entry(64).commit, 1);
     EXPECT(kx_model_log_occupancy(1), 1);
     EXPECT(get_entry(128).spec, 1);
 
