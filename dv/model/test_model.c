@@ -1467,6 +1467,356 @@ static void case_slot1_confidence(void)
     EXPECT(get_entry(68).spec, 2);
 }
 
+/* Entries 64 at 0x1000 and 68 at 0x1004 learn trip 2 to confidence 7, one
+ * slot at a time. Slot 0 then overrides taken, or misses while the main
+ * predicts it taken, and slot 1 still reports its hit and override, but
+ * logs nothing and leaves its count alone. */
+static void case_slot1_not_live(void)
+{
+    int          round;
+    int          k1;
+    int          k2;
+    prediction_t p;
+    commit_t     c;
+
+    start(64, 48);
+    for (round = 0; round < 9; round++) {
+        run_loop(0, 0x1000, 2);
+        run_loop(0, 0x1004, 2);
+    }
+    EXPECT(get_entry(64).conf, 7);
+    EXPECT(get_entry(68).conf, 7);
+    EXPECT(get_entry(68).trip, 2);
+    kx_model_reg_write(REG_OVR_CNT0, 0, 0xF);
+
+    /* slot 0 overrides taken at count 0 */
+    k1 = new_block(0);
+    p  = predict_two(0, k1, 0x1000, 0x3, 0, 2, 0x0, 0x0);
+    EXPECT(p.hit, 0x3);
+    EXPECT(p.override_, 0x3);
+    EXPECT(p.loop_dir, 0x3);
+    EXPECT(kx_model_log_occupancy(0), 1);
+    EXPECT(get_entry(64).spec, 1);
+    EXPECT(get_entry(68).spec, 0);
+
+    /* slot 0 at 0x1008 misses and the main predicts it taken */
+    k2 = new_block(0);
+    p  = predict_two(0, k2, 0x1000, 0x3, 4, 2, 0x1, 0x0);
+    EXPECT(p.hit, 0x2);
+    EXPECT(p.override_, 0x2);
+    EXPECT(p.loop_dir, 0x2);
+    EXPECT(kx_model_log_occupancy(0), 1);
+    EXPECT(get_entry(68).spec, 0);
+
+    /* only slot 0 of the first block retires and counts */
+    c = commit_one(0, k1, 0, 0x1000, 1, 0);
+    EXPECT(c.retire, 1);
+    EXPECT(c.count, 1);
+    c = commit_one(0, k2, 0, 0x1008, 1, 1);
+    EXPECT(c.retire, 0);
+    EXPECT(kx_model_reg_read(REG_OVR_CNT0), 1);
+    EXPECT(kx_model_reg_read(REG_OVR_OK0), 1);
+    EXPECT(get_entry(68).spec, 0);
+    EXPECT(get_entry(68).commit, 0);
+}
+
+/* Both slots on entry 200 (0x3008 and 0x300A). With dir 1 slot 1 sees the
+ * count 0 that a not-taken slot 0 leaves; with dir 0 it sees slot 0's count
+ * plus one. Slot 0 taken leaves slot 1 without a record. */
+static void case_two_slots_taken(void)
+{
+    int          round;
+    int          i;
+    prediction_t p;
+
+    /* dir 1, trip 2, conf 7 */
+    start(64, 48);
+    for (round = 0; round < 9; round++)
+        run_loop(0, 0x3008, 2);
+    EXPECT(get_entry(200).conf, 7);
+    EXPECT(get_entry(200).dir, 1);
+
+    p = predict_two(0, new_block(0), 0x3000, 0x3, 4, 5, 0x0, 0x0);
+    EXPECT(p.hit, 0x3);
+    EXPECT(p.override_, 0x3);
+    EXPECT(p.loop_dir, 0x3);
+    EXPECT(get_entry(200).spec, 1);
+    EXPECT(kx_model_log_occupancy(0), 1);
+
+    p = predict_two(0, new_block(0), 0x3000, 0x3, 4, 5, 0x0, 0x0);
+    EXPECT(p.loop_dir, 0x3);
+    EXPECT(get_entry(200).spec, 2);
+    EXPECT(kx_model_log_occupancy(0), 2);
+
+    /* slot 0 exits at count 2, so slot 1 is live on count 0 */
+    p = predict_two(0, new_block(0), 0x3000, 0x3, 4, 5, 0x0, 0x0);
+    EXPECT(p.override_, 0x3);
+    EXPECT(p.loop_dir, 0x2);
+    EXPECT(get_entry(200).spec, 1);
+    EXPECT(kx_model_log_occupancy(0), 4);
+
+    /* dir 0, trip 2, conf 7: two not-taken iterations and a taken exit */
+    start(64, 48);
+    for (round = 0; round < 10; round++) {
+        for (i = 0; i < 2; i++)
+            run_branch(0, 0x3008, 0, 0, 0);
+        run_branch(0, 0x3008, 1, 0, 0);
+    }
+    EXPECT(get_entry(200).dir, 0);
+    EXPECT(get_entry(200).trip, 2);
+    EXPECT(get_entry(200).conf, 7);
+    EXPECT(get_entry(200).spec, 0);
+
+    /* slot 0 continues not taken at count 0, slot 1 sees count 1 */
+    p = predict_two(0, new_block(0), 0x3000, 0x3, 4, 5, 0x3, 0x0);
+    EXPECT(p.hit, 0x3);
+    EXPECT(p.override_, 0x3);
+    EXPECT(p.loop_dir, 0x0);
+    EXPECT(get_entry(200).spec, 2);
+    EXPECT(kx_model_log_occupancy(0), 2);
+
+    /* slot 0 exits taken at count 2, slot 1 reports count 3 */
+    p = predict_two(0, new_block(0), 0x3000, 0x3, 4, 5, 0x0, 0x0);
+    EXPECT(p.hit, 0x3);
+    EXPECT(p.override_, 0x3);
+    EXPECT(p.loop_dir, 0x1);
+    EXPECT(get_entry(200).spec, 0);
+    EXPECT(kx_model_log_occupancy(0), 3);
+}
+
+/* A branch at 0x1000 that leaves its loop when taken: three not-taken
+ * iterations and a taken exit, main always not taken. Trip 1 allocates at
+ * the exit with dir 1, the first not-taken commit of trip 2 inverts the
+ * entry to count 1, and its exit learns trip 3. Trips 3 to 9 raise conf to
+ * 7, and trip 10 predicts every iteration and the exit. */
+static void case_exit_taken_loop(void)
+{
+    branch_t b;
+    entry_t  e;
+    int      round;
+    int      i;
+
+    start(64, 48);
+    for (i = 0; i < 3; i++)
+        run_branch(0, 0x1000, 0, 0, 0);
+    b = run_branch(0, 0x1000, 1, 0, 0);
+    EXPECT(b.committed.alloc_entry, 64);
+    EXPECT(get_entry(64).dir, 1);
+    EXPECT(get_entry(64).gen, 1);
+
+    b = run_branch(0, 0x1000, 0, 0, 0);
+    EXPECT(b.predicted.hit, 1);
+    EXPECT(b.predicted.loop_dir, 0);
+    EXPECT(b.committed.live, 1);
+    EXPECT(b.committed.invert, 1);
+    EXPECT(b.committed.count, 1);
+    EXPECT(b.committed.attempt, 0);
+    e = get_entry(64);
+    EXPECT(e.valid, 1);
+    EXPECT(e.dir, 0);
+    EXPECT(e.gen, 0);
+    EXPECT(e.trip, 0);
+    EXPECT(e.conf, 0);
+    EXPECT(e.age, 3);
+    EXPECT(e.spec, 1);
+    EXPECT(e.commit, 1);
+    EXPECT(kx_model_tokens(0), 3);
+
+    for (i = 0; i < 2; i++)
+        EXPECT(run_branch(0, 0x1000, 0, 0, 0).committed.invert, 0);
+    EXPECT(get_entry(64).commit, 3);
+    b = run_branch(0, 0x1000, 1, 0, 0);
+    EXPECT(b.predicted.loop_dir, 0);
+    EXPECT(b.committed.attempt, 0);
+    EXPECT(get_entry(64).trip, 3);
+    EXPECT(get_entry(64).conf, 0);
+    EXPECT(get_entry(64).spec, 0);
+
+    for (round = 3; round <= 9; round++) {
+        for (i = 0; i < 3; i++)
+            run_branch(0, 0x1000, 0, 0, 0);
+        run_branch(0, 0x1000, 1, 0, 0);
+    }
+    EXPECT(get_entry(64).conf, 7);
+    kx_model_reg_write(REG_OVR_CNT0, 0, 0xF);
+    kx_model_reg_write(REG_OVR_OK0, 0, 0xF);
+
+    for (i = 0; i < 3; i++) {
+        b = run_branch(0, 0x1000, 0, 0, 0);
+        EXPECT(b.predicted.override_, 1);
+        EXPECT(b.predicted.loop_dir, 0);
+    }
+    b = run_branch(0, 0x1000, 1, 0, 0);
+    EXPECT(b.predicted.override_, 1);
+    EXPECT(b.predicted.loop_dir, 1);
+    EXPECT(kx_model_reg_read(REG_OVR_CNT0), 4);
+    EXPECT(kx_model_reg_read(REG_OVR_OK0), 4);
+    EXPECT(kx_model_useful(0), 1);
+    EXPECT(get_entry(64).age, 4);
+
+    /* DBG_ENTRY: valid, dir 0, tag 0x010, conf 7, age 4, gen 0 */
+    kx_model_reg_write(REG_DBG_INDEX, 64, 0xF);
+    EXPECT(kx_model_debug_read(), 0x04701001);
+    EXPECT(kx_model_reg_read(REG_DBG_TRIP), 3);
+}
+
+/* Entry 64 at trip 2 and conf 7 overrides a block that runs its loop with no
+ * taken iteration. The zero trip inverts it and costs the override; the
+ * next trip of two taken iterations exits at once in the new direction and
+ * inverts it back, so the trip is learned again from 1. */
+static void case_loop_once(void)
+{
+    branch_t b;
+    entry_t  e;
+    int      round;
+
+    start(64, 48);
+    for (round = 0; round < 9; round++)
+        run_loop(0, 0x1000, 2);
+    EXPECT(get_entry(64).conf, 7);
+    EXPECT(get_entry(64).gen, 1);
+    kx_model_reg_write(REG_OVR_CNT0, 0, 0xF);
+    kx_model_reg_write(REG_OVR_OK0, 0, 0xF);
+
+    b = run_branch(0, 0x1000, 0, 1, 0);
+    EXPECT(b.predicted.override_, 1);
+    EXPECT(b.predicted.loop_dir, 1);
+    EXPECT(b.committed.invert, 1);
+    EXPECT(b.committed.attempt, 0);
+    EXPECT(kx_model_reg_read(REG_OVR_CNT0), 1);
+    EXPECT(kx_model_reg_read(REG_OVR_OK0), 0);
+    EXPECT(kx_model_useful(0), 0);
+    e = get_entry(64);
+    EXPECT(e.dir, 0);
+    EXPECT(e.gen, 0);
+    EXPECT(e.trip, 0);
+    EXPECT(e.conf, 0);
+    EXPECT(e.age, 3);
+    EXPECT(e.spec, 1);
+    EXPECT(e.commit, 1);
+
+    /* T exits at count 1, T exits at count 0 and inverts, N exits at 1 */
+    b = run_branch(0, 0x1000, 1, 1, 0);
+    EXPECT(b.committed.invert, 0);
+    EXPECT(get_entry(64).trip, 1);
+    EXPECT(get_entry(64).commit, 0);
+    b = run_branch(0, 0x1000, 1, 1, 0);
+    EXPECT(b.committed.invert, 1);
+    EXPECT(get_entry(64).dir, 1);
+    EXPECT(get_entry(64).gen, 1);
+    EXPECT(get_entry(64).commit, 1);
+    b = run_branch(0, 0x1000, 0, 1, 0);
+    EXPECT(b.committed.invert, 0);
+    EXPECT(get_entry(64).trip, 1);
+    EXPECT(get_entry(64).conf, 0);
+
+    run_loop(0, 0x1000, 2);
+    EXPECT(get_entry(64).trip, 2);
+    EXPECT(get_entry(64).conf, 0);
+    for (round = 0; round < 7; round++)
+        run_loop(0, 0x1000, 2);
+    EXPECT(get_entry(64).conf, 7);
+    EXPECT(run_loop(0, 0x1000, 2).override_, 1);
+    EXPECT(get_entry(64).dir, 1);
+}
+
+/* Entry 64 is allocated by a taken commit. Three blocks predict it at count
+ * 0 before the first commits not taken and inverts it, which kills their
+ * records. A fourth block counts in the new direction, and a redirect at the
+ * second block rewinds across the inversion: the dead records restore
+ * nothing, and the count returns to the committed 1. */
+static void case_direction_rewind(void)
+{
+    int      k[4];
+    int      i;
+    commit_t c;
+
+    start(64, 48);
+    EXPECT(run_branch(0, 0x1000, 1, 0, 0).committed.alloc_entry, 64);
+    for (i = 0; i < 3; i++) {
+        k[i] = new_block(0);
+        EXPECT(predict_one(0, k[i], 0x1000, 0, 0).hit, 1);
+    }
+    EXPECT(get_entry(64).spec, 0);
+    EXPECT(kx_model_log_occupancy(0), 3);
+
+    c = commit_one(0, k[0], 0, 0x1000, 0, 0);
+    EXPECT(c.live, 1);
+    EXPECT(c.invert, 1);
+    EXPECT(get_entry(64).spec, 1);
+    EXPECT(get_entry(64).dir, 0);
+
+    k[3] = new_block(0);
+    EXPECT(predict_one(0, k[3], 0x1000, 0, 0).loop_dir, 0);
+    EXPECT(get_entry(64).spec, 2);
+
+    kx_model_redirect(0, k[1], 0, 1, 1);
+    EXPECT(kx_model_log_occupancy(0), 1);
+    EXPECT(get_entry(64).spec, 1);
+    EXPECT(get_entry(64).commit, 1);
+
+    /* the dead record of the point retires without learning */
+    c = commit_one(0, k[1], 0, 0x1000, 1, 0);
+    EXPECT(c.retire, 1);
+    EXPECT(c.live, 0);
+    EXPECT(c.attempt, 0);
+    EXPECT(get_entry(64).spec, 1);
+    EXPECT(get_entry(64).commit, 1);
+    EXPECT(kx_model_log_occupancy(0), 0);
+}
+
+/* Two commits of entry 64 back to back, as lanes 0 and 1 of one cycle. A
+ * zero trip on lane 0 kills lane 1's record, and a normal exit on lane 0
+ * leaves lane 1 a zero trip that inverts. */
+static void case_two_lanes_one_entry(void)
+{
+    int      k[4];
+    int      round;
+    int      i;
+    commit_t c;
+
+    /* lane 0 inverts a fresh entry, lane 1 retires dead */
+    start(64, 48);
+    EXPECT(allocate_at(0, 0x1000).alloc_entry, 64);
+    for (i = 0; i < 2; i++) {
+        k[i] = new_block(0);
+        predict_one(0, k[i], 0x1000, 0, 0);
+    }
+    c = commit_one(0, k[0], 0, 0x1000, 0, 0);
+    EXPECT(c.invert, 1);
+    c = commit_one(0, k[1], 0, 0x1000, 0, 0);
+    EXPECT(c.retire, 1);
+    EXPECT(c.live, 0);
+    EXPECT(get_entry(64).commit, 1);
+    EXPECT(get_entry(64).spec, 1);
+    EXPECT(get_entry(64).dir, 0);
+
+    /* trip 2 at conf 3, then T T N and a lone N: lane 0 exits on the trip,
+     * lane 1 exits at count 0 */
+    start(64, 48);
+    for (round = 0; round < 5; round++)
+        run_loop(0, 0x1000, 2);
+    EXPECT(get_entry(64).conf, 3);
+    for (i = 0; i < 2; i++)
+        run_branch(0, 0x1000, 1, 1, 0);
+    for (i = 0; i < 2; i++) {
+        k[i] = new_block(0);
+        predict_one(0, k[i], 0x1000, 0, 0);
+    }
+    c = commit_one(0, k[0], 0, 0x1000, 0, 0);
+    EXPECT(c.live, 1);
+    EXPECT(c.invert, 0);
+    EXPECT(c.count, 0);
+    EXPECT(get_entry(64).conf, 4);
+    c = commit_one(0, k[1], 0, 0x1000, 0, 0);
+    EXPECT(c.live, 1);
+    EXPECT(c.invert, 1);
+    EXPECT(c.count, 1);
+    EXPECT(get_entry(64).dir, 0);
+    EXPECT(get_entry(64).conf, 0);
+    EXPECT(get_entry(64).trip, 0);
+}
+
 /* gshare with 10 index bits and 8 history bits. Counters start weakly not
  * taken. Eight taken updates land on eight different histories; the ninth
  * and tenth both use history 0xFF. */
@@ -1704,6 +2054,12 @@ int main(void)
         { "commit before the response, squash",    case_early_commit      },
         { "block domain at request",               case_block_domain      },
         { "slot 1 main confidence",                case_slot1_confidence  },
+        { "slot 1 reported after a taken slot 0",  case_slot1_not_live    },
+        { "both slots on one entry, slot 0 taken", case_two_slots_taken   },
+        { "loop that exits when taken",            case_exit_taken_loop   },
+        { "loop entered once, no taken iteration", case_loop_once         },
+        { "rewind across a direction change",      case_direction_rewind  },
+        { "zero trip and trip on two lanes",       case_two_lanes_one_entry },
         { "gshare counters and history",           case_gshare            }
     };
     int count  = (int)(sizeof(cases) / sizeof(cases[0]));
