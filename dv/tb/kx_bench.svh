@@ -82,6 +82,21 @@ class kx_bench;
   // Corner counters
   int            cnt_rdr_cmt_same;
   int            cnt_both_slots_one_entry;
+  int            cnt_both_one_entry_override;
+  int            cnt_both_one_entry_slot0_taken;
+  int            cnt_slot1_hit_not_live;
+  int            cnt_invert;
+  int            cnt_invert_two_lanes;
+
+  // Watched branch: exits and iterations after warm-up, and how many of
+  // them the response predicted (override in the right direction)
+  longint unsigned watch_pc;
+  bit            watch_on;
+  bit            watch_continue_dir;
+  int            watch_exits;
+  int            watch_exits_ok;
+  int            watch_iters;
+  int            watch_iters_ok;
   int            cnt_same_set_alloc;
   int            cnt_inval;
   int            cnt_override;
@@ -560,9 +575,10 @@ class kx_bench;
         if (bus.obs_cmt_live[l] !== 1'(o.live) || bus.obs_cmt_entry[ENTRY_W*l +: ENTRY_W] !== ENTRY_W'(o.entry))
           err($sformatf("%s: expected live %0d entry %0d, seen %b %0d", tx, o.live, o.entry, bus.obs_cmt_live[l],
                         bus.obs_cmt_entry[ENTRY_W*l +: ENTRY_W]));
-        if (o.live != 0 && (bus.obs_cmt_count[14*l +: 14] !== 14'(o.count) || bus.obs_cmt_inval[l] !== 1'(o.inval)))
-          err($sformatf("%s: expected count %0d inval %0d, seen %0d %b", tx, o.count, o.inval,
-                        bus.obs_cmt_count[14*l +: 14], bus.obs_cmt_inval[l]));
+        if (o.live != 0 && (bus.obs_cmt_inval[l] !== 1'(o.inval) || bus.obs_cmt_invert[l] !== 1'(o.invert) ||
+                            (o.inval == 0 && bus.obs_cmt_count[14*l +: 14] !== 14'(o.count))))
+          err($sformatf("%s: expected count %0d inval %0d invert %0d, seen %0d %b %b", tx, o.count, o.inval, o.invert,
+                        bus.obs_cmt_count[14*l +: 14], bus.obs_cmt_inval[l], bus.obs_cmt_invert[l]));
       end
       if (o.attempt != 0) begin
         if (bus.obs_cmt_alloc[l] !== 1'(o.alloc))
@@ -703,6 +719,38 @@ class kx_bench;
                                     exp, seen));
   endfunction
 
+  // Slots that log a record: a hitting slot 0, and a hitting slot 1 after a
+  // not-taken slot 0
+  function int live_hits(kx_rsp_t r, bit [1:0] slot_valid);
+    bit final0 = r.override_[0] ? r.loop_dir[0] : r.main_dir[0];
+    return int'(r.hit[0]) + int'(r.hit[1] && (!slot_valid[0] || !final0));
+  endfunction
+
+  function void watch_start(longint unsigned pc, bit continue_dir);
+    watch_pc           = pc;
+    watch_on           = 1'b1;
+    watch_continue_dir = continue_dir;
+    watch_exits        = 0;
+    watch_exits_ok     = 0;
+    watch_iters        = 0;
+    watch_iters_ok     = 0;
+  endfunction
+
+  function void watch_commit(input kx_cycle_t c, int l, kx_obs_t o);
+    kx_rsp_t r;
+    bit      predicted;
+    if (!watch_on || c.cmt_pc[l] != watch_pc) return;
+    r = last_rsp[c.cmt_thread[l]][pos_of_ftq(c.cmt_ftq[l])];
+    predicted = r.override_[c.cmt_slot[l]] && r.loop_dir[c.cmt_slot[l]] == c.cmt_taken[l];
+    if (c.cmt_taken[l] != watch_continue_dir) begin
+      watch_exits++;
+      if (predicted) watch_exits_ok++;
+    end else begin
+      watch_iters++;
+      if (predicted) watch_iters_ok++;
+    end
+  endfunction
+
   function void deliver(kx_rsp_t r);
     last_rsp[r.thread][pos_of_ftq(r.ftq)] = r;
     if (fe_on[r.thread]) fe[r.thread].on_response(r.ftq, r.hit, r.override_, r.loop_dir, now);
@@ -765,13 +813,18 @@ class kx_bench;
       r.main_dir  = c.req_main_dir;
       r.main_conf = c.req_main_conf;
       r.squashed  = 1'b0;
-      r.records   = int'(r.hit[0]) + int'(r.hit[1]);
+      r.records   = live_hits(r, c.req_slot_valid);
       r.blk       = c.req_blk;
       rsp_pipe[2'(now + 2)] = r;
       if (trace) $display("TRACE %0d predict t%0d ftq 0x%02x blk 0x%09x slots %b off 0x%02x main %b/%h: hit %b ovr %b dir %b",
                           now, r.thread, r.ftq, c.req_blk, c.req_slot_valid, c.req_slot_off, r.main_dir, r.main_conf,
                           r.hit, r.override_, r.loop_dir);
-      if (r.hit == 2'b11 && c.req_slot_off[7:5] == c.req_slot_off[3:1]) cnt_both_slots_one_entry++;
+      if (r.hit == 2'b11 && c.req_slot_off[7:5] == c.req_slot_off[3:1]) begin
+        cnt_both_slots_one_entry++;
+        if (r.override_ == 2'b11) cnt_both_one_entry_override++;
+        if (r.records == 1) cnt_both_one_entry_slot0_taken++;
+      end
+      if (r.hit[1] && c.req_slot_valid[0] && r.records == int'(r.hit[0])) cnt_slot1_hit_not_live++;
       acc_req     = 1'b1;
       acc_req_ftq = c.req_ftq;
       last_activity = now;
@@ -817,17 +870,23 @@ class kx_bench;
       o.slot   = c.cmt_slot[l];
       o.pc     = c.cmt_pc[l];
       kx_model_commit(int'(c.cmt_thread[l]), c.cmt_ftq[l], int'(c.cmt_slot[l]), c.cmt_pc[l], int'(c.cmt_taken[l]),
-                      int'(c.cmt_backward[l]), int'(c.cmt_main_dir[l]), o.retire, o.orphan, o.live, o.entry, o.count, o.inval, o.attempt, o.alloc,
-                      o.alloc_entry);
+                      int'(c.cmt_backward[l]), int'(c.cmt_main_dir[l]), o.retire, o.orphan, o.live, o.entry, o.count,
+                      o.inval, o.invert, o.attempt, o.alloc, o.alloc_entry);
       obs_pipe[2'(now + 2)][l] = o;
       if (trace) $display("%s", $sformatf({"TRACE %0d commit lane %0d t%0d ftq 0x%02x slot %0d pc 0x%010x taken %0d ",
                                          "back %0d main %0d: retire %0d orphan %0d live %0d entry %0d count %0d inval %0d ",
-                                         "attempt %0d alloc %0d/%0d"}, now, l, o.thread, o.ftq, o.slot, o.pc,
+                                         "invert %0d attempt %0d alloc %0d/%0d"}, now, l, o.thread, o.ftq, o.slot, o.pc,
                                         c.cmt_taken[l], c.cmt_backward[l], c.cmt_main_dir[l], o.retire, o.orphan, o.live,
-                                        o.entry, o.count, o.inval, o.attempt, o.alloc, o.alloc_entry));
+                                        o.entry, o.count, o.inval, o.invert, o.attempt, o.alloc, o.alloc_entry));
       acc_obs[l] = o;
       if (o.retire != 0 && last_rsp[o.thread][pos_of_ftq(o.ftq)].override_[o.slot]) last_ovr_commit[o.thread] = now;
       if (o.live != 0 && o.inval != 0) cnt_inval++;
+      if (o.live != 0 && o.invert != 0) begin
+        cnt_invert++;
+        if (l == 0 && c.cmt_valid[1] && c.cmt_thread[1] == c.cmt_thread[0] && set_of(c.cmt_pc[1]) == o.entry / 4)
+          cnt_invert_two_lanes++;
+      end
+      watch_commit(c, l, o);
       last_activity = now;
       if (cmt_owner[l] >= 0) fe[cmt_owner[l]].on_commit(cmt_block[l], cmt_slot_index[l], now);
     end
@@ -986,20 +1045,24 @@ class kx_bench;
     for (int e = 0; e < ENTRIES; e++) begin
       int v, t, d, tg, tr, cf, ag, g, sp, cm;
       bit ok;
+      int dr;
       kx_model_get_entry(e, v, t, d, tg, tr, cf, ag, g, sp, cm);
+      dr = kx_model_entry_dir(e);
       ok = bus.obs_valid[e] === 1'(v) && bus.obs_gen[e] === 1'(g);
       if (ok && v != 0)
-        ok = bus.obs_thread[e] === 1'(t) && bus.obs_domain[4*e +: 4] === 4'(d) && bus.obs_tag[12*e +: 12] === 12'(tg) &&
+        ok = bus.obs_thread[e] === 1'(t) && bus.obs_dir[e] === 1'(dr) && bus.obs_domain[4*e +: 4] === 4'(d) &&
+             bus.obs_tag[12*e +: 12] === 12'(tg) &&
              bus.obs_trip[14*e +: 14] === 14'(tr) && bus.obs_conf[3*e +: 3] === 3'(cf) &&
              bus.obs_age[3*e +: 3] === 3'(ag) && bus.obs_spec[14*e +: 14] === 14'(sp) &&
              bus.obs_commit[14*e +: 14] === 14'(cm);
       if (!ok) begin
         mismatches++;
         if (mismatches <= 4)
-          err($sformatf({"quiet point entry %0d: expected v%0d g%0d t%0d d%0d tag 0x%03x trip %0d conf %0d age %0d ",
-                         "spec %0d commit %0d, seen v%0b g%0b t%0b d%0d tag 0x%03x trip %0d conf %0d age %0d spec %0d ",
-                         "commit %0d"}, e, v, g, t, d, tg, tr, cf, ag, sp, cm, bus.obs_valid[e], bus.obs_gen[e],
-                        bus.obs_thread[e], bus.obs_domain[4*e +: 4], bus.obs_tag[12*e +: 12], bus.obs_trip[14*e +: 14],
+          err($sformatf({"quiet point entry %0d: expected v%0d g%0d t%0d dir %0d d%0d tag 0x%03x trip %0d conf %0d age %0d ",
+                         "spec %0d commit %0d, seen v%0b g%0b t%0b dir %0b d%0d tag 0x%03x trip %0d conf %0d age %0d ",
+                         "spec %0d commit %0d"}, e, v, g, t, dr, d, tg, tr, cf, ag, sp, cm, bus.obs_valid[e], bus.obs_gen[e],
+                        bus.obs_thread[e], bus.obs_dir[e], bus.obs_domain[4*e +: 4], bus.obs_tag[12*e +: 12],
+                        bus.obs_trip[14*e +: 14],
                         bus.obs_conf[3*e +: 3], bus.obs_age[3*e +: 3], bus.obs_spec[14*e +: 14],
                         bus.obs_commit[14*e +: 14]));
       end
@@ -1155,6 +1218,7 @@ class kx_bench;
   `include "kx_tests_work.svh"
   `include "kx_tests_mut.svh"
   `include "kx_tests_err.svh"
+  `include "kx_tests_dir.svh"
 
   // ------------------------------------------------------------------------
   // Entry

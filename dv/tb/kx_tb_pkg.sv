@@ -36,8 +36,8 @@ package kx_tb_pkg;
                                                input longint unsigned pc, input int taken, input int backward,
                                                input int main_dir, output int retire, output int orphan,
                                                output int live, output int entry, output int count,
-                                               output int inval, output int attempt, output int alloc,
-                                               output int alloc_entry);
+                                               output int inval, output int invert, output int attempt,
+                                               output int alloc, output int alloc_entry);
   import "DPI-C" function void kx_model_reg_write(input int addr, input int unsigned data, input int strb);
   import "DPI-C" function int unsigned kx_model_reg_read(input int addr);
   import "DPI-C" function int unsigned kx_model_reg_defined(input int addr);
@@ -46,6 +46,7 @@ package kx_tb_pkg;
                                                   output int domain, output int tag, output int trip,
                                                   output int conf, output int age, output int gen,
                                                   output int spec, output int commit);
+  import "DPI-C" function int kx_model_entry_dir(input int entry);
   import "DPI-C" function int kx_model_log_occupancy(input int thread);
   import "DPI-C" function int kx_model_useful(input int thread);
   import "DPI-C" function int kx_model_tokens(input int thread);
@@ -225,6 +226,7 @@ package kx_tb_pkg;
     int              entry;
     int              count;
     int              inval;
+    int              invert;
     int              attempt;
     int              alloc;
     int              alloc_entry;
@@ -249,6 +251,7 @@ package kx_tb_pkg;
   localparam int BR_LOOP  = 0;
   localparam int BR_BREAK = 1;
   localparam int BR_FWD   = 2;
+  localparam int BR_EXIT  = 3;
 
   class kx_pstate;
     int blk_index;
@@ -288,6 +291,7 @@ package kx_tb_pkg;
     int trip       [MAX_LOOPS];
     int brk_at     [MAX_LOOPS];
     int brk_period [MAX_LOOPS];
+    int zero_every [MAX_LOOPS];
 
     function new(longint unsigned base_blk);
       base    = base_blk;
@@ -319,6 +323,7 @@ package kx_tb_pkg;
       trip[l]       = trip_count;
       brk_at[l]     = -1;
       brk_period[l] = 1;
+      zero_every[l] = 0;
       return l;
     endfunction
 
@@ -430,20 +435,28 @@ package kx_tb_pkg;
       return f;
     endfunction
 
-    // Resolve one branch and move the position behind it
+    // Trip of a visit: every zero_every-th visit runs no iteration
+    function int visit_trip(int l, int visit);
+      if (zero_every[l] > 0 && visit % zero_every[l] == zero_every[l] - 1) return 0;
+      return trip[l];
+    endfunction
+
+    // Resolve one branch and move the position behind it. A BR_EXIT branch
+    // falls through to continue its loop and is taken to leave it.
     function bit exec(kx_pstate s, int b);
       int  k = s.blk_index;
       int  l = br_loop[k][b];
       bit  taken = 1'b0;
       case (br_kind[k][b])
-        BR_LOOP: begin
-          if (s.iter[l] < trip[l]) begin
+        BR_LOOP, BR_EXIT: begin
+          if (s.iter[l] < visit_trip(l, s.visit[l])) begin
             taken = 1'b1;
             s.iter[l]++;
           end else begin
             s.iter[l] = 0;
             s.visit[l]++;
           end
+          if (br_kind[k][b] == BR_EXIT) taken = !taken;
         end
         BR_BREAK: begin
           if (brk_at[l] >= 0 && s.iter[l] == brk_at[l] && (s.visit[l] % brk_period[l]) == 0) begin

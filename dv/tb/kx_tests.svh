@@ -24,7 +24,7 @@ function longint unsigned blk_in_set(int set, longint unsigned avoid_tag = 64'hF
 endfunction
 
 task s_fetch(int t, longint unsigned blk, bit [1:0] slot_valid, bit [7:0] slot_off, bit [1:0] main_dir,
-             output int ftq, input int limit = 400);
+             output int ftq, input int limit = 400, input int main_conf = -1);
   int tries = 0;
   ftq = ftq_of_pos(s_pos[t]);
   do begin
@@ -35,7 +35,7 @@ task s_fetch(int t, longint unsigned blk, bit [1:0] slot_valid, bit [7:0] slot_o
     cy.req_slot_valid = slot_valid;
     cy.req_slot_off   = slot_off;
     cy.req_main_dir   = main_dir;
-    cy.req_main_conf  = 4'(rnd(16));
+    cy.req_main_conf  = main_conf >= 0 ? 4'(main_conf) : 4'(rnd(16));
     step();
     tries++;
   end while (!acc_req && tries < limit);
@@ -187,20 +187,26 @@ task test_rdr_cmt_same_entry();
   if (cnt_rdr_cmt_same == 0) err("corner not reached: no commit of the point branch in a redirect cycle");
 endtask
 
+// The inner and outer branches share one entry, whose trip is the inner trip
+// plus one. An outer exit is a zero trip that inverts the entry, so the
+// outer trip is long enough for the entry to regain full confidence after
+// each exit, and both slots of one block then override.
 task test_both_slots_one_entry();
   kx_program p = new(64'({2'(rnd(4)), 32'(rnd32())}));
   int inner = p.add_loop(rnd_range(3, 6));
-  int outer = p.add_loop(rnd_range(3, 5));
+  int outer = p.add_loop(rnd_range(150, 300));
   int k = p.add_block();
   p.add_branch(k, 6, BR_LOOP, k, inner, 0);
   p.add_branch(k, 7, BR_LOOP, k, outer, 0);
   make_front_end(0, p);
   fe[0].fetch_permille = 900;
   fresh_start();
-  traffic(6000, 2000);
+  traffic(8000, 2000);
   finish_test();
-  figure($sformatf("blocks_with_both_slots_on_one_entry=%0d", cnt_both_slots_one_entry));
+  figure($sformatf("blocks_with_both_slots_on_one_entry=%0d both_overriding=%0d slot0_taken=%0d inversions=%0d",
+                   cnt_both_slots_one_entry, cnt_both_one_entry_override, cnt_both_one_entry_slot0_taken, cnt_invert));
   if (cnt_both_slots_one_entry == 0) err("corner not reached: no response with both slots hitting one word");
+  if (cnt_both_one_entry_override == 0) err("corner not reached: both slots on one entry never overrode together");
 endtask
 
 task test_trip_overflow();
@@ -1086,6 +1092,8 @@ task dispatch();
     "mode_same_cycle":          cycle_limit = 120000;
     "regs", "domain_write":     cycle_limit = 80000;
     "debug_read":               cycle_limit = 120000;
+    "dir_exit_taken_loop":      cycle_limit = 80000;
+    "dir_loop_once":            cycle_limit = 80000;
     "reset_first_cycle":        cycle_limit = 80000;
     default:                    cycle_limit = 40000;
   endcase
@@ -1135,6 +1143,12 @@ task dispatch();
     "cmt_wrong_set":        test_cmt_wrong_set();
     "inflight_limit":       test_inflight_limit();
     "rdr_far_point":        test_rdr_far_point();
+    "rsp_slot0_taken_slot1_hit": test_rsp_slot0_taken_slot1_hit();
+    "rsp_both_one_entry_taken":  test_rsp_both_one_entry_taken();
+    "dir_exit_taken_loop":       test_dir_exit_taken_loop();
+    "dir_loop_once":             test_dir_loop_once();
+    "dir_change_rewind":         test_dir_change_rewind();
+    "dir_two_lanes_one_entry":   test_dir_two_lanes_one_entry();
     default:                err($sformatf("unknown test %s", test_name));
   endcase
 endtask

@@ -72,6 +72,8 @@ TB_TESTS := random__1 random__2 random__3 random__4 random__5 \
             mut_orphan__1 mut_lane_pairs__1 mut_conf_limit__1 mut_lane1_full__1
 TB_TESTS += orphan__1 log_full_t1__1
 TB_TESTS += commit_early__1 rdr_undelivered__1 cmt_wrong_set__1 inflight_limit__1 rdr_far_point__1
+TB_TESTS += rsp_slot0_taken_slot1_hit__1 rsp_both_one_entry_taken__1 dir_exit_taken_loop__1 dir_exit_taken_loop__2 \
+            dir_loop_once__1 dir_change_rewind__1 dir_two_lanes_one_entry__1
 
 # --------------------------------------------------------------------------
 # Tests left out of the option runs, by name, with their reasons
@@ -80,7 +82,7 @@ TB_TESTS += commit_early__1 rdr_undelivered__1 cmt_wrong_set__1 inflight_limit__
 # Scripts that keep more blocks of one thread in flight than the 8 FTQ
 # entries of the reduced size (20 to 48 blocks, or 94 records), so kx_top_chk
 # flags in_flight in tokens and debug_bound, whose blocks log few records
-TB_SKIP_SMALL_FTQ  := equal_point corr_retire gen_collision redirect_wrap flush_rewind \
+TB_SKIP_SMALL_FTQ  := equal_point corr_retire gen_collision redirect_wrap flush_rewind dir_change_rewind \
                       flush_alloc flush_realloc debug_read tokens debug_bound
 
 # Scripts that place loops in sets drawn from 64, or draw distinct sets
@@ -111,7 +113,7 @@ TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) -Wno-fatal \
 TB_SRCS := $(TB_ROOT)/dv/tb/kx_tb_pkg.sv $(TB_ROOT)/dv/tb/kx_bench.svh \
            $(TB_ROOT)/dv/tb/kx_tests.svh $(TB_ROOT)/dv/tb/kx_tests_iso.svh \
            $(TB_ROOT)/dv/tb/kx_tests_work.svh $(TB_ROOT)/dv/tb/kx_tests_mut.svh \
-           $(TB_ROOT)/dv/tb/kx_tests_err.svh \
+           $(TB_ROOT)/dv/tb/kx_tests_err.svh $(TB_ROOT)/dv/tb/kx_tests_dir.svh \
            $(TB_ROOT)/dv/tb/tb_top.sv
 TB_RTL  := $(wildcard $(TB_ROOT)/rtl/*.v $(TB_ROOT)/rtl/*.vh $(TB_ROOT)/rtl/chk/*.sv) \
            $(TB_ROOT)/rtl/kx.f $(TB_ROOT)/rtl/kx_chk.f

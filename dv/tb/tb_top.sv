@@ -71,11 +71,13 @@ interface kx_bus (
   logic [2*EW-1:0] obs_cmt_entry;
   logic [27:0]   obs_cmt_count;
   logic [1:0]    obs_cmt_inval;
+  logic [1:0]    obs_cmt_invert;
   logic [1:0]    obs_cmt_attempt;
   logic [1:0]    obs_cmt_alloc;
   logic [2*EW-1:0] obs_cmt_alloc_entry;
   logic [N-1:0]    obs_valid;
   logic [N-1:0]    obs_thread;
+  logic [N-1:0]    obs_dir;
   logic [4*N-1:0]  obs_domain;
   logic [12*N-1:0] obs_tag;
   logic [14*N-1:0] obs_trip;
@@ -105,11 +107,13 @@ module kx_obs_tap #(
   input logic [2*EW-1:0] obs_cmt_entry,
   input logic [27:0]   obs_cmt_count,
   input logic [1:0]    obs_cmt_inval,
+  input logic [1:0]    obs_cmt_invert,
   input logic [1:0]    obs_cmt_attempt,
   input logic [1:0]    obs_cmt_alloc,
   input logic [2*EW-1:0] obs_cmt_alloc_entry,
   input logic [N-1:0]    obs_valid,
   input logic [N-1:0]    obs_thread,
+  input logic [N-1:0]    obs_dir,
   input logic [4*N-1:0]  obs_domain,
   input logic [12*N-1:0] obs_tag,
   input logic [14*N-1:0] obs_trip,
@@ -130,11 +134,13 @@ bind kx_top kx_obs_tap u_obs_tap (
   .obs_cmt_entry       (obs_cmt_entry),
   .obs_cmt_count       (obs_cmt_count),
   .obs_cmt_inval       (obs_cmt_inval),
+  .obs_cmt_invert      (obs_cmt_invert),
   .obs_cmt_attempt     (obs_cmt_attempt),
   .obs_cmt_alloc       (obs_cmt_alloc),
   .obs_cmt_alloc_entry (obs_cmt_alloc_entry),
   .obs_valid           (obs_valid),
   .obs_thread          (obs_thread),
+  .obs_dir             (obs_dir),
   .obs_domain          (obs_domain),
   .obs_tag             (obs_tag),
   .obs_trip            (obs_trip),
@@ -225,11 +231,13 @@ module tb_top;
   assign bus.obs_cmt_entry       = u_dut.u_obs_tap.obs_cmt_entry;
   assign bus.obs_cmt_count       = u_dut.u_obs_tap.obs_cmt_count;
   assign bus.obs_cmt_inval       = u_dut.u_obs_tap.obs_cmt_inval;
+  assign bus.obs_cmt_invert      = u_dut.u_obs_tap.obs_cmt_invert;
   assign bus.obs_cmt_attempt     = u_dut.u_obs_tap.obs_cmt_attempt;
   assign bus.obs_cmt_alloc       = u_dut.u_obs_tap.obs_cmt_alloc;
   assign bus.obs_cmt_alloc_entry = u_dut.u_obs_tap.obs_cmt_alloc_entry;
   assign bus.obs_valid           = u_dut.u_obs_tap.obs_valid;
   assign bus.obs_thread          = u_dut.u_obs_tap.obs_thread;
+  assign bus.obs_dir             = u_dut.u_obs_tap.obs_dir;
   assign bus.obs_domain          = u_dut.u_obs_tap.obs_domain;
   assign bus.obs_tag             = u_dut.u_obs_tap.obs_tag;
   assign bus.obs_trip            = u_dut.u_obs_tap.obs_trip;
