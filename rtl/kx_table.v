@@ -16,6 +16,7 @@ module kx_table #(
     output wire [           `KX_SLOTS*`KX_WAYS-1:0] lk_thread,
     output wire [ `KX_SLOTS*`KX_WAYS*`KX_DOM_W-1:0] lk_domain,
     output wire [ `KX_SLOTS*`KX_WAYS*`KX_TAG_W-1:0] lk_tag,
+    output wire [           `KX_SLOTS*`KX_WAYS-1:0] lk_dir,
     output wire [ `KX_SLOTS*`KX_WAYS*`KX_CNT_W-1:0] lk_trip,
     output wire [`KX_SLOTS*`KX_WAYS*`KX_CONF_W-1:0] lk_conf,
     output wire [           `KX_SLOTS*`KX_WAYS-1:0] lk_gen,
@@ -26,6 +27,7 @@ module kx_table #(
     output wire [           `KX_LANES*`KX_WAYS-1:0] tr_thread,
     output wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] tr_domain,
     output wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] tr_tag,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] tr_dir,
     output wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] tr_trip,
     output wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] tr_conf,
     output wire [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] tr_age,
@@ -38,11 +40,13 @@ module kx_table #(
     input wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_thread,
     input wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] tw_row_domain,
     input wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] tw_row_tag,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_dir,
     input wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] tw_row_trip,
     input wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] tw_row_conf,
     input wire [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] tw_row_age,
     input wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_gen,
     input wire [           `KX_LANES*`KX_WAYS-1:0] tw_alloc,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] tw_invert,
 
     // Training writes of the last cycle, before its flush
     output reg [                    `KX_LANES-1:0] wq_valid,
@@ -51,11 +55,13 @@ module kx_table #(
     output reg [           `KX_LANES*`KX_WAYS-1:0] wq_row_thread,
     output reg [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] wq_row_domain,
     output reg [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] wq_row_tag,
+    output reg [           `KX_LANES*`KX_WAYS-1:0] wq_row_dir,
     output reg [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] wq_row_trip,
     output reg [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] wq_row_conf,
     output reg [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] wq_row_age,
     output reg [           `KX_LANES*`KX_WAYS-1:0] wq_row_gen,
     output reg [           `KX_LANES*`KX_WAYS-1:0] wq_alloc,
+    output reg [           `KX_LANES*`KX_WAYS-1:0] wq_invert,
 
     // Decoded flush
     input wire [`KX_THREADS-1:0] fl_threads,
@@ -68,6 +74,7 @@ module kx_table #(
     output wire [           SETS*`KX_WAYS-1:0] ent_gen,
     output wire [ SETS*`KX_WAYS*`KX_DOM_W-1:0] ent_domain,
     output wire [ SETS*`KX_WAYS*`KX_TAG_W-1:0] ent_tag,
+    output wire [           SETS*`KX_WAYS-1:0] ent_dir,
     output wire [ SETS*`KX_WAYS*`KX_CNT_W-1:0] ent_trip,
     output wire [SETS*`KX_WAYS*`KX_CONF_W-1:0] ent_conf,
     output wire [ SETS*`KX_WAYS*`KX_AGE_W-1:0] ent_age
@@ -94,6 +101,7 @@ module kx_table #(
   reg  [                 WAYS-1:0] thread_reg                                           [0:SETS-1];
   reg  [            DOM_ROW_W-1:0] domain_reg                                           [0:SETS-1];
   reg  [            TAG_ROW_W-1:0] tag_reg                                              [0:SETS-1];
+  reg  [                 WAYS-1:0] dir_reg                                              [0:SETS-1];
   reg  [            CNT_ROW_W-1:0] trip_reg                                             [0:SETS-1];
   reg  [           CONF_ROW_W-1:0] conf_reg                                             [0:SETS-1];
   reg  [            AGE_ROW_W-1:0] age_reg                                              [0:SETS-1];
@@ -114,6 +122,8 @@ module kx_table #(
   wire [            DOM_ROW_W-1:0] write_domain_1 = tw_row_domain[DOM_ROW_W+:DOM_ROW_W];
   wire [            TAG_ROW_W-1:0] write_tag_0 = tw_row_tag[0+:TAG_ROW_W];
   wire [            TAG_ROW_W-1:0] write_tag_1 = tw_row_tag[TAG_ROW_W+:TAG_ROW_W];
+  wire [                 WAYS-1:0] write_dir_0 = tw_row_dir[0+:WAYS];
+  wire [                 WAYS-1:0] write_dir_1 = tw_row_dir[WAYS+:WAYS];
   wire [            CNT_ROW_W-1:0] write_trip_0 = tw_row_trip[0+:CNT_ROW_W];
   wire [            CNT_ROW_W-1:0] write_trip_1 = tw_row_trip[CNT_ROW_W+:CNT_ROW_W];
   wire [           CONF_ROW_W-1:0] write_conf_0 = tw_row_conf[0+:CONF_ROW_W];
@@ -132,6 +142,7 @@ module kx_table #(
   wire [      READ_PORTS*WAYS-1:0] read_gen;
   wire [ READ_PORTS*DOM_ROW_W-1:0] read_domain;
   wire [ READ_PORTS*TAG_ROW_W-1:0] read_tag;
+  wire [      READ_PORTS*WAYS-1:0] read_dir;
   wire [ READ_PORTS*CNT_ROW_W-1:0] read_trip;
   wire [READ_PORTS*CONF_ROW_W-1:0] read_conf;
   wire [  `KX_LANES*AGE_ROW_W-1:0] read_age;
@@ -146,6 +157,7 @@ module kx_table #(
       assign read_gen[port*WAYS+:WAYS]              = gen_reg[set];
       assign read_domain[port*DOM_ROW_W+:DOM_ROW_W] = domain_reg[set];
       assign read_tag[port*TAG_ROW_W+:TAG_ROW_W]    = tag_reg[set];
+      assign read_dir[port*WAYS+:WAYS]              = dir_reg[set];
       assign read_trip[port*CNT_ROW_W+:CNT_ROW_W]   = trip_reg[set];
       assign read_conf[port*CONF_ROW_W+:CONF_ROW_W] = conf_reg[set];
 
@@ -161,6 +173,7 @@ module kx_table #(
   assign lk_gen    = read_gen[0+:`KX_SLOTS*WAYS];
   assign lk_domain = read_domain[0+:`KX_SLOTS*DOM_ROW_W];
   assign lk_tag    = read_tag[0+:`KX_SLOTS*TAG_ROW_W];
+  assign lk_dir    = read_dir[0+:`KX_SLOTS*WAYS];
   assign lk_trip   = read_trip[0+:`KX_SLOTS*CNT_ROW_W];
   assign lk_conf   = read_conf[0+:`KX_SLOTS*CONF_ROW_W];
 
@@ -169,6 +182,7 @@ module kx_table #(
   assign tr_gen    = read_gen[`KX_SLOTS*WAYS+:`KX_LANES*WAYS];
   assign tr_domain = read_domain[`KX_SLOTS*DOM_ROW_W+:`KX_LANES*DOM_ROW_W];
   assign tr_tag    = read_tag[`KX_SLOTS*TAG_ROW_W+:`KX_LANES*TAG_ROW_W];
+  assign tr_dir    = read_dir[`KX_SLOTS*WAYS+:`KX_LANES*WAYS];
   assign tr_trip   = read_trip[`KX_SLOTS*CNT_ROW_W+:`KX_LANES*CNT_ROW_W];
   assign tr_conf   = read_conf[`KX_SLOTS*CONF_ROW_W+:`KX_LANES*CONF_ROW_W];
   assign tr_age    = read_age;
@@ -254,6 +268,7 @@ module kx_table #(
           thread_reg[set_index] <= thread_written;
           domain_reg[set_index] <= domain_written;
           tag_reg[set_index]    <= write_1 ? write_tag_1 : write_tag_0;
+          dir_reg[set_index]    <= write_1 ? write_dir_1 : write_dir_0;
           trip_reg[set_index]   <= write_1 ? write_trip_1 : write_trip_0;
           conf_reg[set_index]   <= write_1 ? write_conf_1 : write_conf_0;
           age_reg[set_index]    <= age_written;
@@ -266,6 +281,7 @@ module kx_table #(
       assign ent_thread[set_index*WAYS+:WAYS] = thread_reg[set_index];
       assign ent_domain[set_index*DOM_ROW_W+:DOM_ROW_W] = domain_reg[set_index];
       assign ent_tag[set_index*TAG_ROW_W+:TAG_ROW_W] = tag_reg[set_index];
+      assign ent_dir[set_index*WAYS+:WAYS] = dir_reg[set_index];
       assign ent_trip[set_index*CNT_ROW_W+:CNT_ROW_W] = trip_reg[set_index];
       assign ent_conf[set_index*CONF_ROW_W+:CONF_ROW_W] = conf_reg[set_index];
       assign ent_age[set_index*AGE_ROW_W+:AGE_ROW_W] = age_reg[set_index];
@@ -289,11 +305,13 @@ module kx_table #(
     wq_row_thread <= tw_row_thread;
     wq_row_domain <= tw_row_domain;
     wq_row_tag    <= tw_row_tag;
+    wq_row_dir    <= tw_row_dir;
     wq_row_trip   <= tw_row_trip;
     wq_row_conf   <= tw_row_conf;
     wq_row_age    <= tw_row_age;
     wq_row_gen    <= tw_row_gen;
     wq_alloc      <= tw_alloc;
+    wq_invert     <= tw_invert;
   end
 
 endmodule

@@ -26,6 +26,7 @@ module kx_table_chk #(
     input logic [           `KX_LANES*`KX_WAYS-1:0] wq_row_thread,
     input logic [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] wq_row_domain,
     input logic [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] wq_row_tag,
+    input logic [           `KX_LANES*`KX_WAYS-1:0] wq_row_dir,
     input logic [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] wq_row_trip,
     input logic [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] wq_row_conf,
     input logic [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] wq_row_age,
@@ -37,6 +38,7 @@ module kx_table_chk #(
     input logic [          SETS*`KX_WAYS-1:0] ent_gen,
     input logic [SETS*`KX_WAYS*`KX_DOM_W-1:0] ent_domain,
     input logic [SETS*`KX_WAYS*`KX_TAG_W-1:0] ent_tag,
+    input logic [          SETS*`KX_WAYS-1:0] ent_dir,
     input logic [SETS*`KX_WAYS*`KX_CNT_W-1:0] ent_trip,
     input logic [SETS*`KX_WAYS*`KX_CONF_W-1:0] ent_conf,
     input logic [SETS*`KX_WAYS*`KX_AGE_W-1:0] ent_age
@@ -195,6 +197,7 @@ module kx_table_chk #(
       wire same_fields = (ent_thread[entry] == wq_row_thread[FIELD]) &&
                          (ent_domain[entry*DOM_W+:DOM_W] == wq_row_domain[FIELD*DOM_W+:DOM_W]) &&
                          (ent_tag[entry*TAG_W+:TAG_W] == wq_row_tag[FIELD*TAG_W+:TAG_W]) &&
+                         (ent_dir[entry] == wq_row_dir[FIELD]) &&
                          (ent_trip[entry*CNT_W+:CNT_W] == wq_row_trip[FIELD*CNT_W+:CNT_W]) &&
                          (ent_conf[entry*CONF_W+:CONF_W] == wq_row_conf[FIELD*CONF_W+:CONF_W]) &&
                          (ent_age[entry*AGE_W+:AGE_W] == wq_row_age[FIELD*AGE_W+:AGE_W]);
@@ -226,6 +229,7 @@ bind kx_table kx_table_chk #(
     .wq_row_thread(wq_row_thread),
     .wq_row_domain(wq_row_domain),
     .wq_row_tag   (wq_row_tag),
+    .wq_row_dir   (wq_row_dir),
     .wq_row_trip  (wq_row_trip),
     .wq_row_conf  (wq_row_conf),
     .wq_row_age   (wq_row_age),
@@ -235,6 +239,7 @@ bind kx_table kx_table_chk #(
     .ent_gen   (ent_gen),
     .ent_domain(ent_domain),
     .ent_tag   (ent_tag),
+    .ent_dir   (ent_dir),
     .ent_trip  (ent_trip),
     .ent_conf  (ent_conf),
     .ent_age   (ent_age)
