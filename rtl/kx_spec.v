@@ -73,12 +73,14 @@ module kx_spec #(
     input wire [                 `KX_LANES-1:0] t2_kill_valid,
     input wire [`KX_LANES*($clog2(SETS)+2)-1:0] t2_kill_entry,
     input wire [                 `KX_LANES-1:0] t2_alloc_valid,
+    input wire [                 `KX_LANES-1:0] t2_invert_valid,
 
     // Flush and generations
     input wire [  `KX_THREADS-1:0] fl_threads,
     input wire                     fl_dom_valid,
     input wire [    `KX_DOM_W-1:0] fl_domain,
     input wire [SETS*`KX_WAYS-1:0] ent_gen,
+    input wire [SETS*`KX_WAYS-1:0] ent_dir,
 
     // Status and observation
     output wire                                       rewind_busy,
@@ -170,16 +172,19 @@ module kx_spec #(
   reg [`KX_LANES-1:0] kill_valid_reg;
   reg [`KX_LANES*ENTRY_W-1:0] kill_entry_reg;
   reg [`KX_LANES-1:0] alloc_valid_reg;
+  reg [`KX_LANES-1:0] invert_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ccnt_we_reg     <= {`KX_LANES{1'b0}};
-      kill_valid_reg  <= {`KX_LANES{1'b0}};
-      alloc_valid_reg <= {`KX_LANES{1'b0}};
+      ccnt_we_reg      <= {`KX_LANES{1'b0}};
+      kill_valid_reg   <= {`KX_LANES{1'b0}};
+      alloc_valid_reg  <= {`KX_LANES{1'b0}};
+      invert_valid_reg <= {`KX_LANES{1'b0}};
     end else begin
-      ccnt_we_reg     <= t2_ccnt_we & {`KX_LANES{in_ready_reg}};
-      kill_valid_reg  <= t2_kill_valid & {`KX_LANES{in_ready_reg}};
-      alloc_valid_reg <= t2_alloc_valid & {`KX_LANES{in_ready_reg}};
+      ccnt_we_reg      <= t2_ccnt_we & {`KX_LANES{in_ready_reg}};
+      kill_valid_reg   <= t2_kill_valid & {`KX_LANES{in_ready_reg}};
+      alloc_valid_reg  <= t2_alloc_valid & {`KX_LANES{in_ready_reg}};
+      invert_valid_reg <= t2_invert_valid & {`KX_LANES{in_ready_reg}};
     end
   end
 
@@ -202,6 +207,24 @@ module kx_spec #(
     begin
       alloc_hit = (alloc_valid_reg[0] && (kill_entry_reg[0+:ENTRY_W] == entry)) ||
                   (alloc_valid_reg[1] && (kill_entry_reg[ENTRY_W+:ENTRY_W] == entry));
+    end
+  endfunction
+
+  // An inversion writes its committed count of 1 through the count write of
+  // its entry, and the speculative count follows it here.
+  function automatic invert_hit;
+    input [ENTRY_W-1:0] entry;
+    begin
+      invert_hit = (invert_valid_reg[0] && (ccnt_entry_reg[0+:ENTRY_W] == entry)) ||
+                   (invert_valid_reg[1] && (ccnt_entry_reg[ENTRY_W+:ENTRY_W] == entry));
+    end
+  endfunction
+
+  // Speculative count of a registered reset, an allocation over an inversion
+  function automatic [CNT_W-1:0] reset_value;
+    input [ENTRY_W-1:0] entry;
+    begin
+      reset_value = {{(CNT_W - 1) {1'b0}}, !alloc_hit(entry) && invert_hit(entry)};
     end
   endfunction
 
@@ -482,6 +505,7 @@ module kx_spec #(
       .fl_dom_valid  (fl_dom_valid_in),
       .fl_domain     (fl_domain),
       .ent_gen       (ent_gen),
+      .ent_dir       (ent_dir),
       .hold_valid    (hold_valid),
       .hold_ftq      (hold_ftq),
       .hold_slot     (hold_slot),
@@ -563,9 +587,9 @@ module kx_spec #(
   // Count writes
   // --------------------------------------------------------------------------
   // Speculative: correction, undo group, slot 1, slot 0, registered
-  // allocation reset. The reset belongs to a commit that is older than the
-  // bumps of this cycle, so a bump wins, and it kills every record of its
-  // entry, so no undo or correction meets it. Committed: registered
+  // allocation or inversion reset. The reset belongs to a commit that is
+  // older than the bumps of this cycle, so a bump wins, and it kills every
+  // record of its entry, so no undo or correction meets it. Committed: registered
   // allocation reset, lane 1, lane 0. At most one undo record of a group
   // writes an entry.
   genvar entry;
@@ -573,6 +597,8 @@ module kx_spec #(
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : gen_count
       wire [ENTRY_W-1:0] entry_id = entry;
       wire alloc_here = alloc_hit(entry_id);
+      wire reset_here = alloc_here || invert_hit(entry_id);
+      wire [CNT_W-1:0] reset_count = reset_value(entry_id);
       wire corr_here = corr_we && (corr_entry == entry_id);
       wire bump0_here = bump_set_hot[entry/WAYS] && bump_way_hot[entry%WAYS];
       wire bump1_here = bump_set_hot[SETS+entry/WAYS] && bump_way_hot[WAYS+entry%WAYS];
@@ -583,8 +609,8 @@ module kx_spec #(
       wire [CNT_W-1:0] bump_value = bump1_here ? pq_new[CNT_W+:CNT_W] : pq_new[0+:CNT_W];
       wire spec_source = rewind_here || bump1_here || bump0_here;
       wire [CNT_W-1:0] spec_source_value = rewind_here ? rewind_value : bump_value;
-      wire spec_we = alloc_here || spec_source;
-      wire [CNT_W-1:0] spec_value = spec_source ? spec_source_value : {CNT_W{1'b0}};
+      wire spec_we = reset_here || spec_source;
+      wire [CNT_W-1:0] spec_value = spec_source ? spec_source_value : reset_count;
       wire commit0_here = ccnt_we_reg[0] && (ccnt_entry_reg[0+:ENTRY_W] == entry_id);
       wire commit1_here = ccnt_we_reg[1] && (ccnt_entry_reg[ENTRY_W+:ENTRY_W] == entry_id);
       wire commit_we = alloc_here || commit0_here || commit1_here;
@@ -614,8 +640,7 @@ module kx_spec #(
       end
 
       // Current state for observation, with the registered T2 writes
-      assign ent_spec[entry*CNT_W+:CNT_W] = alloc_here ? {CNT_W{1'b0}} :
-                                            spec_reg[entry*CNT_W+:CNT_W];
+      assign ent_spec[entry*CNT_W+:CNT_W] = reset_here ? reset_count : spec_reg[entry*CNT_W+:CNT_W];
       assign ent_commit[entry*CNT_W+:CNT_W] = commit_we ? commit_value :
                                               commit_reg[entry*CNT_W+:CNT_W];
     end
@@ -624,19 +649,21 @@ module kx_spec #(
   // --------------------------------------------------------------------------
   // P1 count read
   // --------------------------------------------------------------------------
-  // The registered allocation reset is forwarded, and no write of this
-  // cycle is.
+  // The registered allocation and inversion resets are forwarded, and no
+  // write of this cycle is.
   genvar read_slot;
   genvar way;
   generate
     for (read_slot = 0; read_slot < `KX_SLOTS; read_slot = read_slot + 1) begin : gen_read
       for (way = 0; way < WAYS; way = way + 1) begin : gen_way
         wire [`KX_WAY_W-1:0] way_id = way;
-        wire [  ENTRY_W-1:0] read_entry = {cr_set[read_slot*SET_W+:SET_W], way_id};
+        wire [ENTRY_W-1:0] read_entry = {cr_set[read_slot*SET_W+:SET_W], way_id};
 
-        assign cr_spec[(read_slot*WAYS+way)*CNT_W+:CNT_W] = alloc_hit(
-            read_entry
-        ) ? {CNT_W{1'b0}} : spec_reg[read_entry*CNT_W+:CNT_W];
+        wire read_reset = alloc_hit(read_entry) || invert_hit(read_entry);
+        wire [CNT_W-1:0] reset_count = reset_value(read_entry);
+
+        assign cr_spec[(read_slot*WAYS+way)*CNT_W+:CNT_W] =
+            read_reset ? reset_count : spec_reg[read_entry*CNT_W+:CNT_W];
       end
     end
   endgenerate

@@ -54,6 +54,7 @@ module kx_spec_rewind #(
     input wire                                  fl_dom_valid,
     input wire [                 `KX_DOM_W-1:0] fl_domain,
     input wire [             SETS*`KX_WAYS-1:0] ent_gen,
+    input wire [             SETS*`KX_WAYS-1:0] ent_dir,
 
     // Tail removal and corrected direction
     output wire [`KX_THREADS*LOG_BANKS-1:0] pop_mask,
@@ -452,7 +453,9 @@ module kx_spec_rewind #(
 
   assign corr_we = fin_correct && fin_live;
   assign corr_entry = cur_entry;
-  assign corr_value = kx_adv(cur_old, rdr_taken_reg[run_thread]);
+  // A live point record was made under the entry's current direction,
+  // because an inversion kills every record of its entry.
+  assign corr_value = kx_adv(cur_old, rdr_taken_reg[run_thread] == ent_dir[cur_entry]);
   assign fdir_we[0] = fin_correct && fin_inlog && !run_thread;
   assign fdir_we[1] = fin_correct && fin_inlog && run_thread;
   assign fdir_pos = cur_pos;

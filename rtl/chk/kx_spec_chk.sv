@@ -17,6 +17,7 @@ module kx_spec_chk #(
     // Entry state
     input logic [SETS*`KX_WAYS-1:0] ent_valid,
     input logic [SETS*`KX_WAYS-1:0] ent_gen,
+    input logic [SETS*`KX_WAYS-1:0] ent_dir,
     input logic [SETS*`KX_WAYS*`KX_CNT_W-1:0] ent_spec,
     input logic [SETS*`KX_WAYS*`KX_CNT_W-1:0] ent_commit,
 
@@ -104,8 +105,9 @@ module kx_spec_chk #(
     else $fatal(1, "REC_W %0d does not match the record layout", REC_W);
   end
 
-  function automatic logic [CNT_W-1:0] adv(input logic [CNT_W-1:0] count, input logic taken);
-    if (!taken) return '0;
+  // The second argument is set when the direction continues the loop
+  function automatic logic [CNT_W-1:0] adv(input logic [CNT_W-1:0] count, input logic stay);
+    if (!stay) return '0;
     if (count == `KX_CNT_MAX) return count;
     return count + 1'b1;
   endfunction
@@ -352,7 +354,8 @@ module kx_spec_chk #(
         rec   = rec0[pos*REC_W+:REC_W];
         entry = rec[R_ENTRY+:ENTRY_W];
         if (!dead0[pos] && !kill_reg_hit(entry) && (rec[R_GEN] == ent_gen[entry])) begin
-          expect_count[entry*CNT_W+:CNT_W] = adv(expect_count[entry*CNT_W+:CNT_W], rec[R_FDIR]);
+          expect_count[entry*CNT_W+:CNT_W] =
+              adv(expect_count[entry*CNT_W+:CNT_W], rec[R_FDIR] == ent_dir[entry]);
         end
       end
       pos = pos_step(pos, 1);
@@ -364,7 +367,8 @@ module kx_spec_chk #(
         rec   = rec1[pos*REC_W+:REC_W];
         entry = rec[R_ENTRY+:ENTRY_W];
         if (!dead1[pos] && !kill_reg_hit(entry) && (rec[R_GEN] == ent_gen[entry])) begin
-          expect_count[entry*CNT_W+:CNT_W] = adv(expect_count[entry*CNT_W+:CNT_W], rec[R_FDIR]);
+          expect_count[entry*CNT_W+:CNT_W] =
+              adv(expect_count[entry*CNT_W+:CNT_W], rec[R_FDIR] == ent_dir[entry]);
         end
       end
       pos = pos_step(pos, 1);
@@ -405,6 +409,7 @@ bind kx_top kx_spec_chk #(
     .rst_n         (rst_n),
     .ent_valid     (u_table.ent_valid),
     .ent_gen       (u_spec.ent_gen),
+    .ent_dir       (u_table.ent_dir),
     .ent_spec      (u_spec.ent_spec),
     .ent_commit    (u_spec.ent_commit),
     .head_hot0     (u_spec.gen_log[0].u_log.head_hot_reg),
