@@ -45,6 +45,7 @@ module kx_train #(
     input  wire [           `KX_LANES*`KX_WAYS-1:0] tr_thread,
     input  wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] tr_domain,
     input  wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] tr_tag,
+    input  wire [           `KX_LANES*`KX_WAYS-1:0] tr_dir,
     input  wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] tr_trip,
     input  wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] tr_conf,
     input  wire [           `KX_LANES*`KX_WAYS-1:0] tr_gen,
@@ -57,11 +58,13 @@ module kx_train #(
     output wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_thread,
     output wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] tw_row_domain,
     output wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] tw_row_tag,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_dir,
     output wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] tw_row_trip,
     output wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] tw_row_conf,
     output wire [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] tw_row_age,
     output wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_gen,
     output wire [           `KX_LANES*`KX_WAYS-1:0] tw_alloc,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] tw_invert,
 
     // Training writes of the T1 cycle, substituted in T2
     input wire [                    `KX_LANES-1:0] wq_valid,
@@ -69,11 +72,13 @@ module kx_train #(
     input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_thread,
     input wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] wq_row_domain,
     input wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] wq_row_tag,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_dir,
     input wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] wq_row_trip,
     input wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] wq_row_conf,
     input wire [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] wq_row_age,
     input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_gen,
     input wire [           `KX_LANES*`KX_WAYS-1:0] wq_alloc,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] wq_invert,
 
     // Count writes and kills (T2)
     output wire [                 `KX_LANES-1:0] t2_ccnt_we,
@@ -82,6 +87,7 @@ module kx_train #(
     output wire [                 `KX_LANES-1:0] t2_kill_valid,
     output wire [`KX_LANES*($clog2(SETS)+2)-1:0] t2_kill_entry,
     output wire [                 `KX_LANES-1:0] t2_alloc_valid,
+    output wire [                 `KX_LANES-1:0] t2_invert_valid,
 
     // Flush of the T1 cycle
     input wire [`KX_THREADS-1:0] fl_threads,
@@ -122,6 +128,7 @@ module kx_train #(
     output wire [`KX_LANES*($clog2(SETS)+2)-1:0] obs_cmt_entry,
     output wire [       `KX_LANES*`KX_CNT_W-1:0] obs_cmt_count,
     output wire [                 `KX_LANES-1:0] obs_cmt_inval,
+    output wire [                 `KX_LANES-1:0] obs_cmt_invert,
     output wire [                 `KX_LANES-1:0] obs_cmt_attempt,
     output wire [                 `KX_LANES-1:0] obs_cmt_alloc,
     output wire [`KX_LANES*($clog2(SETS)+2)-1:0] obs_cmt_alloc_entry
@@ -236,6 +243,7 @@ module kx_train #(
   reg [LANES*WAYS-1:0] t2_row_thread_reg;
   reg [LANES*WAYS*DOM_W-1:0] t2_row_domain_reg;
   reg [LANES*WAYS*TAG_W-1:0] t2_row_tag_reg;
+  reg [LANES*WAYS-1:0] t2_row_dir_reg;
   reg [LANES*WAYS*CNT_W-1:0] t2_row_trip_reg;
   reg [LANES*WAYS*CONF_W-1:0] t2_row_conf_reg;
   reg [LANES*WAYS*AGE_W-1:0] t2_row_age_reg;
@@ -404,6 +412,7 @@ module kx_train #(
     t2_row_thread_reg     <= tr_thread;
     t2_row_domain_reg     <= tr_domain;
     t2_row_tag_reg        <= tr_tag;
+    t2_row_dir_reg        <= tr_dir;
     t2_row_trip_reg       <= tr_trip;
     t2_row_conf_reg       <= tr_conf;
     t2_row_age_reg        <= tr_age;
@@ -421,6 +430,8 @@ module kx_train #(
   wire [       LANES*WAYS-1:0] in_row_thread;
   wire [ LANES*WAYS*DOM_W-1:0] in_row_domain;
   wire [ LANES*WAYS*TAG_W-1:0] in_row_tag;
+  wire [       LANES*WAYS-1:0] in_row_dir;
+  wire [            LANES-1:0] in_rec_dir;
   wire [ LANES*WAYS*CNT_W-1:0] in_row_trip;
   wire [LANES*WAYS*CONF_W-1:0] in_row_conf;
   wire [ LANES*WAYS*AGE_W-1:0] in_row_age;
@@ -442,11 +453,13 @@ module kx_train #(
       .wq_row_thread    (wq_row_thread),
       .wq_row_domain    (wq_row_domain),
       .wq_row_tag       (wq_row_tag),
+      .wq_row_dir       (wq_row_dir),
       .wq_row_trip      (wq_row_trip),
       .wq_row_conf      (wq_row_conf),
       .wq_row_age       (wq_row_age),
       .wq_row_gen       (wq_row_gen),
       .wq_alloc         (wq_alloc),
+      .wq_invert        (wq_invert),
       .row_hit          (t2_row_hit_reg),
       .row_take         (t2_row_take_reg),
       .count_hit        (t2_count_hit_reg),
@@ -460,6 +473,7 @@ module kx_train #(
       .read_thread      (t2_row_thread_reg),
       .read_domain      (t2_row_domain_reg),
       .read_tag         (t2_row_tag_reg),
+      .read_dir         (t2_row_dir_reg),
       .read_trip        (t2_row_trip_reg),
       .read_conf        (t2_row_conf_reg),
       .read_age         (t2_row_age_reg),
@@ -479,12 +493,14 @@ module kx_train #(
       .row_thread       (in_row_thread),
       .row_domain       (in_row_domain),
       .row_tag          (in_row_tag),
+      .row_dir          (in_row_dir),
       .row_trip         (in_row_trip),
       .row_conf         (in_row_conf),
       .row_age          (in_row_age),
       .row_gen          (in_row_gen),
       .way_match        (in_way_match),
       .live             (in_live),
+      .rec_dir          (in_rec_dir),
       .rec_trip         (in_rec_trip),
       .rec_conf         (in_rec_conf),
       .count            (in_count),
@@ -497,17 +513,18 @@ module kx_train #(
   // Count and trip compares of both lanes
   wire [LANES-1:0] trip_equal;
   wire [LANES-1:0] count_ge_trip;
+  wire [LANES-1:0] count_zero;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_compare
       assign trip_equal[lane] = (in_count[lane*CNT_W+:CNT_W] == in_rec_trip[lane*CNT_W+:CNT_W]);
       assign count_ge_trip[lane] = (in_count[lane*CNT_W+:CNT_W] >= in_rec_trip[lane*CNT_W+:CNT_W]);
+      assign count_zero[lane] = (in_count[lane*CNT_W+:CNT_W] == {CNT_W{1'b0}});
     end
   endgenerate
 
   wire                   trip_plus0 = (in_count_inc[0+:CNT_W] == in_rec_trip[0+:CNT_W]);
   wire                   trip_zero0 = (in_rec_trip[0+:CNT_W] == {CNT_W{1'b0}});
-  wire                   count_zero0 = (in_count[0+:CNT_W] == {CNT_W{1'b0}});
 
   // --------------------------------------------------------------------------
   // T2 lane 0
@@ -516,6 +533,7 @@ module kx_train #(
   wire [       WAYS-1:0] lane0_thread;
   wire [ WAYS*DOM_W-1:0] lane0_domain;
   wire [ WAYS*TAG_W-1:0] lane0_tag;
+  wire [       WAYS-1:0] lane0_dir;
   wire [ WAYS*CNT_W-1:0] lane0_trip;
   wire [WAYS*CONF_W-1:0] lane0_conf;
   wire [ WAYS*AGE_W-1:0] lane0_age;
@@ -528,6 +546,7 @@ module kx_train #(
   wire [       OUTCOMES*WAYS-1:0] lane0_alt_thread;
   wire [ OUTCOMES*WAYS*DOM_W-1:0] lane0_alt_domain;
   wire [ OUTCOMES*WAYS*TAG_W-1:0] lane0_alt_tag;
+  wire [       OUTCOMES*WAYS-1:0] lane0_alt_dir;
   wire [ OUTCOMES*WAYS*CNT_W-1:0] lane0_alt_trip;
   wire [OUTCOMES*WAYS*CONF_W-1:0] lane0_alt_conf;
   wire [ OUTCOMES*WAYS*AGE_W-1:0] lane0_alt_age;
@@ -541,6 +560,7 @@ module kx_train #(
   wire [               LANES-1:0] lane_learn_we;
   wire [         LANES*CNT_W-1:0] lane_learn_count;
   wire [               LANES-1:0] lane_inval;
+  wire [               LANES-1:0] lane_invert;
   wire [               LANES-1:0] lane_alloc;
   wire [         LANES*WAY_W-1:0] lane_alloc_way;
   wire [               LANES-1:0] lane_kill_valid;
@@ -551,7 +571,8 @@ module kx_train #(
 
   wire [WAYS-1:0] rec0_ways = WAY_ONE << t2_rec_entry_reg[0+:WAY_W];
   wire [WAYS-1:0] rec1_ways = WAY_ONE << t2_rec_entry_reg[ENTRY_W+:WAY_W];
-  wire lane0_overflow = in_live[0] && t2_taken_reg[0] && in_count_full[0];
+  wire stay0 = (t2_taken_reg[0] == in_rec_dir[0]);
+  wire lane0_overflow = in_live[0] && stay0 && in_count_full[0];
   wire [2*WAYS-1:0] lane0_var_valid = {in_row_valid[0+:WAYS] & ~rec0_ways, in_row_valid[0+:WAYS]};
 
   assign cq_thread[1:0] = {2{t2_thread_reg[0]}};
@@ -563,6 +584,7 @@ module kx_train #(
       .row_thread_in (in_row_thread[0+:WAYS]),
       .row_domain_in (in_row_domain[0+:WAYS*DOM_W]),
       .row_tag_in    (in_row_tag[0+:WAYS*TAG_W]),
+      .row_dir_in    (in_row_dir[0+:WAYS]),
       .row_trip_in   (in_row_trip[0+:WAYS*CNT_W]),
       .row_conf_in   (in_row_conf[0+:WAYS*CONF_W]),
       .row_age_in    (in_row_age[0+:WAYS*AGE_W]),
@@ -579,6 +601,8 @@ module kx_train #(
       .rec_count     (in_count[0+:CNT_W]),
       .rec_count_inc (in_count_inc[0+:CNT_W]),
       .rec_count_full(in_count_full[0]),
+      .rec_count_zero(count_zero[0]),
+      .rec_dir       (in_rec_dir[0]),
       .rec_age_rise  (t2_age_rise_reg[0]),
       .rec_trip      (in_rec_trip[0+:CNT_W]),
       .rec_conf      (in_rec_conf[0+:CONF_W]),
@@ -595,6 +619,7 @@ module kx_train #(
       .alt_thread    (lane0_alt_thread),
       .alt_domain    (lane0_alt_domain),
       .alt_tag       (lane0_alt_tag),
+      .alt_dir       (lane0_alt_dir),
       .alt_trip      (lane0_alt_trip),
       .alt_conf      (lane0_alt_conf),
       .alt_age       (lane0_alt_age),
@@ -604,6 +629,7 @@ module kx_train #(
       .row_thread_out(lane0_thread),
       .row_domain_out(lane0_domain),
       .row_tag_out   (lane0_tag),
+      .row_dir_out   (lane0_dir),
       .row_trip_out  (lane0_trip),
       .row_conf_out  (lane0_conf),
       .row_age_out   (lane0_age),
@@ -611,6 +637,7 @@ module kx_train #(
       .learn_we      (lane_learn_we[0]),
       .learn_count   (lane_learn_count[0+:CNT_W]),
       .inval         (lane_inval[0]),
+      .invert        (lane_invert[0]),
       .alloc         (lane_alloc[0]),
       .alloc_way     (lane_alloc_way[0+:WAY_W]),
       .kill_valid    (lane_kill_valid[0]),
@@ -632,18 +659,17 @@ module kx_train #(
   wire [CNT_W-1:0] count0 = in_count[0+:CNT_W];
   wire [CNT_W-1:0] trip0 = in_rec_trip[0+:CNT_W];
   wire [CONF_W-1:0] conf0 = in_rec_conf[0+:CONF_W];
-  wire taken0 = t2_taken_reg[0];
 
   // Lane 1 on lane 0's learned entry, derived from lane 0's own compares
-  wire [CNT_W-1:0] chain_count = taken0 ? in_count_inc[0+:CNT_W] : {CNT_W{1'b0}};
-  wire [CNT_W-1:0] chain_count_inc = taken0 ? in_count_inc2 : {{CNT_W - 1{1'b0}}, 1'b1};
-  wire [CNT_W-1:0] chain_trip = (taken0 || trip_equal[0]) ? trip0 : count0;
-  wire [CONF_W-1:0] chain_conf = taken0 ? (count_ge_trip[0] ? {CONF_W{1'b0}} : conf0) :
+  wire [CNT_W-1:0] chain_count = stay0 ? in_count_inc[0+:CNT_W] : {CNT_W{1'b0}};
+  wire [CNT_W-1:0] chain_count_inc = stay0 ? in_count_inc2 : {{CNT_W - 1{1'b0}}, 1'b1};
+  wire [CNT_W-1:0] chain_trip = (stay0 || trip_equal[0]) ? trip0 : count0;
+  wire [CONF_W-1:0] chain_conf = stay0 ? (count_ge_trip[0] ? {CONF_W{1'b0}} : conf0) :
                                  !trip_equal[0] ? {CONF_W{1'b0}} :
                                  (conf0 == `KX_CONF_MAX) ? conf0 : conf0 + 1'b1;
-  wire chain_zero = trip_equal[0] ? trip_zero0 : count_zero0;
-  wire chain_equal = taken0 ? trip_plus0 : chain_zero;
-  wire chain_ge = taken0 ? (count_ge_trip[0] || trip_plus0) : chain_zero;
+  wire chain_zero = trip_equal[0] ? trip_zero0 : count_zero[0];
+  wire chain_equal = stay0 ? trip_plus0 : chain_zero;
+  wire chain_ge = stay0 ? (count_ge_trip[0] || trip_plus0) : chain_zero;
 
   wire [CNT_W-1:0] lane1_count = lane1_chained ? chain_count : in_count[CNT_W+:CNT_W];
   wire [CNT_W-1:0] lane1_count_inc = lane1_chained ? chain_count_inc : in_count_inc[CNT_W+:CNT_W];
@@ -652,8 +678,9 @@ module kx_train #(
   wire lane1_equal = lane1_chained ? chain_equal : trip_equal[1];
   wire lane1_ge = lane1_chained ? chain_ge : count_ge_trip[1];
 
-  // Lane 0 leaves the count full only by a taken step from one below
-  wire lane1_count_full = lane1_chained ? (t2_taken_reg[0] && in_count_almost) : in_count_full[1];
+  // Lane 0 leaves the count full only by a continuing step from one below
+  wire lane1_count_full = lane1_chained ? (stay0 && in_count_almost) : in_count_full[1];
+  wire lane1_count_zero = lane1_chained ? !stay0 : count_zero[1];
 
   wire share_row = t2_same_set_reg && t2_valid_reg[0];
 
@@ -662,6 +689,7 @@ module kx_train #(
   wire [OUTCOMES*WAYS-1:0] try_thread;
   wire [OUTCOMES*WAYS*DOM_W-1:0] try_domain;
   wire [OUTCOMES*WAYS*TAG_W-1:0] try_tag;
+  wire [OUTCOMES*WAYS-1:0] try_dir;
   wire [OUTCOMES*WAYS*CNT_W-1:0] try_trip;
   wire [OUTCOMES*WAYS*CONF_W-1:0] try_conf;
   wire [OUTCOMES*WAYS*AGE_W-1:0] try_age;
@@ -672,6 +700,7 @@ module kx_train #(
   wire [OUTCOMES-1:0] try_learn_we;
   wire [OUTCOMES*CNT_W-1:0] try_learn_count;
   wire [OUTCOMES-1:0] try_inval;
+  wire [OUTCOMES-1:0] try_invert;
   wire [OUTCOMES-1:0] try_alloc;
   wire [OUTCOMES*WAY_W-1:0] try_alloc_way;
   wire [OUTCOMES-1:0] try_kill_valid;
@@ -695,18 +724,20 @@ module kx_train #(
           .lane0_thread    (lane0_alt_thread[try*WAYS+:WAYS]),
           .lane0_domain    (lane0_alt_domain[try*WAYS*DOM_W+:WAYS*DOM_W]),
           .lane0_tag       (lane0_alt_tag[try*WAYS*TAG_W+:WAYS*TAG_W]),
+          .lane0_dir       (lane0_alt_dir[try*WAYS+:WAYS]),
           .lane0_trip      (lane0_alt_trip[try*WAYS*CNT_W+:WAYS*CNT_W]),
           .lane0_conf      (lane0_alt_conf[try*WAYS*CONF_W+:WAYS*CONF_W]),
           .lane0_age       (lane0_alt_age[try*WAYS*AGE_W+:WAYS*AGE_W]),
           .lane0_gen       (lane0_alt_gen[try*WAYS+:WAYS]),
           .lane0_read_valid(in_row_valid[0+:WAYS]),
           .lane0_overflow  (lane0_overflow),
-          .lane0_inval     (lane_inval[0]),
+          .lane0_renew     (lane_inval[0] || lane_invert[0]),
           .lane0_rec_ways  (rec0_ways),
           .own_valid       (in_row_valid[WAYS+:WAYS]),
           .own_thread      (in_row_thread[WAYS+:WAYS]),
           .own_domain      (in_row_domain[WAYS*DOM_W+:WAYS*DOM_W]),
           .own_tag         (in_row_tag[WAYS*TAG_W+:WAYS*TAG_W]),
+          .own_dir         (in_row_dir[WAYS+:WAYS]),
           .own_trip        (in_row_trip[WAYS*CNT_W+:WAYS*CNT_W]),
           .own_conf        (in_row_conf[WAYS*CONF_W+:WAYS*CONF_W]),
           .own_age         (in_row_age[WAYS*AGE_W+:WAYS*AGE_W]),
@@ -727,6 +758,8 @@ module kx_train #(
           .rec_count       (lane1_count),
           .rec_count_inc   (lane1_count_inc),
           .rec_count_full  (lane1_count_full),
+          .rec_count_zero  (lane1_count_zero),
+          .rec_dir         (in_rec_dir[1]),
           .rec_age_rise    (t2_age_rise_reg[1]),
           .rec_trip        (lane1_rec_trip),
           .rec_conf        (lane1_rec_conf),
@@ -741,6 +774,7 @@ module kx_train #(
           .row_thread      (try_thread[try*WAYS+:WAYS]),
           .row_domain      (try_domain[try*WAYS*DOM_W+:WAYS*DOM_W]),
           .row_tag         (try_tag[try*WAYS*TAG_W+:WAYS*TAG_W]),
+          .row_dir         (try_dir[try*WAYS+:WAYS]),
           .row_trip        (try_trip[try*WAYS*CNT_W+:WAYS*CNT_W]),
           .row_conf        (try_conf[try*WAYS*CONF_W+:WAYS*CONF_W]),
           .row_age         (try_age[try*WAYS*AGE_W+:WAYS*AGE_W]),
@@ -751,6 +785,7 @@ module kx_train #(
           .learn_we        (try_learn_we[try]),
           .learn_count     (try_learn_count[try*CNT_W+:CNT_W]),
           .inval           (try_inval[try]),
+          .invert          (try_invert[try]),
           .alloc           (try_alloc[try]),
           .alloc_way       (try_alloc_way[try*WAY_W+:WAY_W]),
           .alloc_ways      (try_alloc_ways[try*WAYS+:WAYS]),
@@ -773,8 +808,8 @@ module kx_train #(
   wire unused_tries = ^tk_grant;
 
   // Lane 0 outcome selects lane 1
-  localparam ROW_BITS = WAYS * (2 + DOM_W + TAG_W + CNT_W + CONF_W + AGE_W);
-  localparam RESULT_W = ROW_BITS + 4 * WAYS + CNT_W + 2 * WAY_W + 6;
+  localparam ROW_BITS = WAYS * (3 + DOM_W + TAG_W + CNT_W + CONF_W + AGE_W);
+  localparam RESULT_W = ROW_BITS + 4 * WAYS + CNT_W + 2 * WAY_W + 7;
 
   wire [OUTCOMES*RESULT_W-1:0] try_results;
 
@@ -785,6 +820,7 @@ module kx_train #(
         try_thread[try*WAYS+:WAYS],
         try_domain[try*WAYS*DOM_W+:WAYS*DOM_W],
         try_tag[try*WAYS*TAG_W+:WAYS*TAG_W],
+        try_dir[try*WAYS+:WAYS],
         try_trip[try*WAYS*CNT_W+:WAYS*CNT_W],
         try_conf[try*WAYS*CONF_W+:WAYS*CONF_W],
         try_age[try*WAYS*AGE_W+:WAYS*AGE_W],
@@ -797,6 +833,7 @@ module kx_train #(
         try_learn_we[try],
         try_learn_count[try*CNT_W+:CNT_W],
         try_inval[try],
+        try_invert[try],
         try_alloc[try],
         try_alloc_way[try*WAY_W+:WAY_W],
         try_kill_valid[try],
@@ -820,6 +857,7 @@ module kx_train #(
   wire [WAYS-1:0] lane1_thread;
   wire [WAYS*DOM_W-1:0] lane1_domain;
   wire [WAYS*TAG_W-1:0] lane1_tag;
+  wire [WAYS-1:0] lane1_dir;
   wire [WAYS*CNT_W-1:0] lane1_trip;
   wire [WAYS*CONF_W-1:0] lane1_conf;
   wire [WAYS*AGE_W-1:0] lane1_age;
@@ -832,6 +870,7 @@ module kx_train #(
     lane1_thread,
     lane1_domain,
     lane1_tag,
+    lane1_dir,
     lane1_trip,
     lane1_conf,
     lane1_age,
@@ -844,6 +883,7 @@ module kx_train #(
     lane_learn_we[1],
     lane_learn_count[CNT_W+:CNT_W],
     lane_inval[1],
+    lane_invert[1],
     lane_alloc[1],
     lane_alloc_way[WAY_W+:WAY_W],
     lane_kill_valid[1],
@@ -918,6 +958,14 @@ module kx_train #(
     lane1_alloc_ways | (share_row ? lane0_alloc_ways : {WAYS{1'b0}}), lane0_alloc_ways
   };
 
+  // Ways renewed by an inversion, carried the same way
+  wire [WAYS-1:0] lane0_invert_ways = {WAYS{lane_invert[0]}} & rec0_ways;
+  wire [WAYS-1:0] lane1_invert_ways = {WAYS{lane_invert[1]}} & rec1_ways;
+
+  assign tw_invert = {
+    lane1_invert_ways | (share_row ? lane0_invert_ways : {WAYS{1'b0}}), lane0_invert_ways
+  };
+
   // Rows before the flush are read by the bound checker only
   wire unused_rows = ^{lane0_valid, lane1_valid, lane0_gen, lane1_gen};
 
@@ -927,6 +975,7 @@ module kx_train #(
   assign tw_row_thread = {lane1_thread, lane0_thread};
   assign tw_row_domain = {lane1_domain, lane0_domain};
   assign tw_row_tag    = {lane1_tag, lane0_tag};
+  assign tw_row_dir    = {lane1_dir, lane0_dir};
   assign tw_row_trip   = {lane1_trip, lane0_trip};
   assign tw_row_conf   = {lane1_conf, lane0_conf};
   assign tw_row_age    = {lane1_age, lane0_age};
@@ -948,6 +997,7 @@ module kx_train #(
     lane_kill_way[0+:WAY_W]
   };
   assign t2_alloc_valid = lane_alloc;
+  assign t2_invert_valid = lane_invert;
 
   // --------------------------------------------------------------------------
   // Usefulness
@@ -1013,6 +1063,7 @@ module kx_train #(
   assign obs_cmt_entry = t2_rec_entry_reg;
   assign obs_cmt_count = lane_learn_count;
   assign obs_cmt_inval = lane_inval;
+  assign obs_cmt_invert = lane_invert;
   assign obs_cmt_attempt = tk_attempt & tk_grant;
   assign obs_cmt_alloc = lane_alloc;
   assign obs_cmt_alloc_entry = {

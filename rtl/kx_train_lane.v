@@ -12,6 +12,7 @@ module kx_train_lane #(
     input wire [           `KX_WAYS-1:0] row_thread_in,
     input wire [ `KX_WAYS*`KX_DOM_W-1:0] row_domain_in,
     input wire [ `KX_WAYS*`KX_TAG_W-1:0] row_tag_in,
+    input wire [           `KX_WAYS-1:0] row_dir_in,
     input wire [ `KX_WAYS*`KX_CNT_W-1:0] row_trip_in,
     input wire [`KX_WAYS*`KX_CONF_W-1:0] row_conf_in,
     input wire [ `KX_WAYS*`KX_AGE_W-1:0] row_age_in,
@@ -32,6 +33,8 @@ module kx_train_lane #(
     input wire [ `KX_CNT_W-1:0] rec_count,
     input wire [ `KX_CNT_W-1:0] rec_count_inc,
     input wire                  rec_count_full,
+    input wire                  rec_count_zero,
+    input wire                  rec_dir,
     input wire                  rec_age_rise,
     input wire [ `KX_CNT_W-1:0] rec_trip,
     input wire [`KX_CONF_W-1:0] rec_conf,
@@ -55,6 +58,7 @@ module kx_train_lane #(
     output reg  [           (`KX_WAYS+2)*`KX_WAYS-1:0] alt_thread,
     output reg  [ (`KX_WAYS+2)*`KX_WAYS*`KX_DOM_W-1:0] alt_domain,
     output reg  [ (`KX_WAYS+2)*`KX_WAYS*`KX_TAG_W-1:0] alt_tag,
+    output reg  [           (`KX_WAYS+2)*`KX_WAYS-1:0] alt_dir,
     output reg  [ (`KX_WAYS+2)*`KX_WAYS*`KX_CNT_W-1:0] alt_trip,
     output reg  [(`KX_WAYS+2)*`KX_WAYS*`KX_CONF_W-1:0] alt_conf,
     output reg  [ (`KX_WAYS+2)*`KX_WAYS*`KX_AGE_W-1:0] alt_age,
@@ -66,6 +70,7 @@ module kx_train_lane #(
     output wire [           `KX_WAYS-1:0] row_thread_out,
     output wire [ `KX_WAYS*`KX_DOM_W-1:0] row_domain_out,
     output wire [ `KX_WAYS*`KX_TAG_W-1:0] row_tag_out,
+    output wire [           `KX_WAYS-1:0] row_dir_out,
     output wire [ `KX_WAYS*`KX_CNT_W-1:0] row_trip_out,
     output wire [`KX_WAYS*`KX_CONF_W-1:0] row_conf_out,
     output wire [ `KX_WAYS*`KX_AGE_W-1:0] row_age_out,
@@ -75,6 +80,7 @@ module kx_train_lane #(
     output wire                 learn_we,
     output wire [`KX_CNT_W-1:0] learn_count,
     output wire                 inval,
+    output wire                 invert,
     output wire                 alloc,
     output wire [`KX_WAY_W-1:0] alloc_way,
     output wire                 kill_valid,
@@ -89,32 +95,43 @@ module kx_train_lane #(
   localparam TAG_W = `KX_TAG_W;
   localparam OUTCOMES = WAYS + 2;
   localparam AGE_DOWN_INDEX = WAYS + 1;
+  localparam [CNT_W-1:0] INVERT_COUNT = 1;
 
   // --------------------------------------------------------------------------
   // Learning
   // --------------------------------------------------------------------------
   // Trip, confidence and their compares with the count arrive precomputed
-  wire [ AGE_W-1:0] rec_age = row_age_in[rec_way*AGE_W+:AGE_W];
+  wire [AGE_W-1:0] rec_age = row_age_in[rec_way*AGE_W+:AGE_W];
 
-  wire              conf_full = (rec_conf == `KX_CONF_MAX);
-  wire              age_full = (rec_age == `KX_AGE_MAX);
+  wire             conf_full = (rec_conf == `KX_CONF_MAX);
+  wire             age_full = (rec_age == `KX_AGE_MAX);
 
-  wire              overflow = rec_live && cmt_taken && rec_count_full;
+  // An outcome equal to the entry's direction continues the loop
+  wire             stay = (cmt_taken == rec_dir);
+  wire             overflow = rec_live && stay && rec_count_full;
 
-  reg  [ CNT_W-1:0] new_trip;
-  reg  [CONF_W-1:0] new_conf;
-  reg  [ CNT_W-1:0] new_count;
+  // An exit at count 0 renews the way in the other direction. Its commit
+  // counts as the first iteration there.
+  assign invert = rec_live && !stay && rec_count_zero;
+
+  reg [ CNT_W-1:0] new_trip;
+  reg [CONF_W-1:0] new_conf;
+  reg [ CNT_W-1:0] new_count;
 
   always @* begin
     new_trip  = rec_trip;
     new_conf  = rec_conf;
     new_count = {CNT_W{1'b0}};
-    if (cmt_taken) begin
+    if (stay) begin
       new_count = rec_count_inc;
       // count + 1 exceeds the trip exactly when count >= trip
       if (count_ge_trip) begin
         new_conf = {CONF_W{1'b0}};
       end
+    end else if (rec_count_zero) begin
+      new_trip  = {CNT_W{1'b0}};
+      new_conf  = {CONF_W{1'b0}};
+      new_count = INVERT_COUNT;
     end else if (trip_equal) begin
       new_conf = conf_full ? rec_conf : rec_conf + 1'b1;
     end else begin
@@ -130,6 +147,7 @@ module kx_train_lane #(
   // --------------------------------------------------------------------------
   reg  [       WAYS-1:0] learned_valid;
   reg  [       WAYS-1:0] learned_gen;
+  reg  [       WAYS-1:0] learned_dir;
   reg  [ WAYS*CNT_W-1:0] learned_trip;
   reg  [WAYS*CONF_W-1:0] learned_conf;
   reg  [ WAYS*AGE_W-1:0] learned_age;
@@ -137,6 +155,7 @@ module kx_train_lane #(
   always @* begin
     learned_valid = row_valid_in;
     learned_gen   = row_gen_in;
+    learned_dir   = row_dir_in;
     learned_trip  = row_trip_in;
     learned_conf  = row_conf_in;
     learned_age   = row_age_in;
@@ -148,6 +167,10 @@ module kx_train_lane #(
       end else begin
         learned_trip[rec_way*CNT_W+:CNT_W]   = new_trip;
         learned_conf[rec_way*CONF_W+:CONF_W] = new_conf;
+      end
+      if (invert) begin
+        learned_dir[rec_way] = ~row_dir_in[rec_way];
+        learned_gen[rec_way] = ~row_gen_in[rec_way];
       end
     end
   end
@@ -246,6 +269,7 @@ module kx_train_lane #(
   reg [WAYS-1:0] next_thread;
   reg [WAYS*DOM_W-1:0] next_domain;
   reg [WAYS*TAG_W-1:0] next_tag;
+  reg [WAYS-1:0] next_dir;
   reg [WAYS*CNT_W-1:0] next_trip;
   reg [WAYS*CONF_W-1:0] next_conf;
   reg [WAYS*AGE_W-1:0] next_age;
@@ -259,6 +283,7 @@ module kx_train_lane #(
       next_thread = row_thread_in;
       next_domain = row_domain_in;
       next_tag    = row_tag_in;
+      next_dir    = learned_dir;
       next_trip   = learned_trip;
       next_conf   = learned_conf;
       next_age    = learned_age;
@@ -272,6 +297,7 @@ module kx_train_lane #(
           next_thread[write_way]              = cmt_thread;
           next_domain[write_way*DOM_W+:DOM_W] = cmt_domain;
           next_tag[write_way*TAG_W+:TAG_W]    = cmt_tag;
+          next_dir[write_way]                 = 1'b1;
           next_trip[write_way*CNT_W+:CNT_W]   = {CNT_W{1'b0}};
           next_conf[write_way*CONF_W+:CONF_W] = {CONF_W{1'b0}};
           next_age[write_way*AGE_W+:AGE_W]    = `KX_AGE_INIT;
@@ -282,6 +308,7 @@ module kx_train_lane #(
       alt_thread[row_outcome*WAYS+:WAYS]             = next_thread;
       alt_domain[row_outcome*WAYS*DOM_W+:WAYS*DOM_W] = next_domain;
       alt_tag[row_outcome*WAYS*TAG_W+:WAYS*TAG_W]    = next_tag;
+      alt_dir[row_outcome*WAYS+:WAYS]                = next_dir;
       alt_trip[row_outcome*WAYS*CNT_W+:WAYS*CNT_W]   = next_trip;
       alt_conf[row_outcome*WAYS*CONF_W+:WAYS*CONF_W] = next_conf;
       alt_age[row_outcome*WAYS*AGE_W+:WAYS*AGE_W]    = next_age;
@@ -329,6 +356,15 @@ module kx_train_lane #(
   );
 
   kx_train_select #(
+      .WIDTH  (WAYS),
+      .CHOICES(OUTCOMES)
+  ) u_dir_out (
+      .select(outcome),
+      .data  (alt_dir),
+      .result(row_dir_out)
+  );
+
+  kx_train_select #(
       .WIDTH  (WAYS * CNT_W),
       .CHOICES(OUTCOMES)
   ) u_trip_out (
@@ -371,11 +407,11 @@ module kx_train_lane #(
   assign learn_count = overflow ? rec_count : new_count;
   assign inval       = overflow;
 
-  // One kill per lane. When an overflow and an allocation of another way meet,
-  // the allocation takes the kill, and the inverted generation of the
-  // invalidated way keeps its records from writing until a later allocation
-  // of that way kills them.
-  assign kill_valid  = alloc || overflow;
+  // One kill per lane. When an overflow or an inversion meets an allocation
+  // of another way, the allocation takes the kill, and the inverted
+  // generation of the record's way keeps its records from writing until a
+  // later kill of that way.
+  assign kill_valid  = alloc || overflow || invert;
   assign kill_way    = alloc ? alloc_way : rec_way;
 
 endmodule

@@ -11,11 +11,13 @@ module kx_train_sub (
     input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_thread,
     input wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] wq_row_domain,
     input wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] wq_row_tag,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_dir,
     input wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] wq_row_trip,
     input wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] wq_row_conf,
     input wire [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] wq_row_age,
     input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_gen,
     input wire [           `KX_LANES*`KX_WAYS-1:0] wq_alloc,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] wq_invert,
 
     // Set and entry matches registered in T1
     input wire [`KX_LANES*`KX_LANES-1:0] row_hit,
@@ -35,6 +37,7 @@ module kx_train_sub (
     input wire [           `KX_LANES*`KX_WAYS-1:0] read_thread,
     input wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] read_domain,
     input wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] read_tag,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] read_dir,
     input wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] read_trip,
     input wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] read_conf,
     input wire [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] read_age,
@@ -58,12 +61,14 @@ module kx_train_sub (
     output wire [           `KX_LANES*`KX_WAYS-1:0] row_thread,
     output wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] row_domain,
     output wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] row_tag,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] row_dir,
     output wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] row_trip,
     output wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] row_conf,
     output wire [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] row_age,
     output wire [           `KX_LANES*`KX_WAYS-1:0] row_gen,
     output wire [           `KX_LANES*`KX_WAYS-1:0] way_match,
     output wire [                    `KX_LANES-1:0] live,
+    output wire [                    `KX_LANES-1:0] rec_dir,
     output wire [          `KX_LANES*`KX_CNT_W-1:0] rec_trip,
     output wire [         `KX_LANES*`KX_CONF_W-1:0] rec_conf,
     output wire [          `KX_LANES*`KX_CNT_W-1:0] count,
@@ -116,14 +121,14 @@ module kx_train_sub (
             (wq_row_tag[way*TAG_W+:TAG_W] == cmt_tag[lane*TAG_W+:TAG_W]);
       end
 
-      // A record whose way the write allocated, or whose generation the write
-      // changed, was killed in the T1 cycle.
+      // A record whose way the write allocated or inverted, or whose
+      // generation the write changed, was killed in the T1 cycle.
       wire [WAYS-1:0] gen_1 = wq_row_gen[WAYS+:WAYS];
       wire [WAYS-1:0] gen_0 = wq_row_gen[0+:WAYS];
-      wire [WAYS-1:0] alloc_1 = wq_alloc[WAYS+:WAYS];
-      wire [WAYS-1:0] alloc_0 = wq_alloc[0+:WAYS];
-      wire gen_ok_1 = (gen_1[record_way] == rec_gen[lane]) && !alloc_1[record_way];
-      wire gen_ok_0 = (gen_0[record_way] == rec_gen[lane]) && !alloc_0[record_way];
+      wire [WAYS-1:0] renew_1 = wq_alloc[WAYS+:WAYS] | wq_invert[WAYS+:WAYS];
+      wire [WAYS-1:0] renew_0 = wq_alloc[0+:WAYS] | wq_invert[0+:WAYS];
+      wire gen_ok_1 = (gen_1[record_way] == rec_gen[lane]) && !renew_1[record_way];
+      wire gen_ok_0 = (gen_0[record_way] == rec_gen[lane]) && !renew_0[record_way];
 
       wire [CNT_W-1:0] last_1 = last_count[CNT_W+:CNT_W];
       wire [CNT_W-1:0] last_0 = last_count[0+:CNT_W];
@@ -155,6 +160,9 @@ module kx_train_sub (
           use_0 ? wq_row_age[0+:WAYS*AGE_W] :
                   read_age[lane*WAYS*AGE_W+:WAYS*AGE_W];
       assign row_gen[lane*WAYS+:WAYS] = take_1 ? gen_1 : take_0 ? gen_0 : read_gen[lane*WAYS+:WAYS];
+      assign row_dir[lane*WAYS+:WAYS] = take_1 ? wq_row_dir[WAYS+:WAYS] :
+                                           take_0 ? wq_row_dir[0+:WAYS] :
+                                                   read_dir[lane*WAYS+:WAYS];
       assign way_match[lane*WAYS+:WAYS] = use_1 ? match_1 : use_0 ? match_0 :
                                                                read_match[lane*WAYS+:WAYS];
       assign live[lane] = rec_ok[lane] && (use_1 ? gen_ok_1 : use_0 ? gen_ok_0 : read_gen_ok[lane]);
@@ -170,10 +178,18 @@ module kx_train_sub (
                                                count_0 ? last_0 + 1'b1 : read_count + 1'b1;
 
       // Trip and confidence of the record's way
-      wire [ WAYS*CNT_W-1:0] trip_1 = wq_row_trip[WAYS*CNT_W+:WAYS*CNT_W];
-      wire [ WAYS*CNT_W-1:0] trip_0 = wq_row_trip[0+:WAYS*CNT_W];
+      wire [WAYS*CNT_W-1:0] trip_1 = wq_row_trip[WAYS*CNT_W+:WAYS*CNT_W];
+      wire [WAYS*CNT_W-1:0] trip_0 = wq_row_trip[0+:WAYS*CNT_W];
       wire [WAYS*CONF_W-1:0] conf_1 = wq_row_conf[WAYS*CONF_W+:WAYS*CONF_W];
       wire [WAYS*CONF_W-1:0] conf_0 = wq_row_conf[0+:WAYS*CONF_W];
+
+      // Direction of the record's way, which decides learning
+      wire [WAYS-1:0] dir_1 = wq_row_dir[WAYS+:WAYS];
+      wire [WAYS-1:0] dir_0 = wq_row_dir[0+:WAYS];
+      wire [WAYS-1:0] dir_read = read_dir[lane*WAYS+:WAYS];
+
+      assign rec_dir[lane] = use_1 ? dir_1[record_way] : use_0 ? dir_0[record_way] :
+                                                             dir_read[record_way];
 
       assign rec_trip[lane*CNT_W+:CNT_W] = take_1 ? trip_1[record_way*CNT_W+:CNT_W] :
                                               take_0 ? trip_0[record_way*CNT_W+:CNT_W] :

@@ -13,13 +13,14 @@ module kx_train_try #(
     input wire [           `KX_WAYS-1:0] lane0_thread,
     input wire [ `KX_WAYS*`KX_DOM_W-1:0] lane0_domain,
     input wire [ `KX_WAYS*`KX_TAG_W-1:0] lane0_tag,
+    input wire [           `KX_WAYS-1:0] lane0_dir,
     input wire [ `KX_WAYS*`KX_CNT_W-1:0] lane0_trip,
     input wire [`KX_WAYS*`KX_CONF_W-1:0] lane0_conf,
     input wire [ `KX_WAYS*`KX_AGE_W-1:0] lane0_age,
     input wire [           `KX_WAYS-1:0] lane0_gen,
     input wire [           `KX_WAYS-1:0] lane0_read_valid,
     input wire                           lane0_overflow,
-    input wire                           lane0_inval,
+    input wire                           lane0_renew,
     input wire [           `KX_WAYS-1:0] lane0_rec_ways,
 
     // Lane 1's own substituted row
@@ -27,6 +28,7 @@ module kx_train_try #(
     input wire [           `KX_WAYS-1:0] own_thread,
     input wire [ `KX_WAYS*`KX_DOM_W-1:0] own_domain,
     input wire [ `KX_WAYS*`KX_TAG_W-1:0] own_tag,
+    input wire [           `KX_WAYS-1:0] own_dir,
     input wire [ `KX_WAYS*`KX_CNT_W-1:0] own_trip,
     input wire [`KX_WAYS*`KX_CONF_W-1:0] own_conf,
     input wire [ `KX_WAYS*`KX_AGE_W-1:0] own_age,
@@ -51,6 +53,8 @@ module kx_train_try #(
     input wire [ `KX_CNT_W-1:0] rec_count,
     input wire [ `KX_CNT_W-1:0] rec_count_inc,
     input wire                  rec_count_full,
+    input wire                  rec_count_zero,
+    input wire                  rec_dir,
     input wire                  rec_age_rise,
     input wire [ `KX_CNT_W-1:0] rec_trip,
     input wire [`KX_CONF_W-1:0] rec_conf,
@@ -69,6 +73,7 @@ module kx_train_try #(
     output wire [           `KX_WAYS-1:0] row_thread,
     output wire [ `KX_WAYS*`KX_DOM_W-1:0] row_domain,
     output wire [ `KX_WAYS*`KX_TAG_W-1:0] row_tag,
+    output wire [           `KX_WAYS-1:0] row_dir,
     output wire [ `KX_WAYS*`KX_CNT_W-1:0] row_trip,
     output wire [`KX_WAYS*`KX_CONF_W-1:0] row_conf,
     output wire [ `KX_WAYS*`KX_AGE_W-1:0] row_age,
@@ -79,6 +84,7 @@ module kx_train_try #(
     output wire                           learn_we,
     output wire [          `KX_CNT_W-1:0] learn_count,
     output wire                           inval,
+    output wire                           invert,
     output wire                           alloc,
     output wire [          `KX_WAY_W-1:0] alloc_way,
     output wire [           `KX_WAYS-1:0] alloc_ways,
@@ -101,8 +107,9 @@ module kx_train_try #(
   // --------------------------------------------------------------------------
   // Row entering lane 1
   // --------------------------------------------------------------------------
-  // Lane 0 kills lane 1's record by invalidating or allocating its entry
-  wire killed = (lane0_inval && same_entry) || ((TRY < WAYS) && rec_in_set0 && (rec_way == TRY_WAY));
+  // Lane 0 kills lane 1's record by invalidating, inverting or allocating
+  // its entry
+  wire killed = (lane0_renew && same_entry) || ((TRY < WAYS) && rec_in_set0 && (rec_way == TRY_WAY));
 
   // Way taken by lane 0 holds lane 0's triple
   reg [WAYS-1:0] match_after;
@@ -121,6 +128,7 @@ module kx_train_try #(
   wire [WAYS-1:0] in_thread = share_row ? lane0_thread : own_thread;
   wire [WAYS*DOM_W-1:0] in_domain = share_row ? lane0_domain : own_domain;
   wire [WAYS*TAG_W-1:0] in_tag = share_row ? lane0_tag : own_tag;
+  wire [WAYS-1:0] in_dir = share_row ? lane0_dir : own_dir;
   wire [WAYS*CNT_W-1:0] in_trip = share_row ? lane0_trip : own_trip;
   wire [WAYS*CONF_W-1:0] in_conf = share_row ? lane0_conf : own_conf;
   wire [WAYS*AGE_W-1:0] in_age = share_row ? lane0_age : own_age;
@@ -137,7 +145,7 @@ module kx_train_try #(
   wire [WAYS-1:0] base_keep = share_row ? (lane0_read_valid | taken_way) : own_valid;
   wire [WAYS-1:0] base_drop = share_row ? ((lane0_read_valid & ~lane0_rec_ways) | taken_way)
                                         : own_valid;
-  wire overflow = live && cmt_taken && rec_count_full;
+  wire overflow = live && (cmt_taken == rec_dir) && rec_count_full;
 
   assign query_valid = {base_drop & ~rec_ways, base_drop, base_keep & ~rec_ways, base_keep};
   assign query_owner = in_thread;
@@ -156,6 +164,7 @@ module kx_train_try #(
   wire [OUTCOMES*WAYS-1:0] alt_thread;
   wire [OUTCOMES*WAYS*DOM_W-1:0] alt_domain;
   wire [OUTCOMES*WAYS*TAG_W-1:0] alt_tag;
+  wire [OUTCOMES*WAYS-1:0] alt_dir;
   wire [OUTCOMES*WAYS*CNT_W-1:0] alt_trip;
   wire [OUTCOMES*WAYS*CONF_W-1:0] alt_conf;
   wire [OUTCOMES*WAYS*AGE_W-1:0] alt_age;
@@ -169,6 +178,7 @@ module kx_train_try #(
       .row_thread_in (in_thread),
       .row_domain_in (in_domain),
       .row_tag_in    (in_tag),
+      .row_dir_in    (in_dir),
       .row_trip_in   (in_trip),
       .row_conf_in   (in_conf),
       .row_age_in    (in_age),
@@ -185,6 +195,8 @@ module kx_train_try #(
       .rec_count     (rec_count),
       .rec_count_inc (rec_count_inc),
       .rec_count_full(rec_count_full),
+      .rec_count_zero(rec_count_zero),
+      .rec_dir       (rec_dir),
       .rec_trip      (rec_trip),
       .rec_conf      (rec_conf),
       .trip_equal    (trip_equal),
@@ -201,6 +213,7 @@ module kx_train_try #(
       .alt_thread    (alt_thread),
       .alt_domain    (alt_domain),
       .alt_tag       (alt_tag),
+      .alt_dir       (alt_dir),
       .alt_trip      (alt_trip),
       .alt_conf      (alt_conf),
       .alt_age       (alt_age),
@@ -210,6 +223,7 @@ module kx_train_try #(
       .row_thread_out(row_thread),
       .row_domain_out(row_domain),
       .row_tag_out   (row_tag),
+      .row_dir_out   (row_dir),
       .row_trip_out  (row_trip),
       .row_conf_out  (row_conf),
       .row_age_out   (row_age),
@@ -217,6 +231,7 @@ module kx_train_try #(
       .learn_we      (learn_we),
       .learn_count   (learn_count),
       .inval         (inval),
+      .invert        (invert),
       .alloc         (alloc),
       .alloc_way     (alloc_way),
       .kill_valid    (kill_valid),
@@ -227,7 +242,7 @@ module kx_train_try #(
 
   // Lane 1's outcome rows are its own and leave only through the selected row
   wire unused_rows = ^{
-    alt_valid, alt_thread, alt_domain, alt_tag, alt_trip, alt_conf, alt_age, alt_gen,
+    alt_valid, alt_thread, alt_domain, alt_tag, alt_dir, alt_trip, alt_conf, alt_age, alt_gen,
     outcome[OUTCOMES-1:WAYS]
   };
 

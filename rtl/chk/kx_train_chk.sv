@@ -28,6 +28,15 @@ module kx_train_chk #(
     input logic [          `KX_LANES-1:0] lane_alloc,
     input logic [`KX_LANES*`KX_WAY_W-1:0] lane_alloc_way,
 
+    // Learning results
+    input logic [          `KX_LANES-1:0] lane_learn_we,
+    input logic [`KX_LANES*`KX_CNT_W-1:0] lane_learn_count,
+    input logic [          `KX_LANES-1:0] lane_inval,
+    input logic [          `KX_LANES-1:0] lane_invert,
+    input logic [          `KX_LANES-1:0] lane_kill_valid,
+    input logic [`KX_LANES*`KX_WAY_W-1:0] lane_kill_way,
+    input logic [`KX_LANES*`KX_WAY_W-1:0] rec_way,
+
     input logic [          `KX_WAYS-1:0] lane0_valid,
     input logic [          `KX_WAYS-1:0] lane0_thread,
     input logic [`KX_WAYS*`KX_DOM_W-1:0] lane0_domain,
@@ -181,6 +190,18 @@ module kx_train_chk #(
         pick
     );
 
+    // Inversion writes a committed count of 1 and kills the record's way,
+    // unless an allocation of the same lane takes the kill
+    a_invert_result :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     lane_invert[lane] |->
+                     lane_learn_we[lane] && !lane_inval[lane] &&
+                     (lane_learn_count[lane*`KX_CNT_W+:`KX_CNT_W] == `KX_CNT_W'(1)) &&
+                     lane_kill_valid[lane] &&
+                     (lane_alloc[lane] ||
+                      (lane_kill_way[lane*WAY_W+:WAY_W] == rec_way[lane*WAY_W+:WAY_W])))
+    else $error("kx_train_chk: lane %0d inversion without its count or kill", lane);
+
     // Allocation
     a_alloc_candidate :
     assert property (@(posedge clk) disable iff (!rst_n) lane_alloc[lane] |-> in_mask)
@@ -290,7 +311,7 @@ endmodule
 
 bind kx_train kx_train_chk #(
     .SETS (SETS),
-    .ROW_W(WAYS * (2 + DOM_W + TAG_W + CNT_W + CONF_W + AGE_W))
+    .ROW_W(WAYS * (3 + DOM_W + TAG_W + CNT_W + CONF_W + AGE_W))
 ) u_train_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -307,6 +328,13 @@ bind kx_train kx_train_chk #(
     .tk_level      (tk_level),
     .lane_alloc    (lane_alloc),
     .lane_alloc_way(lane_alloc_way),
+    .lane_learn_we (lane_learn_we),
+    .lane_learn_count(lane_learn_count),
+    .lane_inval    (lane_inval),
+    .lane_invert   (lane_invert),
+    .lane_kill_valid(lane_kill_valid),
+    .lane_kill_way (lane_kill_way),
+    .rec_way       ({t2_rec_entry_reg[ENTRY_W+:WAY_W], t2_rec_entry_reg[0+:WAY_W]}),
     .lane0_valid   (lane0_valid),
     .lane0_thread  (lane0_thread),
     .lane0_domain  (lane0_domain),
@@ -320,6 +348,7 @@ bind kx_train kx_train_chk #(
     .tw_row_valid  (tw_row_valid),
     .tw_row        ({
         tw_row_gen[WAYS+:WAYS],
+        tw_row_dir[WAYS+:WAYS],
         tw_row_age[WAYS*AGE_W+:WAYS*AGE_W],
         tw_row_conf[WAYS*CONF_W+:WAYS*CONF_W],
         tw_row_trip[WAYS*CNT_W+:WAYS*CNT_W],
@@ -327,6 +356,7 @@ bind kx_train kx_train_chk #(
         tw_row_domain[WAYS*DOM_W+:WAYS*DOM_W],
         tw_row_thread[WAYS+:WAYS],
         tw_row_gen[0+:WAYS],
+        tw_row_dir[0+:WAYS],
         tw_row_age[0+:WAYS*AGE_W],
         tw_row_conf[0+:WAYS*CONF_W],
         tw_row_trip[0+:WAYS*CNT_W],
@@ -338,6 +368,7 @@ bind kx_train kx_train_chk #(
     .wq_row_valid  (wq_row_valid),
     .wq_row        ({
         wq_row_gen[WAYS+:WAYS],
+        wq_row_dir[WAYS+:WAYS],
         wq_row_age[WAYS*AGE_W+:WAYS*AGE_W],
         wq_row_conf[WAYS*CONF_W+:WAYS*CONF_W],
         wq_row_trip[WAYS*CNT_W+:WAYS*CNT_W],
@@ -345,6 +376,7 @@ bind kx_train kx_train_chk #(
         wq_row_domain[WAYS*DOM_W+:WAYS*DOM_W],
         wq_row_thread[WAYS+:WAYS],
         wq_row_gen[0+:WAYS],
+        wq_row_dir[0+:WAYS],
         wq_row_age[0+:WAYS*AGE_W],
         wq_row_conf[0+:WAYS*CONF_W],
         wq_row_trip[0+:WAYS*CNT_W],
@@ -357,6 +389,7 @@ bind kx_train kx_train_chk #(
     .read_valid    (t2_row_valid_reg),
     .read_row      ({
         t2_row_gen_reg[WAYS+:WAYS],
+        t2_row_dir_reg[WAYS+:WAYS],
         t2_row_age_reg[WAYS*AGE_W+:WAYS*AGE_W],
         t2_row_conf_reg[WAYS*CONF_W+:WAYS*CONF_W],
         t2_row_trip_reg[WAYS*CNT_W+:WAYS*CNT_W],
@@ -364,6 +397,7 @@ bind kx_train kx_train_chk #(
         t2_row_domain_reg[WAYS*DOM_W+:WAYS*DOM_W],
         t2_row_thread_reg[WAYS+:WAYS],
         t2_row_gen_reg[0+:WAYS],
+        t2_row_dir_reg[0+:WAYS],
         t2_row_age_reg[0+:WAYS*AGE_W],
         t2_row_conf_reg[0+:WAYS*CONF_W],
         t2_row_trip_reg[0+:WAYS*CNT_W],
@@ -374,6 +408,7 @@ bind kx_train kx_train_chk #(
     .in_valid      (in_row_valid),
     .in_row        ({
         in_row_gen[WAYS+:WAYS],
+        in_row_dir[WAYS+:WAYS],
         in_row_age[WAYS*AGE_W+:WAYS*AGE_W],
         in_row_conf[WAYS*CONF_W+:WAYS*CONF_W],
         in_row_trip[WAYS*CNT_W+:WAYS*CNT_W],
@@ -381,6 +416,7 @@ bind kx_train kx_train_chk #(
         in_row_domain[WAYS*DOM_W+:WAYS*DOM_W],
         in_row_thread[WAYS+:WAYS],
         in_row_gen[0+:WAYS],
+        in_row_dir[0+:WAYS],
         in_row_age[0+:WAYS*AGE_W],
         in_row_conf[0+:WAYS*CONF_W],
         in_row_trip[0+:WAYS*CNT_W],
