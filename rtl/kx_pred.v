@@ -63,10 +63,12 @@ module kx_pred #(
     input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_thread,
     input wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] wq_row_domain,
     input wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] wq_row_tag,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_dir,
     input wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] wq_row_trip,
     input wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] wq_row_conf,
     input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_gen,
     input wire [           `KX_LANES*`KX_WAYS-1:0] wq_alloc,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] wq_invert,
 
     // Lookup read
     output wire [       `KX_SLOTS*$clog2(SETS)-1:0] lk_set,
@@ -74,6 +76,7 @@ module kx_pred #(
     input  wire [           `KX_SLOTS*`KX_WAYS-1:0] lk_thread,
     input  wire [ `KX_SLOTS*`KX_WAYS*`KX_DOM_W-1:0] lk_domain,
     input  wire [ `KX_SLOTS*`KX_WAYS*`KX_TAG_W-1:0] lk_tag,
+    input  wire [           `KX_SLOTS*`KX_WAYS-1:0] lk_dir,
     input  wire [ `KX_SLOTS*`KX_WAYS*`KX_CNT_W-1:0] lk_trip,
     input  wire [`KX_SLOTS*`KX_WAYS*`KX_CONF_W-1:0] lk_conf,
     input  wire [           `KX_SLOTS*`KX_WAYS-1:0] lk_gen,
@@ -124,6 +127,7 @@ module kx_pred #(
   localparam OFF_W = `KX_OFF_W;
   localparam LANES = `KX_LANES;
   localparam [LOG_CNT_W-1:0] BLOCK_RECORDS = 2;
+  localparam [CNT_W-1:0] INVERT_COUNT = 1;
 
   `include "kx_func.vh"
 
@@ -152,6 +156,7 @@ module kx_pred #(
   reg [        SLOTS-1:0] p2_hit_reg;
   reg [SLOTS*ENTRY_W-1:0] p2_entry_reg;
   reg [        SLOTS-1:0] p2_gen_reg;
+  reg [        SLOTS-1:0] p2_dir_reg;
   reg [  SLOTS*CNT_W-1:0] p2_trip_reg;
   reg [  SLOTS*CNT_W-1:0] p2_count_reg;
   reg [        SLOTS-1:0] p2_confident_reg;
@@ -267,6 +272,7 @@ module kx_pred #(
   wire [        SLOTS-1:0] p1_hit;
   wire [SLOTS*ENTRY_W-1:0] p1_entry;
   wire [        SLOTS-1:0] p1_gen;
+  wire [        SLOTS-1:0] p1_dir;
   wire [  SLOTS*CNT_W-1:0] p1_trip;
   wire [  SLOTS*CNT_W-1:0] p1_count;
   wire [        SLOTS-1:0] p1_confident;
@@ -290,6 +296,7 @@ module kx_pred #(
       assign way = match[0] ? 2'd0 : match[1] ? 2'd1 : match[2] ? 2'd2 : 2'd3;
 
       wire [       WAYS-1:0] row_gen = lk_gen[slot*WAYS+:WAYS];
+      wire [       WAYS-1:0] row_dir = lk_dir[slot*WAYS+:WAYS];
       wire [ WAYS*CNT_W-1:0] row_trip = lk_trip[slot*WAYS*CNT_W+:WAYS*CNT_W];
       wire [ WAYS*CNT_W-1:0] row_count = cr_spec[slot*WAYS*CNT_W+:WAYS*CNT_W];
       wire [WAYS*CONF_W-1:0] row_conf = lk_conf[slot*WAYS*CONF_W+:WAYS*CONF_W];
@@ -297,6 +304,7 @@ module kx_pred #(
       assign p1_hit[slot] = p1_en_reg && p1_present_reg[slot] && (|match);
       assign p1_entry[slot*ENTRY_W+:ENTRY_W] = {p1_set_reg[slot*SET_W+:SET_W], way};
       assign p1_gen[slot] = row_gen[way];
+      assign p1_dir[slot] = row_dir[way];
       assign p1_trip[slot*CNT_W+:CNT_W] = row_trip[way*CNT_W+:CNT_W];
       assign p1_count[slot*CNT_W+:CNT_W] = row_count[way*CNT_W+:CNT_W];
       assign p1_confident[slot] = (row_conf[way*CONF_W+:CONF_W] == `KX_CONF_MAX);
@@ -360,6 +368,7 @@ module kx_pred #(
       p2_hit_reg        <= p1_hit;
       p2_entry_reg      <= p1_entry;
       p2_gen_reg        <= p1_gen;
+      p2_dir_reg        <= p1_dir;
       p2_trip_reg       <= p1_trip;
       p2_count_reg      <= p1_count;
       p2_confident_reg  <= p1_confident;
@@ -393,8 +402,10 @@ module kx_pred #(
   wire [        SLOTS-1:0] sub_confident;
   wire [  SLOTS*CNT_W-1:0] sub_count;
   wire [  SLOTS*CNT_W-1:0] sub_count_inc;
+  wire [        SLOTS-1:0] sub_dir;
   wire [        SLOTS-1:0] sub_loop;
-  wire [        SLOTS-1:0] sub_zero_loop;
+  wire [        SLOTS-1:0] sub_chain_loop;
+  wire [  SLOTS*CNT_W-1:0] sub_chain_inc;
   wire [SLOTS*CANDIDATES-1:0] sub_pick;
 
   wire [CNT_W-1:0] bump_0 = fwd_count_reg[0+:CNT_W];
@@ -417,13 +428,16 @@ module kx_pred #(
       wire [CANDIDATES-1:0] cand_confident;
       wire [CANDIDATES*CNT_W-1:0] cand_count;
       wire [CANDIDATES*CNT_W-1:0] cand_count_inc;
+      wire [CANDIDATES-1:0] cand_dir;
       wire [CANDIDATES-1:0] cand_loop;
-      wire [CANDIDATES-1:0] cand_zero_loop;
+      wire [CANDIDATES-1:0] cand_chain_loop;
+      wire [CANDIDATES*CNT_W-1:0] cand_chain_inc;
       wire [LANES-1:0] lane_hit;
 
       assign pick[0] = !use_1 && !use_0;
       assign cand_way[0+:WAY_W] = p2_entry_reg[slot*ENTRY_W+:WAY_W];
       assign cand_gen[0] = p2_gen_reg[slot];
+      assign cand_dir[0] = p2_dir_reg[slot];
       assign cand_confident[0] = p2_confident_reg[slot];
 
       genvar writer;
@@ -452,6 +466,7 @@ module kx_pred #(
           assign pick[CAND] = lane_pick && first[way_index];
           assign cand_way[CAND*WAY_W+:WAY_W] = WAY;
           assign cand_gen[CAND] = wq_row_gen[FIELD];
+          assign cand_dir[CAND] = wq_row_dir[FIELD];
           assign cand_confident[CAND] = (wq_row_conf[FIELD*CONF_W+:CONF_W] == `KX_CONF_MAX);
         end
 
@@ -471,7 +486,8 @@ module kx_pred #(
           assign stored = p2_count_reg[slot*CNT_W+:CNT_W];
         end else begin : g_written
           assign trip   = wq_row_trip[FIELD*CNT_W+:CNT_W];
-          assign stored = wq_alloc[FIELD] ? {CNT_W{1'b0}} : read_count[FIELD_WAY*CNT_W+:CNT_W];
+          assign stored = wq_alloc[FIELD] ? {CNT_W{1'b0}} :
+                          wq_invert[FIELD] ? INVERT_COUNT : read_count[FIELD_WAY*CNT_W+:CNT_W];
         end
 
         wire [ENTRY_W-1:0] entry = {set, cand_way[cand*WAY_W+:WAY_W]};
@@ -494,37 +510,59 @@ module kx_pred #(
         assign cand_count[cand*CNT_W+:CNT_W] = forward_1 ? bump_1 : forward_0 ? bump_0 : stored;
         assign cand_count_inc[cand*CNT_W+:CNT_W] = forward_1 ? bump_1_inc :
                                                    forward_0 ? bump_0_inc : stored_inc;
-        assign cand_loop[cand] = forward_1 ? bump_1_loop : forward_0 ? bump_0_loop : stored_loop;
-        assign cand_zero_loop[cand] = (trip != {CNT_W{1'b0}});
+        wire off_trip = forward_1 ? bump_1_loop : forward_0 ? bump_0_loop : stored_loop;
+
+        // The entry's direction away from the trip, its inverse at the trip
+        assign cand_loop[cand] = cand_dir[cand] ? off_trip : !off_trip;
+
+        // Slot 1 after a not-taken slot 0 on this candidate. With direction 1
+        // the count is 0, and with direction 0 it is slot 0's advance.
+        if (slot == 1) begin : g_chain
+          wire [CNT_W-1:0] count_inc = cand_count_inc[cand*CNT_W+:CNT_W];
+
+          assign cand_chain_loop[cand] = cand_dir[cand] ? (trip != {CNT_W{1'b0}}) :
+                                                          (count_inc == trip);
+          assign cand_chain_inc[cand*CNT_W+:CNT_W] = kx_adv(count_inc, 1'b1);
+        end else begin : g_no_chain
+          assign cand_chain_loop[cand] = 1'b0;
+          assign cand_chain_inc[cand*CNT_W+:CNT_W] = {CNT_W{1'b0}};
+        end
       end
 
       // One-hot select among the candidates
       reg [WAY_W-1:0] way_sel;
       reg             gen_sel;
+      reg             dir_sel;
+      reg             chain_loop_sel;
+      reg [CNT_W-1:0] chain_inc_sel;
       reg             confident_sel;
       reg [CNT_W-1:0] count_sel;
       reg [CNT_W-1:0] count_inc_sel;
       reg             loop_sel;
-      reg             zero_loop_sel;
       integer         index;
 
       always @* begin
         way_sel       = {WAY_W{1'b0}};
         gen_sel       = 1'b0;
+        dir_sel       = 1'b0;
+        chain_loop_sel = 1'b0;
+        chain_inc_sel = {CNT_W{1'b0}};
         confident_sel = 1'b0;
         count_sel     = {CNT_W{1'b0}};
         count_inc_sel = {CNT_W{1'b0}};
         loop_sel      = 1'b0;
-        zero_loop_sel = 1'b0;
         for (index = 0; index < CANDIDATES; index = index + 1) begin
           way_sel       = way_sel | ({WAY_W{pick[index]}} & cand_way[index*WAY_W+:WAY_W]);
           gen_sel       = gen_sel | (pick[index] & cand_gen[index]);
+          dir_sel       = dir_sel | (pick[index] & cand_dir[index]);
+          chain_loop_sel = chain_loop_sel | (pick[index] & cand_chain_loop[index]);
+          chain_inc_sel = chain_inc_sel |
+                          ({CNT_W{pick[index]}} & cand_chain_inc[index*CNT_W+:CNT_W]);
           confident_sel = confident_sel | (pick[index] & cand_confident[index]);
           count_sel     = count_sel | ({CNT_W{pick[index]}} & cand_count[index*CNT_W+:CNT_W]);
           count_inc_sel = count_inc_sel |
                           ({CNT_W{pick[index]}} & cand_count_inc[index*CNT_W+:CNT_W]);
           loop_sel      = loop_sel | (pick[index] & cand_loop[index]);
-          zero_loop_sel = zero_loop_sel | (pick[index] & cand_zero_loop[index]);
         end
       end
 
@@ -533,17 +571,19 @@ module kx_pred #(
                                      p2_hit_reg[slot];
       assign sub_entry[slot*ENTRY_W+:ENTRY_W] = {set, way_sel};
       assign sub_gen[slot] = gen_sel;
+      assign sub_dir[slot] = dir_sel;
+      assign sub_chain_loop[slot] = chain_loop_sel;
+      assign sub_chain_inc[slot*CNT_W+:CNT_W] = chain_inc_sel;
       assign sub_confident[slot] = confident_sel;
       assign sub_count[slot*CNT_W+:CNT_W] = count_sel;
       assign sub_count_inc[slot*CNT_W+:CNT_W] = count_inc_sel;
       assign sub_loop[slot] = loop_sel;
-      assign sub_zero_loop[slot] = zero_loop_sel;
       assign sub_pick[slot*CANDIDATES+:CANDIDATES] = pick;
     end
   endgenerate
 
-  // Slot 1 on the entry of slot 0 is live only after a not-taken slot 0,
-  // which leaves the count at 0.
+  // Slot 1 on the entry of slot 0 sees the count that a not-taken slot 0
+  // leaves, in its response as well as in its record.
   // Both slots on one set substitute the same row, so a chain is either two
   // P1 hits on one way or both slots picking one written way.
   wire [CANDIDATES-1:0] both_pick = sub_pick[0+:CANDIDATES] & sub_pick[CANDIDATES+:CANDIDATES];
@@ -553,6 +593,8 @@ module kx_pred #(
                  (|both_pick[CANDIDATES-1:1])));
 
   wire [CNT_W-1:0] zero_inc = kx_adv({CNT_W{1'b0}}, 1'b1);
+  wire [CNT_W-1:0] chain_count = sub_dir[1] ? {CNT_W{1'b0}} : sub_count_inc[CNT_W+:CNT_W];
+  wire [CNT_W-1:0] chain_inc = sub_dir[1] ? zero_inc : sub_chain_inc[CNT_W+:CNT_W];
 
   wire [SLOTS*CNT_W-1:0] count;
   wire [SLOTS*CNT_W-1:0] count_inc;
@@ -561,11 +603,11 @@ module kx_pred #(
   assign count[0+:CNT_W]         = sub_count[0+:CNT_W];
   assign count_inc[0+:CNT_W]     = sub_count_inc[0+:CNT_W];
   assign loop_dir[0]             = sub_loop[0];
-  assign count[CNT_W+:CNT_W]     = chain ? {CNT_W{1'b0}} : sub_count[CNT_W+:CNT_W];
-  assign count_inc[CNT_W+:CNT_W] = chain ? zero_inc : sub_count_inc[CNT_W+:CNT_W];
-  assign loop_dir[1]             = chain ? sub_zero_loop[1] : sub_loop[1];
+  assign count[CNT_W+:CNT_W]     = chain ? chain_count : sub_count[CNT_W+:CNT_W];
+  assign count_inc[CNT_W+:CNT_W] = chain ? chain_inc : sub_count_inc[CNT_W+:CNT_W];
+  assign loop_dir[1]             = chain ? sub_chain_loop[1] : sub_loop[1];
 
-  wire unused_zero_loop = sub_zero_loop[0];
+  wire unused_chain = ^{sub_chain_loop[0], sub_chain_inc[0+:CNT_W]};
 
   // --------------------------------------------------------------------------
   // P2 override and final direction
@@ -647,8 +689,12 @@ module kx_pred #(
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_bump
-      assign count_new[slot*CNT_W+:CNT_W] = final_raw[slot] ? count_inc[slot*CNT_W+:CNT_W] :
-                                                              {CNT_W{1'b0}};
+      // Both advances are ready before the late final direction selects one
+      wire [CNT_W-1:0] inc = count_inc[slot*CNT_W+:CNT_W];
+      wire [CNT_W-1:0] if_taken = sub_dir[slot] ? inc : {CNT_W{1'b0}};
+      wire [CNT_W-1:0] if_not_taken = sub_dir[slot] ? {CNT_W{1'b0}} : inc;
+
+      assign count_new[slot*CNT_W+:CNT_W] = final_raw[slot] ? if_taken : if_not_taken;
     end
   endgenerate
 

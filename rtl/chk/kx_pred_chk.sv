@@ -47,6 +47,7 @@ module kx_pred_chk #(
     input logic [          `KX_SLOTS-1:0] pq_main_dir,
     input logic [          `KX_SLOTS-1:0] pq_override,
     input logic [          `KX_SLOTS-1:0] pq_landed,
+    input logic [          `KX_SLOTS-1:0] sub_dir,
 
     // Pipeline state
     input logic                                  p1_valid_reg,
@@ -216,9 +217,10 @@ module kx_pred_chk #(
                               (pq_override[slot] == m_rsp_override[slot]) &&
                               (pq_main_dir[slot] == s_main_dir[slot])));
 
+      // The count advances when the final direction continues the loop
       assert_bump_value :
       assert property (@(posedge clk) disable iff (!rst_n) pq_valid[slot] |-> (new_count == kx_adv(
-          old_count, final_dir
+          old_count, final_dir == sub_dir[slot]
       )));
 
       assert_landed_requested :
@@ -281,6 +283,7 @@ bind kx_pred kx_pred_chk #(
     .pq_main_dir   (pq_main_dir),
     .pq_override   (pq_override),
     .pq_landed     (pq_landed),
+    .sub_dir       (sub_dir),
     .p1_valid_reg  (p1_valid_reg),
     .p1_thread_reg (p1_thread_reg),
     .p1_domain_reg (p1_domain_reg),
