@@ -61,6 +61,7 @@ module kx_regs #(
     input  wire [           `KX_LANES*`KX_WAYS-1:0] tr_thread,
     input  wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] tr_domain,
     input  wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] tr_tag,
+    input  wire [           `KX_LANES*`KX_WAYS-1:0] tr_dir,
     input  wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] tr_trip,
     input  wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] tr_conf,
     input  wire [           `KX_LANES*`KX_WAYS-1:0] tr_gen,
@@ -393,6 +394,7 @@ module kx_regs #(
   wire [       WAYS-1:0] lane_gen = tr_gen[WAYS+:WAYS];
   wire [ WAYS*DOM_W-1:0] lane_domain = tr_domain[WAYS*DOM_W+:WAYS*DOM_W];
   wire [ WAYS*TAG_W-1:0] lane_tag = tr_tag[WAYS*TAG_W+:WAYS*TAG_W];
+  wire [       WAYS-1:0] lane_dir = tr_dir[WAYS+:WAYS];
   wire [ WAYS*CNT_W-1:0] lane_trip = tr_trip[WAYS*CNT_W+:WAYS*CNT_W];
   wire [WAYS*CONF_W-1:0] lane_conf = tr_conf[WAYS*CONF_W+:WAYS*CONF_W];
   wire [ WAYS*AGE_W-1:0] lane_age = tr_age[WAYS*AGE_W+:WAYS*AGE_W];
@@ -400,6 +402,7 @@ module kx_regs #(
 
   reg                    snap_valid_reg;
   reg                    snap_thread_reg;
+  reg                    snap_dir_reg;
   reg  [      DOM_W-1:0] snap_domain_reg;
   reg  [      TAG_W-1:0] snap_tag_reg;
   reg  [     CONF_W-1:0] snap_conf_reg;
@@ -413,6 +416,7 @@ module kx_regs #(
     if (!rst_n) begin
       snap_valid_reg  <= 1'b0;
       snap_thread_reg <= 1'b0;
+      snap_dir_reg    <= 1'b0;
       snap_domain_reg <= {DOM_W{1'b0}};
       snap_tag_reg    <= {TAG_W{1'b0}};
       snap_conf_reg   <= {CONF_W{1'b0}};
@@ -424,6 +428,7 @@ module kx_regs #(
     end else if (snap_take) begin
       snap_valid_reg  <= lane_valid[snap_way];
       snap_thread_reg <= lane_thread[snap_way];
+      snap_dir_reg    <= lane_dir[snap_way];
       snap_domain_reg <= lane_domain[snap_way*DOM_W+:DOM_W];
       snap_tag_reg    <= lane_tag[snap_way*TAG_W+:TAG_W];
       snap_conf_reg   <= lane_conf[snap_way*CONF_W+:CONF_W];
@@ -464,7 +469,8 @@ module kx_regs #(
     snap_conf_reg,
     snap_tag_reg,
     snap_domain_reg,
-    2'd0,
+    1'b0,
+    snap_dir_reg,
     snap_thread_reg,
     snap_valid_reg
   };
