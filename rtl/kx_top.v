@@ -125,6 +125,7 @@ module kx_top #(
   wire [           `KX_SLOTS*WAYS-1:0] lk_thread;
   wire [ `KX_SLOTS*WAYS*`KX_DOM_W-1:0] lk_domain;
   wire [ `KX_SLOTS*WAYS*`KX_TAG_W-1:0] lk_tag;
+  wire [           `KX_SLOTS*WAYS-1:0] lk_dir;
   wire [ `KX_SLOTS*WAYS*`KX_CNT_W-1:0] lk_trip;
   wire [`KX_SLOTS*WAYS*`KX_CONF_W-1:0] lk_conf;
   wire [           `KX_SLOTS*WAYS-1:0] lk_gen;
@@ -174,6 +175,7 @@ module kx_top #(
   wire [           `KX_LANES*WAYS-1:0] tr_thread;
   wire [ `KX_LANES*WAYS*`KX_DOM_W-1:0] tr_domain;
   wire [ `KX_LANES*WAYS*`KX_TAG_W-1:0] tr_tag;
+  wire [           `KX_LANES*WAYS-1:0] tr_dir;
   wire [ `KX_LANES*WAYS*`KX_CNT_W-1:0] tr_trip;
   wire [`KX_LANES*WAYS*`KX_CONF_W-1:0] tr_conf;
   wire [           `KX_LANES*WAYS-1:0] tr_gen;
@@ -185,11 +187,13 @@ module kx_top #(
   wire [           `KX_LANES*WAYS-1:0] tw_row_thread;
   wire [ `KX_LANES*WAYS*`KX_DOM_W-1:0] tw_row_domain;
   wire [ `KX_LANES*WAYS*`KX_TAG_W-1:0] tw_row_tag;
+  wire [           `KX_LANES*WAYS-1:0] tw_row_dir;
   wire [ `KX_LANES*WAYS*`KX_CNT_W-1:0] tw_row_trip;
   wire [`KX_LANES*WAYS*`KX_CONF_W-1:0] tw_row_conf;
   wire [ `KX_LANES*WAYS*`KX_AGE_W-1:0] tw_row_age;
   wire [           `KX_LANES*WAYS-1:0] tw_row_gen;
   wire [           `KX_LANES*WAYS-1:0] tw_alloc;
+  wire [           `KX_LANES*WAYS-1:0] tw_invert;
 
   wire [                `KX_LANES-1:0] wq_valid;
   wire [          `KX_LANES*SET_W-1:0] wq_set;
@@ -197,11 +201,13 @@ module kx_top #(
   wire [           `KX_LANES*WAYS-1:0] wq_row_thread;
   wire [ `KX_LANES*WAYS*`KX_DOM_W-1:0] wq_row_domain;
   wire [ `KX_LANES*WAYS*`KX_TAG_W-1:0] wq_row_tag;
+  wire [           `KX_LANES*WAYS-1:0] wq_row_dir;
   wire [ `KX_LANES*WAYS*`KX_CNT_W-1:0] wq_row_trip;
   wire [`KX_LANES*WAYS*`KX_CONF_W-1:0] wq_row_conf;
   wire [ `KX_LANES*WAYS*`KX_AGE_W-1:0] wq_row_age;
   wire [           `KX_LANES*WAYS-1:0] wq_row_gen;
   wire [           `KX_LANES*WAYS-1:0] wq_alloc;
+  wire [           `KX_LANES*WAYS-1:0] wq_invert;
 
   wire [                `KX_LANES-1:0] t2_ccnt_we;
   wire [        `KX_LANES*ENTRY_W-1:0] t2_ccnt_entry;
@@ -209,6 +215,7 @@ module kx_top #(
   wire [                `KX_LANES-1:0] t2_kill_valid;
   wire [        `KX_LANES*ENTRY_W-1:0] t2_kill_entry;
   wire [                `KX_LANES-1:0] t2_alloc_valid;
+  wire [                `KX_LANES-1:0] t2_invert_valid;
 
   // --------------------------------------------------------------------------
   // Sharing
@@ -253,6 +260,7 @@ module kx_top #(
   wire [                  ENTRIES-1:0] ent_gen;
   wire [        ENTRIES*`KX_DOM_W-1:0] ent_domain;
   wire [        ENTRIES*`KX_TAG_W-1:0] ent_tag;
+  wire [                  ENTRIES-1:0] ent_dir;
   wire [        ENTRIES*`KX_CNT_W-1:0] ent_trip;
   wire [       ENTRIES*`KX_CONF_W-1:0] ent_conf;
   wire [        ENTRIES*`KX_AGE_W-1:0] ent_age;
@@ -270,12 +278,14 @@ module kx_top #(
   wire [        `KX_LANES*ENTRY_W-1:0] obs_cmt_entry;
   wire [      `KX_LANES*`KX_CNT_W-1:0] obs_cmt_count;
   wire [                `KX_LANES-1:0] obs_cmt_inval;
+  wire [                `KX_LANES-1:0] obs_cmt_invert;
   wire [                `KX_LANES-1:0] obs_cmt_attempt;
   wire [                `KX_LANES-1:0] obs_cmt_alloc;
   wire [        `KX_LANES*ENTRY_W-1:0] obs_cmt_alloc_entry;
 
   wire [                  ENTRIES-1:0] obs_valid;
   wire [                  ENTRIES-1:0] obs_thread;
+  wire [                  ENTRIES-1:0] obs_dir;
   wire [        ENTRIES*`KX_DOM_W-1:0] obs_domain;
   wire [        ENTRIES*`KX_TAG_W-1:0] obs_tag;
   wire [        ENTRIES*`KX_CNT_W-1:0] obs_trip;
@@ -288,6 +298,7 @@ module kx_top #(
 
   assign obs_valid  = ent_valid;
   assign obs_thread = ent_thread;
+  assign obs_dir    = ent_dir;
   assign obs_domain = ent_domain;
   assign obs_tag    = ent_tag;
   assign obs_trip   = ent_trip;
@@ -311,6 +322,7 @@ module kx_top #(
       .lk_thread    (lk_thread),
       .lk_domain    (lk_domain),
       .lk_tag       (lk_tag),
+      .lk_dir       (lk_dir),
       .lk_trip      (lk_trip),
       .lk_conf      (lk_conf),
       .lk_gen       (lk_gen),
@@ -319,6 +331,7 @@ module kx_top #(
       .tr_thread    (tr_thread),
       .tr_domain    (tr_domain),
       .tr_tag       (tr_tag),
+      .tr_dir       (tr_dir),
       .tr_trip      (tr_trip),
       .tr_conf      (tr_conf),
       .tr_gen       (tr_gen),
@@ -329,22 +342,26 @@ module kx_top #(
       .tw_row_thread(tw_row_thread),
       .tw_row_domain(tw_row_domain),
       .tw_row_tag   (tw_row_tag),
+      .tw_row_dir   (tw_row_dir),
       .tw_row_trip  (tw_row_trip),
       .tw_row_conf  (tw_row_conf),
       .tw_row_age   (tw_row_age),
       .tw_row_gen   (tw_row_gen),
       .tw_alloc     (tw_alloc),
+      .tw_invert    (tw_invert),
       .wq_valid     (wq_valid),
       .wq_set       (wq_set),
       .wq_row_valid (wq_row_valid),
       .wq_row_thread(wq_row_thread),
       .wq_row_domain(wq_row_domain),
       .wq_row_tag   (wq_row_tag),
+      .wq_row_dir   (wq_row_dir),
       .wq_row_trip  (wq_row_trip),
       .wq_row_conf  (wq_row_conf),
       .wq_row_age   (wq_row_age),
       .wq_row_gen   (wq_row_gen),
       .wq_alloc     (wq_alloc),
+      .wq_invert    (wq_invert),
       .fl_threads     (fl_threads),
       .fl_dom_valid      (fl_dom_valid),
       .fl_domain    (fl_domain),
@@ -353,6 +370,7 @@ module kx_top #(
       .ent_gen      (ent_gen),
       .ent_domain   (ent_domain),
       .ent_tag      (ent_tag),
+      .ent_dir      (ent_dir),
       .ent_trip     (ent_trip),
       .ent_conf     (ent_conf),
       .ent_age      (ent_age)
@@ -416,10 +434,12 @@ module kx_top #(
       .t2_kill_valid   (t2_kill_valid),
       .t2_kill_entry   (t2_kill_entry),
       .t2_alloc_valid  (t2_alloc_valid),
+      .t2_invert_valid (t2_invert_valid),
       .fl_threads      (fl_threads),
       .fl_dom_valid    (fl_dom_valid),
       .fl_domain       (fl_domain),
       .ent_gen         (ent_gen),
+      .ent_dir         (ent_dir),
       .rewind_busy     (rewind_busy),
       .pending         (pending),
       .log_free        (log_free),
@@ -471,15 +491,18 @@ module kx_top #(
       .wq_row_thread   (wq_row_thread),
       .wq_row_domain   (wq_row_domain),
       .wq_row_tag      (wq_row_tag),
+      .wq_row_dir      (wq_row_dir),
       .wq_row_trip     (wq_row_trip),
       .wq_row_conf     (wq_row_conf),
       .wq_row_gen      (wq_row_gen),
       .wq_alloc        (wq_alloc),
+      .wq_invert       (wq_invert),
       .lk_set          (lk_set),
       .lk_valid        (lk_valid),
       .lk_thread       (lk_thread),
       .lk_domain       (lk_domain),
       .lk_tag          (lk_tag),
+      .lk_dir          (lk_dir),
       .lk_trip         (lk_trip),
       .lk_conf         (lk_conf),
       .lk_gen          (lk_gen),
@@ -545,6 +568,7 @@ module kx_top #(
       .tr_thread          (tr_thread),
       .tr_domain          (tr_domain),
       .tr_tag             (tr_tag),
+      .tr_dir             (tr_dir),
       .tr_trip            (tr_trip),
       .tr_conf            (tr_conf),
       .tr_gen             (tr_gen),
@@ -555,27 +579,32 @@ module kx_top #(
       .tw_row_thread      (tw_row_thread),
       .tw_row_domain      (tw_row_domain),
       .tw_row_tag         (tw_row_tag),
+      .tw_row_dir         (tw_row_dir),
       .tw_row_trip        (tw_row_trip),
       .tw_row_conf        (tw_row_conf),
       .tw_row_age         (tw_row_age),
       .tw_row_gen         (tw_row_gen),
       .tw_alloc           (tw_alloc),
+      .tw_invert          (tw_invert),
       .wq_valid           (wq_valid),
       .wq_row_valid       (wq_row_valid),
       .wq_row_thread      (wq_row_thread),
       .wq_row_domain      (wq_row_domain),
       .wq_row_tag         (wq_row_tag),
+      .wq_row_dir         (wq_row_dir),
       .wq_row_trip        (wq_row_trip),
       .wq_row_conf        (wq_row_conf),
       .wq_row_age         (wq_row_age),
       .wq_row_gen         (wq_row_gen),
       .wq_alloc           (wq_alloc),
+      .wq_invert          (wq_invert),
       .t2_ccnt_we         (t2_ccnt_we),
       .t2_ccnt_entry      (t2_ccnt_entry),
       .t2_ccnt_value      (t2_ccnt_value),
       .t2_kill_valid      (t2_kill_valid),
       .t2_kill_entry      (t2_kill_entry),
       .t2_alloc_valid     (t2_alloc_valid),
+      .t2_invert_valid    (t2_invert_valid),
       .fl_threads           (fl_threads),
       .fl_dom_valid            (fl_dom_valid),
       .fl_domain          (fl_domain),
@@ -606,6 +635,7 @@ module kx_top #(
       .obs_cmt_entry      (obs_cmt_entry),
       .obs_cmt_count      (obs_cmt_count),
       .obs_cmt_inval      (obs_cmt_inval),
+      .obs_cmt_invert     (obs_cmt_invert),
       .obs_cmt_attempt    (obs_cmt_attempt),
       .obs_cmt_alloc      (obs_cmt_alloc),
       .obs_cmt_alloc_entry(obs_cmt_alloc_entry)
@@ -722,6 +752,7 @@ module kx_top #(
       .tr_thread    (tr_thread),
       .tr_domain    (tr_domain),
       .tr_tag       (tr_tag),
+      .tr_dir       (tr_dir),
       .tr_trip      (tr_trip),
       .tr_conf      (tr_conf),
       .tr_gen       (tr_gen),
