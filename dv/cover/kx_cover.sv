@@ -66,6 +66,7 @@ module kx_cover #(
     input logic [        `KX_LANES-1:0] obs_cmt_orphan,
     input logic [        `KX_LANES-1:0] obs_cmt_live,
     input logic [        `KX_LANES-1:0] obs_cmt_inval,
+    input logic [        `KX_LANES-1:0] obs_cmt_invert,
     input logic [        `KX_LANES-1:0] obs_cmt_attempt,
     input logic [        `KX_LANES-1:0] obs_cmt_alloc,
     input logic [`KX_LANES*ENTRY_W-1:0] obs_cmt_alloc_entry,
@@ -75,6 +76,7 @@ module kx_cover #(
     input logic [ENTRIES*`KX_DOM_W-1:0] obs_domain,
     input logic [ENTRIES*`KX_TAG_W-1:0] obs_tag,
     input logic [          ENTRIES-1:0] obs_gen,
+    input logic [          ENTRIES-1:0] obs_dir,
     input logic [ENTRIES*`KX_CNT_W-1:0] obs_spec,
     input logic [ENTRIES*`KX_CNT_W-1:0] obs_commit,
     input logic                         obs_busy
@@ -196,6 +198,9 @@ module kx_cover #(
 
   c_trip_overflow :
   cover property (@(posedge clk) active && |(obs_cmt_valid & obs_cmt_retire & obs_cmt_live & obs_cmt_inval));
+
+  c_dir_invert :
+  cover property (@(posedge clk) active && |(obs_cmt_valid & obs_cmt_retire & obs_cmt_live & obs_cmt_invert));
 
   c_flush_in_rewind :
   cover property (@(posedge clk) active && s_flush_valid && s_flush_kind != 2'd3 && obs_busy);

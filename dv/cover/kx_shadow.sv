@@ -71,6 +71,7 @@ module kx_shadow #(
     input logic [ENTRIES*`KX_DOM_W-1:0] obs_domain,
     input logic [ENTRIES*`KX_TAG_W-1:0] obs_tag,
     input logic [          ENTRIES-1:0] obs_gen,
+    input logic [          ENTRIES-1:0] obs_dir,
     input logic [ENTRIES*`KX_CNT_W-1:0] obs_spec,
     input logic [ENTRIES*`KX_CNT_W-1:0] obs_commit,
     input logic                         obs_busy,
@@ -149,8 +150,10 @@ module kx_shadow #(
     point_younger = ptr_younger(a, b) || ((a == b) && sa && !sb);
   endfunction
 
-  function automatic [CNT_W-1:0] adv(input [CNT_W-1:0] c, input taken);
-    adv = !taken ? '0 : (c == `KX_CNT_MAX) ? c : c + 1'b1;
+  // stay is set when the direction is the entry's own, which continues the
+  // loop
+  function automatic [CNT_W-1:0] adv(input [CNT_W-1:0] c, input stay);
+    adv = !stay ? '0 : (c == `KX_CNT_MAX) ? c : c + 1'b1;
   endfunction
 
   function automatic [2:0] eff_quota(input [5:0] ctrl, input [10:0] quota, input integer t);
@@ -319,7 +322,9 @@ module kx_shadow #(
   // --------------------------------------------------------------------------
   // Records sit oldest first at index 0 of each thread's row. A record whose
   // entry was not found in the state of its response cycle is held dead, as
-  // are records whose entry later changes valid or generation.
+  // are records whose entry later changes valid or generation. An inversion
+  // changes the generation, so every live record was made under the entry's
+  // current direction.
   logic [PTR_W-1:0] r_ftq[0:RECORDS-1], n_ftq[0:RECORDS-1];
   logic r_slot[0:RECORDS-1], n_slot[0:RECORDS-1];
   logic [ENTRY_W-1:0] r_entry[0:RECORDS-1], n_entry[0:RECORDS-1];
@@ -553,7 +558,9 @@ module kx_shadow #(
     for (t = 0; t < THREADS; t = t + 1)
     for (i = 0; i < LOG_DEPTH; i = i + 1)
     if (i < r_count[t] && !r_dead[t*LOG_DEPTH+i])
-      chain[r_entry[t*LOG_DEPTH+i]] = adv(chain[r_entry[t*LOG_DEPTH+i]], r_final[t*LOG_DEPTH+i]);
+      chain[r_entry[t*LOG_DEPTH+i]] = adv(
+        chain[r_entry[t*LOG_DEPTH+i]], r_final[t*LOG_DEPTH+i] == obs_dir[r_entry[t*LOG_DEPTH+i]]
+      );
     count_ok = 1'b1;
     count_entry = '0;
     count_expected = '0;

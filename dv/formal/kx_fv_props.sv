@@ -69,6 +69,7 @@ module kx_fv_props #(
     input logic [ENTRIES*`KX_DOM_W-1:0] obs_domain,
     input logic [ENTRIES*`KX_TAG_W-1:0] obs_tag,
     input logic [          ENTRIES-1:0] obs_gen,
+    input logic [          ENTRIES-1:0] obs_dir,
     input logic [ENTRIES*`KX_CNT_W-1:0] obs_spec,
     input logic [ENTRIES*`KX_CNT_W-1:0] obs_commit,
     input logic                         obs_busy
