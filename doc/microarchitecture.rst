@@ -38,11 +38,16 @@ P2     For a matched set, tag compare again on the written row; forward the
        record and bump requests to kx_spec
 =====  =======================================================================
 
-For a matched set P2 takes hit, way, generation, trip, confidence and count
-from the written row, and a way that the write allocated counts 0. The P1
-result is used only when the set did not match. The count, its advance and
-the loop direction are formed for the P1 result and for every way of both
-written rows in parallel, so the lookup and the forwarding only select.
+For a matched set P2 takes hit, way, generation, direction, trip,
+confidence and count from the written row. A way that the write allocated
+counts 0 and a way that it inverted counts 1. The P1 result is used only
+when the set did not match. The count, its advance and the loop direction
+are formed for the P1 result and for every way of both written rows in
+parallel, so the lookup and the forwarding only select. The loop direction
+is the entry's ``dir`` short of the trip and its inverse at the trip. The
+bump value is formed for both final directions (the advance when the
+direction equals ``dir``, else 0), and the late final direction selects
+one.
 
 Each slot responds as if it is reached. Hit and loop direction come from
 registered state and the substituted rows alone, and the override of slot
@@ -53,8 +58,10 @@ and gates only the record and bump requests, and through the records the
 override counts and usefulness. The response override is built apart from
 the one that drives the bump enables, so that their fanout into kx_spec
 does not load the output path. When both slots are on one entry, slot 1
-takes the count that a not-taken slot 0 leaves (0), in the response as well
-as in its record.
+takes the count that a not-taken slot 0 leaves, in the response as well as
+in its record. That count is 0 for ``dir`` 1 and slot 0's advance for
+``dir`` 0, so slot 1 also forms, per candidate, the loop compare of slot
+0's advance and its advance by one more, and ``dir`` selects.
 
 The compare results and the thread select of ``s_req_ready`` are read
 through trees of selects rather than by an index. An unknown main input
@@ -105,6 +112,10 @@ within the clock by the measures below.
    select.
 3. Lane 1 on lane 0's entry derives its count, trip, confidence and
    compares from lane 0's inputs and compares, not from lane 0's result.
+   Learning compares the outcome with the ``dir`` of the record's way,
+   which the substitution selects beside the trip, and lane 1 on lane 0's
+   entry after a lane 0 exit sees count 0, so its zero-trip test is lane
+   0's exit. An inversion by lane 0 kills lane 1's record of that entry.
 4. The attempt, the candidate ways and the victim of each lane are
    evaluated for every combination of the lane overflows (an overflow
    clears the valid bit of the record's way) from valid bits that are
@@ -169,8 +180,9 @@ A prediction accepted in cycle ``d`` must see every commit accepted before
 ``d``. The commit accepted in ``d - 2`` or earlier has landed before the
 prediction's P1 read. The T2 write of a commit accepted in ``d - 1`` lands
 at the end of P1, so P2 substitutes it from ``wq_*``. A way that the
-substituted write allocated reads a speculative count of 0. Commits
-accepted in ``d`` or later reach T2 in P2 or after, and their allocations
+substituted write allocated reads a speculative count of 0, and a way that
+it inverted reads 1 (``wq_alloc``, ``wq_invert``). Commits accepted in
+``d`` or later reach T2 in P2 or after, and their allocations, inversions
 and invalidations kill the prediction's record in kx_spec. A training
 pipeline with more than two stages keeps this rule by substituting every
 write that is older than the prediction and has not landed before P1.
@@ -194,8 +206,8 @@ of the reading commit, so the same rule covers it. ``t1_rec_dead`` holds the
 stored dead bit and the kills and flushes of cycle C, never a flush of the
 T1 or T2 cycle, and never a T2 kill of the T1 cycle. kx_train finds the
 latter itself from the substituted row: a record is not live when its way
-was allocated by the substituted write or its generation differs from the
-substituted row's. The committed count of the record's entry is read
+was allocated or inverted by the substituted write or its generation
+differs from the substituted row's. The committed count of the record's entry is read
 without write-through as well, and kx_train substitutes the value that its
 own previous T2 wrote to that entry, lane 1's value when both lanes wrote
 it. Both substitutions give the same result when the read already contains
@@ -220,6 +232,19 @@ kill of its entry or a flush match), and its generation equals
 records of that entry or leaves the entry invalid, so this rule is
 equivalent to the next-state rule of the architecture. An allocation's count
 reset wins over every other count write of the cycle.
+
+An inversion (interface section 7.5) is signalled apart from an allocation,
+because it takes no token and is no attempt. The lane raises
+``lane_invert``, which drives the lane's kill of the record's way, a
+committed count write of 1, ``t2_invert_valid`` to kx_spec (the speculative
+count follows the committed one) and ``tw_invert`` to kx_table. Each lane
+has one kill. When an inversion and an allocation of another way meet in
+one lane, which needs a commit whose tag differs from its record's entry,
+the allocation takes the kill. The records of the inverted way then stay
+unkilled but carry the old generation, so none of them writes while the way
+keeps its new generation. kx_spec corrects a mispredicting redirect with
+the entry's current ``dir`` (``ent_dir``), which is the ``dir`` of every
+live record because each change of ``dir`` kills the entry's records.
 
 2.5 Debug read
 --------------
@@ -285,7 +310,7 @@ below use ``SET_W = $clog2(SETS)``, ``ENTRY_W = SET_W + 2``,
 4.1 kx_table
 ------------
 
-Entry storage (valid, thread, domain, tag, trip, conf, age, gen). The table
+Entry storage (valid, thread, domain, tag, dir, trip, conf, age, gen). The table
 has two lookup read ports and three write ports. The two training write
 ports are read-modify-write ports that read the set they modify, and the
 third write port is the invalidation by flush. Every read port is
@@ -299,6 +324,7 @@ Port                   Width                  Dir  Meaning
 ``lk_thread``          2*WAYS                 out
 ``lk_domain``          2*WAYS*DOM_W           out
 ``lk_tag``             2*WAYS*TAG_W           out
+``lk_dir``             2*WAYS                 out
 ``lk_trip``            2*WAYS*CNT_W           out
 ``lk_conf``            2*WAYS*CONF_W          out
 ``lk_gen``             2*WAYS                 out
@@ -308,20 +334,24 @@ Port                   Width                  Dir  Meaning
 ``tw_valid``           2                      in   Row write per lane
 ``tw_set``             2*SET_W                in
 ``tw_row_valid`` ...   2*WAYS etc.            in   Full row: valid, thread, domain,
-                                                   tag, trip, conf, age, gen
+                                                   tag, dir, trip, conf, age, gen
 ``tw_alloc``           2*WAYS                 in   Ways allocated in the written row
                                                    (lane 1's includes lane 0's
                                                    on one set)
+``tw_invert``          2*WAYS                 in   Ways inverted in the written row,
+                                                   carried as ``tw_alloc``
 ``wq_valid``           2                      out  Registered ``tw_valid``
 ``wq_set``             2*SET_W                out  Registered ``tw_set``
 ``wq_row_*``           as ``tw_row_*``        out  Registered rows, before the flush
 ``wq_alloc``           2*WAYS                 out  Registered ``tw_alloc``
+``wq_invert``          2*WAYS                 out  Registered ``tw_invert``
 ``fl_threads``         2                      in   Decoded flush (kx_iso)
 ``fl_dom_valid``       1                      in
 ``fl_domain``          DOM_W                  in
 ``ent_valid``          ENTRIES                out  Current valid bits
 ``ent_thread``         ENTRIES                out
 ``ent_gen``            ENTRIES                out
+``ent_dir``            ENTRIES                out
 ``ent_domain`` ...     ENTRIES*W              out  ``ent_domain``, ``ent_tag``,
                                                    ``ent_trip``, ``ent_conf``,
                                                    ``ent_age`` (observation)
@@ -389,8 +419,12 @@ Port                     Width               Dir  Meaning
 ``t2_kill_valid``        2                   in   T2 kill of all records of an entry
 ``t2_kill_entry``        2*ENTRY_W           in
 ``t2_alloc_valid``       2                   in   With the kill: both counts reset
+``t2_invert_valid``      2                   in   Inversion of the count write's
+                                                  entry: speculative count 1
 ``fl_*``                 as 4.1              in   Decoded flush
 ``ent_gen``              ENTRIES             in   Current generations
+``ent_dir``              ENTRIES             in   Current directions, for the
+                                                  correction
 ``rewind_busy``          1                   out  Registered; a rewind runs or waits
 ``pending``              2                   out  A rewind waits, per thread
 ``log_free``             2*LOG_CNT_W         out  Free records per log
