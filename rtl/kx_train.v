@@ -230,6 +230,7 @@ module kx_train #(
   reg [LANES*CNT_W-1:0] t2_rec_trip_reg;
   reg [LANES*CONF_W-1:0] t2_rec_conf_reg;
   reg [LANES-1:0] t2_count_full_reg;
+  reg [LANES-1:0] t2_count_zero_reg;
   reg t2_count_almost_reg;
   reg [LANES*WAYS-1:0] t2_way_match_reg;
   reg [LANES*LANES-1:0] t2_row_hit_reg;
@@ -257,6 +258,7 @@ module kx_train #(
   reg [LANES-1:0] t2_last_we_reg;
   reg [LANES*CNT_W-1:0] t2_last_count_reg;
   reg [LANES-1:0] t2_last_full_reg;
+  reg [LANES-1:0] t2_last_zero_reg;
   reg [LANES-1:0] t2_last_almost_reg;
 
   // --------------------------------------------------------------------------
@@ -331,9 +333,13 @@ module kx_train #(
     end
   endgenerate
 
-  // Count compares ahead of T2, so the overflow test does not start the T2 chain
+  // Count compares ahead of T2, so the overflow and inversion tests do not
+  // start the T2 chain
   wire [LANES-1:0] t1_count_full;
-  wire             t1_count_almost = (t1_commit_count[0+:CNT_W] == `KX_CNT_MAX - 1'b1);
+  wire [LANES-1:0] t1_count_zero = {
+    t1_commit_count[CNT_W+:CNT_W] == {CNT_W{1'b0}}, t1_commit_count[0+:CNT_W] == {CNT_W{1'b0}}
+  };
+  wire t1_count_almost = (t1_commit_count[0+:CNT_W] == `KX_CNT_MAX - 1'b1);
 
   assign t1_count_full[0] = (t1_commit_count[0+:CNT_W] == `KX_CNT_MAX);
   assign t1_count_full[1] = (t1_commit_count[CNT_W+:CNT_W] == `KX_CNT_MAX);
@@ -348,11 +354,13 @@ module kx_train #(
   // Limit compares of the written counts, registered with them
   wire [LANES-1:0] last_full;
   wire [LANES-1:0] last_almost;
+  wire [LANES-1:0] last_zero;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_last
       assign last_full[lane]   = (t2_ccnt_value[lane*CNT_W+:CNT_W] == `KX_CNT_MAX);
       assign last_almost[lane] = (t2_ccnt_value[lane*CNT_W+:CNT_W] == `KX_CNT_MAX - 1'b1);
+      assign last_zero[lane]   = (t2_ccnt_value[lane*CNT_W+:CNT_W] == {CNT_W{1'b0}});
     end
   endgenerate
 
@@ -400,6 +408,7 @@ module kx_train #(
     t2_rec_trip_reg       <= t1_rec_trip;
     t2_rec_conf_reg       <= t1_rec_conf;
     t2_count_full_reg     <= t1_count_full;
+    t2_count_zero_reg     <= t1_count_zero;
     t2_count_almost_reg   <= t1_count_almost;
     t2_way_match_reg      <= t1_way_match;
     t2_row_hit_reg        <= t1_row_hit;
@@ -420,6 +429,7 @@ module kx_train #(
     t2_fl_domain_reg      <= fl_domain;
     t2_last_count_reg     <= t2_ccnt_value;
     t2_last_full_reg      <= last_full;
+    t2_last_zero_reg      <= last_zero;
     t2_last_almost_reg    <= last_almost;
   end
 
@@ -431,7 +441,7 @@ module kx_train #(
   wire [ LANES*WAYS*DOM_W-1:0] in_row_domain;
   wire [ LANES*WAYS*TAG_W-1:0] in_row_tag;
   wire [       LANES*WAYS-1:0] in_row_dir;
-  wire [            LANES-1:0] in_rec_dir;
+  wire [            LANES-1:0] in_rec_stay;
   wire [ LANES*WAYS*CNT_W-1:0] in_row_trip;
   wire [LANES*WAYS*CONF_W-1:0] in_row_conf;
   wire [ LANES*WAYS*AGE_W-1:0] in_row_age;
@@ -444,6 +454,7 @@ module kx_train #(
   wire [      LANES*CNT_W-1:0] in_rec_trip;
   wire [     LANES*CONF_W-1:0] in_rec_conf;
   wire [            LANES-1:0] in_count_full;
+  wire [            LANES-1:0] count_zero;
   wire                         in_count_almost;
 
 
@@ -464,6 +475,7 @@ module kx_train #(
       .row_take         (t2_row_take_reg),
       .count_hit        (t2_count_hit_reg),
       .cmt_thread       (t2_thread_reg),
+      .cmt_taken        (t2_taken_reg),
       .cmt_domain       (t2_domain_reg),
       .cmt_tag          (t2_tag_reg),
       .rec_ok           (t2_rec_ok_reg),
@@ -484,10 +496,12 @@ module kx_train #(
       .read_rec_conf    (t2_rec_conf_reg),
       .read_count_in    (t2_count_reg),
       .read_count_full  (t2_count_full_reg),
+      .read_count_zero  (t2_count_zero_reg),
       .read_count_almost(t2_count_almost_reg),
       .last_we          (t2_last_we_reg),
       .last_count       (t2_last_count_reg),
       .last_full        (t2_last_full_reg),
+      .last_zero        (t2_last_zero_reg),
       .last_almost      (t2_last_almost_reg),
       .row_valid        (in_row_valid),
       .row_thread       (in_row_thread),
@@ -500,26 +514,25 @@ module kx_train #(
       .row_gen          (in_row_gen),
       .way_match        (in_way_match),
       .live             (in_live),
-      .rec_dir          (in_rec_dir),
+      .rec_stay         (in_rec_stay),
       .rec_trip         (in_rec_trip),
       .rec_conf         (in_rec_conf),
       .count            (in_count),
       .count_inc        (in_count_inc),
       .count_inc2       (in_count_inc2),
       .count_full       (in_count_full),
+      .count_zero       (count_zero),
       .count_almost     (in_count_almost)
   );
 
   // Count and trip compares of both lanes
   wire [LANES-1:0] trip_equal;
   wire [LANES-1:0] count_ge_trip;
-  wire [LANES-1:0] count_zero;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_compare
       assign trip_equal[lane] = (in_count[lane*CNT_W+:CNT_W] == in_rec_trip[lane*CNT_W+:CNT_W]);
       assign count_ge_trip[lane] = (in_count[lane*CNT_W+:CNT_W] >= in_rec_trip[lane*CNT_W+:CNT_W]);
-      assign count_zero[lane] = (in_count[lane*CNT_W+:CNT_W] == {CNT_W{1'b0}});
     end
   endgenerate
 
@@ -571,7 +584,7 @@ module kx_train #(
 
   wire [WAYS-1:0] rec0_ways = WAY_ONE << t2_rec_entry_reg[0+:WAY_W];
   wire [WAYS-1:0] rec1_ways = WAY_ONE << t2_rec_entry_reg[ENTRY_W+:WAY_W];
-  wire stay0 = (t2_taken_reg[0] == in_rec_dir[0]);
+  wire stay0 = in_rec_stay[0];
   wire lane0_overflow = in_live[0] && stay0 && in_count_full[0];
   wire [2*WAYS-1:0] lane0_var_valid = {in_row_valid[0+:WAYS] & ~rec0_ways, in_row_valid[0+:WAYS]};
 
@@ -594,7 +607,6 @@ module kx_train #(
       .cmt_thread    (t2_thread_reg[0]),
       .cmt_domain    (t2_domain_reg[0+:DOM_W]),
       .cmt_tag       (t2_tag_reg[0+:TAG_W]),
-      .cmt_taken     (t2_taken_reg[0]),
       .attempt_enable(t2_attempt_enable_reg[0]),
       .rec_live      (in_live[0]),
       .rec_way       (t2_rec_entry_reg[0+:WAY_W]),
@@ -602,7 +614,7 @@ module kx_train #(
       .rec_count_inc (in_count_inc[0+:CNT_W]),
       .rec_count_full(in_count_full[0]),
       .rec_count_zero(count_zero[0]),
-      .rec_dir       (in_rec_dir[0]),
+      .rec_stay      (in_rec_stay[0]),
       .rec_age_rise  (t2_age_rise_reg[0]),
       .rec_trip      (in_rec_trip[0+:CNT_W]),
       .rec_conf      (in_rec_conf[0+:CONF_W]),
@@ -750,7 +762,6 @@ module kx_train #(
           .cmt_thread      (t2_thread_reg[1]),
           .cmt_domain      (t2_domain_reg[DOM_W+:DOM_W]),
           .cmt_tag         (t2_tag_reg[TAG_W+:TAG_W]),
-          .cmt_taken       (t2_taken_reg[1]),
           .attempt_enable  (t2_attempt_enable_reg[1]),
           .rec_live_in     (in_live[1]),
           .rec_way         (rec1_way),
@@ -759,7 +770,7 @@ module kx_train #(
           .rec_count_inc   (lane1_count_inc),
           .rec_count_full  (lane1_count_full),
           .rec_count_zero  (lane1_count_zero),
-          .rec_dir         (in_rec_dir[1]),
+          .rec_stay        (in_rec_stay[1]),
           .rec_age_rise    (t2_age_rise_reg[1]),
           .rec_trip        (lane1_rec_trip),
           .rec_conf        (lane1_rec_conf),

@@ -24,7 +24,6 @@ module kx_train_lane #(
     input wire                 cmt_thread,
     input wire [`KX_DOM_W-1:0] cmt_domain,
     input wire [`KX_TAG_W-1:0] cmt_tag,
-    input wire                 cmt_taken,
     input wire                 attempt_enable,
 
     // Retired record
@@ -34,7 +33,7 @@ module kx_train_lane #(
     input wire [ `KX_CNT_W-1:0] rec_count_inc,
     input wire                  rec_count_full,
     input wire                  rec_count_zero,
-    input wire                  rec_dir,
+    input wire                  rec_stay,
     input wire                  rec_age_rise,
     input wire [ `KX_CNT_W-1:0] rec_trip,
     input wire [`KX_CONF_W-1:0] rec_conf,
@@ -106,13 +105,12 @@ module kx_train_lane #(
   wire             conf_full = (rec_conf == `KX_CONF_MAX);
   wire             age_full = (rec_age == `KX_AGE_MAX);
 
-  // An outcome equal to the entry's direction continues the loop
-  wire             stay = (cmt_taken == rec_dir);
-  wire             overflow = rec_live && stay && rec_count_full;
+  // rec_stay is set when the outcome continues the loop
+  wire             overflow = rec_live && rec_stay && rec_count_full;
 
   // An exit at count 0 renews the way in the other direction. Its commit
   // counts as the first iteration there.
-  assign invert = rec_live && !stay && rec_count_zero;
+  assign invert = rec_live && !rec_stay && rec_count_zero;
 
   reg [ CNT_W-1:0] new_trip;
   reg [CONF_W-1:0] new_conf;
@@ -122,7 +120,7 @@ module kx_train_lane #(
     new_trip  = rec_trip;
     new_conf  = rec_conf;
     new_count = {CNT_W{1'b0}};
-    if (stay) begin
+    if (rec_stay) begin
       new_count = rec_count_inc;
       // count + 1 exceeds the trip exactly when count >= trip
       if (count_ge_trip) begin

@@ -26,6 +26,7 @@ module kx_train_sub (
 
     // Commit and record of each lane
     input wire [          `KX_LANES-1:0] cmt_thread,
+    input wire [          `KX_LANES-1:0] cmt_taken,
     input wire [`KX_LANES*`KX_DOM_W-1:0] cmt_domain,
     input wire [`KX_LANES*`KX_TAG_W-1:0] cmt_tag,
     input wire [          `KX_LANES-1:0] rec_ok,
@@ -48,12 +49,14 @@ module kx_train_sub (
     input wire [         `KX_LANES*`KX_CONF_W-1:0] read_rec_conf,
     input wire [          `KX_LANES*`KX_CNT_W-1:0] read_count_in,
     input wire [                    `KX_LANES-1:0] read_count_full,
+    input wire [                    `KX_LANES-1:0] read_count_zero,
     input wire                                     read_count_almost,
 
     // Committed count writes of the last T2
     input wire [          `KX_LANES-1:0] last_we,
     input wire [`KX_LANES*`KX_CNT_W-1:0] last_count,
     input wire [          `KX_LANES-1:0] last_full,
+    input wire [          `KX_LANES-1:0] last_zero,
     input wire [          `KX_LANES-1:0] last_almost,
 
     // Row, record and count that T2 works on
@@ -68,13 +71,14 @@ module kx_train_sub (
     output wire [           `KX_LANES*`KX_WAYS-1:0] row_gen,
     output wire [           `KX_LANES*`KX_WAYS-1:0] way_match,
     output wire [                    `KX_LANES-1:0] live,
-    output wire [                    `KX_LANES-1:0] rec_dir,
+    output wire [                    `KX_LANES-1:0] rec_stay,
     output wire [          `KX_LANES*`KX_CNT_W-1:0] rec_trip,
     output wire [         `KX_LANES*`KX_CONF_W-1:0] rec_conf,
     output wire [          `KX_LANES*`KX_CNT_W-1:0] count,
     output wire [          `KX_LANES*`KX_CNT_W-1:0] count_inc,
     output wire [                    `KX_CNT_W-1:0] count_inc2,
     output wire [                    `KX_LANES-1:0] count_full,
+    output wire [                    `KX_LANES-1:0] count_zero,
     output wire                                     count_almost
 );
 
@@ -183,13 +187,16 @@ module kx_train_sub (
       wire [WAYS*CONF_W-1:0] conf_1 = wq_row_conf[WAYS*CONF_W+:WAYS*CONF_W];
       wire [WAYS*CONF_W-1:0] conf_0 = wq_row_conf[0+:WAYS*CONF_W];
 
-      // Direction of the record's way, which decides learning
+      // The outcome continues the loop when it equals the direction of the
+      // record's way. It is compared on every source ahead of the select.
       wire [WAYS-1:0] dir_1 = wq_row_dir[WAYS+:WAYS];
       wire [WAYS-1:0] dir_0 = wq_row_dir[0+:WAYS];
       wire [WAYS-1:0] dir_read = read_dir[lane*WAYS+:WAYS];
+      wire stay_1 = (dir_1[record_way] == cmt_taken[lane]);
+      wire stay_0 = (dir_0[record_way] == cmt_taken[lane]);
+      wire stay_read = (dir_read[record_way] == cmt_taken[lane]);
 
-      assign rec_dir[lane] = use_1 ? dir_1[record_way] : use_0 ? dir_0[record_way] :
-                                                             dir_read[record_way];
+      assign rec_stay[lane] = use_1 ? stay_1 : use_0 ? stay_0 : stay_read;
 
       assign rec_trip[lane*CNT_W+:CNT_W] = take_1 ? trip_1[record_way*CNT_W+:CNT_W] :
                                               take_0 ? trip_0[record_way*CNT_W+:CNT_W] :
@@ -199,6 +206,8 @@ module kx_train_sub (
                                                         read_rec_conf[lane*CONF_W+:CONF_W];
       assign count_full[lane] = count_1 ? last_full[1] :
                                    count_0 ? last_full[0] : read_count_full[lane];
+      assign count_zero[lane] = count_1 ? last_zero[1] :
+                                   count_0 ? last_zero[0] : read_count_zero[lane];
 
       if (lane == 0) begin : g_almost
         assign count_almost = count_1 ? last_almost[1] :

@@ -45,7 +45,6 @@ module kx_train_try #(
     input wire                  cmt_thread,
     input wire [ `KX_DOM_W-1:0] cmt_domain,
     input wire [ `KX_TAG_W-1:0] cmt_tag,
-    input wire                  cmt_taken,
     input wire                  attempt_enable,
     input wire                  rec_live_in,
     input wire [ `KX_WAY_W-1:0] rec_way,
@@ -54,7 +53,7 @@ module kx_train_try #(
     input wire [ `KX_CNT_W-1:0] rec_count_inc,
     input wire                  rec_count_full,
     input wire                  rec_count_zero,
-    input wire                  rec_dir,
+    input wire                  rec_stay,
     input wire                  rec_age_rise,
     input wire [ `KX_CNT_W-1:0] rec_trip,
     input wire [`KX_CONF_W-1:0] rec_conf,
@@ -145,7 +144,7 @@ module kx_train_try #(
   wire [WAYS-1:0] base_keep = share_row ? (lane0_read_valid | taken_way) : own_valid;
   wire [WAYS-1:0] base_drop = share_row ? ((lane0_read_valid & ~lane0_rec_ways) | taken_way)
                                         : own_valid;
-  wire overflow = live && (cmt_taken == rec_dir) && rec_count_full;
+  wire overflow = live && rec_stay && rec_count_full;
 
   assign query_valid = {base_drop & ~rec_ways, base_drop, base_keep & ~rec_ways, base_keep};
   assign query_owner = in_thread;
@@ -188,7 +187,6 @@ module kx_train_try #(
       .cmt_thread    (cmt_thread),
       .cmt_domain    (cmt_domain),
       .cmt_tag       (cmt_tag),
-      .cmt_taken     (cmt_taken),
       .attempt_enable(attempt_enable),
       .rec_live      (live),
       .rec_way       (rec_way),
@@ -196,7 +194,7 @@ module kx_train_try #(
       .rec_count_inc (rec_count_inc),
       .rec_count_full(rec_count_full),
       .rec_count_zero(rec_count_zero),
-      .rec_dir       (rec_dir),
+      .rec_stay      (rec_stay),
       .rec_trip      (rec_trip),
       .rec_conf      (rec_conf),
       .trip_equal    (trip_equal),
