@@ -63,6 +63,10 @@ module kx_spec_chk #(
     input logic [`KX_SLOTS-1:0] pq_valid,
     input logic [$clog2(FTQ_DEPTH):0] pq_ftq,
     input logic [`KX_LANES-1:0] t1_retire,
+    input logic [`KX_LANES-1:0] t1_orphan,
+    input logic [`KX_LANES*($clog2(SETS)+2)-1:0] t1_rec_entry,
+    input logic [`KX_LANES-1:0] t1_rec_gen,
+    input logic [`KX_LANES-1:0] t1_rec_dead,
     input logic [`KX_LANES-1:0] t2_ccnt_we,
     input logic [`KX_LANES*($clog2(SETS)+2)-1:0] t2_ccnt_entry,
     input logic [`KX_LANES*`KX_CNT_W-1:0] t2_ccnt_value,
@@ -331,6 +335,29 @@ module kx_spec_chk #(
     end
   end
 
+  // A live orphan keeps its advance in the speculative count (interface
+  // section 12), so its entry is left out until its valid bit or generation
+  // changes.
+  logic [ENTRIES-1:0] diverged;
+  logic [ENTRIES-1:0] valid_q;
+  logic [ENTRIES-1:0] gen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      diverged <= '0;
+    end else begin
+      diverged <= diverged & ~((valid_q ^ ent_valid) | (gen_q ^ ent_gen));
+      for (int lane = 0; lane < `KX_LANES; lane++) begin
+        if (t1_orphan[lane] && !t1_rec_dead[lane] &&
+            (t1_rec_gen[lane] == ent_gen[t1_rec_entry[lane*ENTRY_W+:ENTRY_W]])) begin
+          diverged[t1_rec_entry[lane*ENTRY_W+:ENTRY_W]] <= 1'b1;
+        end
+      end
+    end
+    valid_q <= ent_valid;
+    gen_q   <= ent_gen;
+  end
+
   always_comb begin
     logic [  REC_W-1:0] rec;
     logic [ENTRY_W-1:0] entry;
@@ -377,7 +404,7 @@ module kx_spec_chk #(
     count_ok  = 1'b1;
     bad_entry = 0;
     for (int index = 0; index < ENTRIES; index++) begin
-      if (ent_valid[index] &&
+      if (ent_valid[index] && !diverged[index] &&
           (ent_spec[index*CNT_W+:CNT_W] != expect_count[index*CNT_W+:CNT_W])) begin
         count_ok  = 1'b0;
         bad_entry = index;
@@ -449,6 +476,10 @@ bind kx_top kx_spec_chk #(
     .point_ftq     (u_spec.u_rewind.rdr_ftq_reg),
     .point_slot    (u_spec.u_rewind.rdr_slot_reg),
     .t1_retire     (u_spec.t1_retire),
+    .t1_orphan     (u_spec.t1_orphan),
+    .t1_rec_entry  (u_spec.t1_rec_entry),
+    .t1_rec_gen    (u_spec.t1_rec_gen),
+    .t1_rec_dead   (u_spec.t1_rec_dead),
     .t2_ccnt_we    (u_spec.t2_ccnt_we),
     .t2_ccnt_entry (u_spec.t2_ccnt_entry),
     .t2_ccnt_value (u_spec.t2_ccnt_value),
