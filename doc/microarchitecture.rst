@@ -112,10 +112,12 @@ within the clock by the measures below.
    select.
 3. Lane 1 on lane 0's entry derives its count, trip, confidence and
    compares from lane 0's inputs and compares, not from lane 0's result.
-   Learning compares the outcome with the ``dir`` of the record's way,
-   which the substitution selects beside the trip, and lane 1 on lane 0's
-   entry after a lane 0 exit sees count 0, so its zero-trip test is lane
-   0's exit. An inversion by lane 0 kills lane 1's record of that entry.
+   Learning compares the outcome with the ``dir`` of the record's way. The
+   compare is made on the read row and on both write copies, the
+   substitution only selects its result, and the zero test of the count is
+   registered like the limit compares. Lane 1 on lane 0's entry after a
+   lane 0 exit sees count 0, so its zero-trip test is lane 0's exit. An
+   inversion by lane 0 kills lane 1's record of that entry.
 4. The attempt, the candidate ways and the victim of each lane are
    evaluated for every combination of the lane overflows (an overflow
    clears the valid bit of the record's way) from valid bits that are
