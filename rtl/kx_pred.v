@@ -127,7 +127,8 @@ module kx_pred #(
   localparam OFF_W = `KX_OFF_W;
   localparam LANES = `KX_LANES;
   localparam [LOG_CNT_W-1:0] BLOCK_RECORDS = 2;
-  localparam [CNT_W-1:0] INVERT_COUNT = 1;
+  localparam [CNT_W-1:0] ONE_COUNT = 1;
+  localparam [CNT_W-1:0] INVERT_COUNT = ONE_COUNT;
 
   `include "kx_func.vh"
 
@@ -170,11 +171,14 @@ module kx_pred #(
   reg                     p2_same_set_reg;
   reg                     p2_same_way_reg;
   reg [        SLOTS-1:0] p2_stored_loop_reg;
+  reg                     p2_next_stop_reg;
+  reg [   WAYS*CNT_W-1:0] p2_row_next_reg;
 
   reg [        SLOTS-1:0] fwd_valid_reg;
   reg [SLOTS*ENTRY_W-1:0] fwd_entry_reg;
   reg [        SLOTS-1:0] fwd_gen_reg;
   reg [  SLOTS*CNT_W-1:0] fwd_count_reg;
+  reg [  SLOTS*CNT_W-1:0] fwd_next_reg;
 
   // --------------------------------------------------------------------------
   // Ready
@@ -322,6 +326,18 @@ module kx_pred #(
     end
   endgenerate
 
+  // Slot 1's advances of the stored counts, for slot 1 on slot 0's entry,
+  // so that no adder is left on the P2 path to the response
+  wire p1_next_stop = (kx_adv(p1_count[CNT_W+:CNT_W], 1'b1) == p1_trip[CNT_W+:CNT_W]);
+  wire [WAYS*CNT_W-1:0] p1_row_next;
+
+  generate
+    for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin : g_row_next
+      assign p1_row_next[way_index*CNT_W+:CNT_W] =
+          kx_adv(cr_spec[(WAYS+way_index)*CNT_W+:CNT_W], 1'b1);
+    end
+  endgenerate
+
   // Slot sets written by this cycle's T2, substituted in P2
   wire [SLOTS*LANES-1:0] p1_row_hit;
 
@@ -382,6 +398,8 @@ module kx_pred #(
       p2_same_set_reg   <= (p1_set_reg[0+:SET_W] == p1_set_reg[SET_W+:SET_W]);
       p2_same_way_reg   <= (p1_entry[0+:WAY_W] == p1_entry[ENTRY_W+:WAY_W]);
       p2_stored_loop_reg <= p1_stored_loop;
+      p2_next_stop_reg  <= p1_next_stop;
+      p2_row_next_reg   <= p1_row_next;
     end
   end
 
@@ -410,8 +428,8 @@ module kx_pred #(
 
   wire [CNT_W-1:0] bump_0 = fwd_count_reg[0+:CNT_W];
   wire [CNT_W-1:0] bump_1 = fwd_count_reg[CNT_W+:CNT_W];
-  wire [CNT_W-1:0] bump_0_inc = kx_adv(bump_0, 1'b1);
-  wire [CNT_W-1:0] bump_1_inc = kx_adv(bump_1, 1'b1);
+  wire [CNT_W-1:0] bump_0_inc = fwd_next_reg[0+:CNT_W];
+  wire [CNT_W-1:0] bump_1_inc = fwd_next_reg[CNT_W+:CNT_W];
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_sub
@@ -518,11 +536,25 @@ module kx_pred #(
         // Slot 1 after a not-taken slot 0 on this candidate. With direction 1
         // the count is 0, and with direction 0 it is slot 0's advance.
         if (slot == 1) begin : g_chain
-          wire [CNT_W-1:0] count_inc = cand_count_inc[cand*CNT_W+:CNT_W];
+          wire stored_stop;
 
-          assign cand_chain_loop[cand] = cand_dir[cand] ? (trip != {CNT_W{1'b0}}) :
-                                                          (count_inc == trip);
-          assign cand_chain_inc[cand*CNT_W+:CNT_W] = kx_adv(count_inc, 1'b1);
+          if (cand == 0) begin : g_read_next
+            assign stored_stop = p2_next_stop_reg;
+          end else begin : g_written_next
+            wire [CNT_W-1:0] row_next = p2_row_next_reg[FIELD_WAY*CNT_W+:CNT_W];
+
+            assign stored_stop = wq_alloc[FIELD] ? (trip == ONE_COUNT) :
+                                 wq_invert[FIELD] ? (trip == INVERT_COUNT + ONE_COUNT) :
+                                 (row_next == trip);
+          end
+
+          // Slot 0's advance reaches the trip
+          wire next_stop = forward_1 ? (bump_1_inc == trip) :
+                           forward_0 ? (bump_0_inc == trip) : stored_stop;
+
+          assign cand_chain_loop[cand] = cand_dir[cand] ? (trip != {CNT_W{1'b0}}) : next_stop;
+          assign cand_chain_inc[cand*CNT_W+:CNT_W] =
+              kx_adv(cand_count_inc[cand*CNT_W+:CNT_W], 1'b1);
         end else begin : g_no_chain
           assign cand_chain_loop[cand] = 1'b0;
           assign cand_chain_inc[cand*CNT_W+:CNT_W] = {CNT_W{1'b0}};
@@ -686,6 +718,7 @@ module kx_pred #(
   // Record and bump requests
   // --------------------------------------------------------------------------
   wire [SLOTS*CNT_W-1:0] count_new;
+  wire [SLOTS*CNT_W-1:0] count_new_next;
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_bump
@@ -695,6 +728,14 @@ module kx_pred #(
       wire [CNT_W-1:0] if_not_taken = sub_dir[slot] ? {CNT_W{1'b0}} : inc;
 
       assign count_new[slot*CNT_W+:CNT_W] = final_raw[slot] ? if_taken : if_not_taken;
+
+      // Advance of the bump, registered for the forwarding
+      wire [CNT_W-1:0] inc_next = kx_adv(inc, 1'b1);
+      wire [CNT_W-1:0] next_if_taken = sub_dir[slot] ? inc_next : ONE_COUNT;
+      wire [CNT_W-1:0] next_if_not_taken = sub_dir[slot] ? ONE_COUNT : inc_next;
+
+      assign count_new_next[slot*CNT_W+:CNT_W] = final_raw[slot] ? next_if_taken :
+                                                                   next_if_not_taken;
     end
   endgenerate
 
@@ -731,6 +772,7 @@ module kx_pred #(
     fwd_entry_reg <= pq_entry;
     fwd_gen_reg   <= pq_gen;
     fwd_count_reg <= count_new;
+    fwd_next_reg  <= count_new_next;
   end
 
 endmodule

@@ -48,6 +48,8 @@ module kx_pred_chk #(
     input logic [          `KX_SLOTS-1:0] pq_override,
     input logic [          `KX_SLOTS-1:0] pq_landed,
     input logic [          `KX_SLOTS-1:0] sub_dir,
+    input logic [`KX_SLOTS*`KX_CNT_W-1:0] fwd_count_reg,
+    input logic [`KX_SLOTS*`KX_CNT_W-1:0] fwd_next_reg,
 
     // Pipeline state
     input logic                                  p1_valid_reg,
@@ -223,6 +225,13 @@ module kx_pred_chk #(
           old_count, final_dir == sub_dir[slot]
       )));
 
+      // The registered advance of a forwarded bump
+      assert_forward_next :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fwd_next_reg[slot*CNT_W+:CNT_W] == kx_adv(
+          fwd_count_reg[slot*CNT_W+:CNT_W], 1'b1
+      ));
+
       assert_landed_requested :
       assert property (@(posedge clk) disable iff (!rst_n) pq_landed[slot] |-> pq_valid[slot]);
 
@@ -284,6 +293,8 @@ bind kx_pred kx_pred_chk #(
     .pq_override   (pq_override),
     .pq_landed     (pq_landed),
     .sub_dir       (sub_dir),
+    .fwd_count_reg (fwd_count_reg),
+    .fwd_next_reg  (fwd_next_reg),
     .p1_valid_reg  (p1_valid_reg),
     .p1_thread_reg (p1_thread_reg),
     .p1_domain_reg (p1_domain_reg),
