@@ -45,6 +45,8 @@ module kx_table #(
     input wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] tw_row_conf,
     input wire [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] tw_row_age,
     input wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_gen,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] tw_next_valid,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] tw_next_gen,
     input wire [           `KX_LANES*`KX_WAYS-1:0] tw_alloc,
     input wire [           `KX_LANES*`KX_WAYS-1:0] tw_invert,
 
@@ -112,10 +114,11 @@ module kx_table #(
   wire [                SET_W-1:0] write_set_0 = tw_set[0+:SET_W];
   wire [                SET_W-1:0] write_set_1 = tw_set[SET_W+:SET_W];
 
-  wire [                 WAYS-1:0] write_valid_0 = tw_row_valid[0+:WAYS];
-  wire [                 WAYS-1:0] write_valid_1 = tw_row_valid[WAYS+:WAYS];
-  wire [                 WAYS-1:0] write_gen_0 = tw_row_gen[0+:WAYS];
-  wire [                 WAYS-1:0] write_gen_1 = tw_row_gen[WAYS+:WAYS];
+  // Valid and gen of a written row arrive with this cycle's flush applied
+  wire [                 WAYS-1:0] write_valid_0 = tw_next_valid[0+:WAYS];
+  wire [                 WAYS-1:0] write_valid_1 = tw_next_valid[WAYS+:WAYS];
+  wire [                 WAYS-1:0] write_gen_0 = tw_next_gen[0+:WAYS];
+  wire [                 WAYS-1:0] write_gen_1 = tw_next_gen[WAYS+:WAYS];
   wire [                 WAYS-1:0] write_thread_0 = tw_row_thread[0+:WAYS];
   wire [                 WAYS-1:0] write_thread_1 = tw_row_thread[WAYS+:WAYS];
   wire [            DOM_ROW_W-1:0] write_domain_0 = tw_row_domain[0+:DOM_ROW_W];
@@ -188,32 +191,6 @@ module kx_table #(
   assign tr_age    = read_age;
 
   // --------------------------------------------------------------------------
-  // Flush match of the written rows
-  // --------------------------------------------------------------------------
-  wire [WAYS-1:0] write_hit_0;
-  wire [WAYS-1:0] write_hit_1;
-
-  genvar hit_way;
-  generate
-    for (hit_way = 0; hit_way < WAYS; hit_way = hit_way + 1) begin : g_write_hit
-      assign write_hit_0[hit_way] = kx_flush_hit(
-          fl_threads,
-          fl_dom_valid,
-          fl_domain,
-          write_thread_0[hit_way],
-          write_domain_0[hit_way*`KX_DOM_W+:`KX_DOM_W]
-      );
-      assign write_hit_1[hit_way] = kx_flush_hit(
-          fl_threads,
-          fl_dom_valid,
-          fl_domain,
-          write_thread_1[hit_way],
-          write_domain_1[hit_way*`KX_DOM_W+:`KX_DOM_W]
-      );
-    end
-  endgenerate
-
-  // --------------------------------------------------------------------------
   // Next state per set
   // --------------------------------------------------------------------------
   genvar set_index;
@@ -224,10 +201,6 @@ module kx_table #(
       wire write_1 = tw_valid[1] && (write_set_1 == set_index);
       wire write_any = write_0 || write_1;
 
-      wire [WAYS-1:0] valid_written = write_1 ? write_valid_1 :
-                                      write_0 ? write_valid_0 : valid_reg[set_index];
-      wire [WAYS-1:0] gen_written = write_1 ? write_gen_1 :
-                                    write_0 ? write_gen_0 : gen_reg[set_index];
       wire [WAYS-1:0] thread_written = write_1 ? write_thread_1 :
                                        write_0 ? write_thread_0 : thread_reg[set_index];
       wire [DOM_ROW_W-1:0] domain_written = write_1 ? write_domain_1 :
@@ -235,7 +208,7 @@ module kx_table #(
       wire [AGE_ROW_W-1:0] age_written = write_1 ? write_age_1 :
                                          write_0 ? write_age_0 : age_reg[set_index];
 
-      // Flush after the write, matched on each source row ahead of the select
+      // Flush of a held row
       wire [WAYS-1:0] hit_held;
 
       for (way = 0; way < WAYS; way = way + 1) begin : g_way
@@ -248,17 +221,21 @@ module kx_table #(
         );
       end
 
-      wire [WAYS-1:0] flushed = write_1 ? (write_valid_1 & write_hit_1) :
-                                write_0 ? (write_valid_0 & write_hit_0) :
-                                          (valid_reg[set_index] & hit_held);
+      wire [WAYS-1:0] flushed = valid_reg[set_index] & hit_held;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           valid_reg[set_index] <= {WAYS{1'b0}};
           gen_reg[set_index]   <= {WAYS{1'b0}};
+        end else if (write_1) begin
+          valid_reg[set_index] <= write_valid_1;
+          gen_reg[set_index]   <= write_gen_1;
+        end else if (write_0) begin
+          valid_reg[set_index] <= write_valid_0;
+          gen_reg[set_index]   <= write_gen_0;
         end else begin
-          valid_reg[set_index] <= valid_written & ~flushed;
-          gen_reg[set_index]   <= gen_written ^ flushed;
+          valid_reg[set_index] <= valid_reg[set_index] & ~flushed;
+          gen_reg[set_index]   <= gen_reg[set_index] ^ flushed;
         end
       end
 

@@ -192,6 +192,8 @@ module kx_top #(
   wire [`KX_LANES*WAYS*`KX_CONF_W-1:0] tw_row_conf;
   wire [ `KX_LANES*WAYS*`KX_AGE_W-1:0] tw_row_age;
   wire [           `KX_LANES*WAYS-1:0] tw_row_gen;
+  wire [           `KX_LANES*WAYS-1:0] tw_next_valid;
+  wire [           `KX_LANES*WAYS-1:0] tw_next_gen;
   wire [           `KX_LANES*WAYS-1:0] tw_alloc;
   wire [           `KX_LANES*WAYS-1:0] tw_invert;
 
@@ -347,6 +349,8 @@ module kx_top #(
       .tw_row_conf  (tw_row_conf),
       .tw_row_age   (tw_row_age),
       .tw_row_gen   (tw_row_gen),
+      .tw_next_valid (tw_next_valid),
+      .tw_next_gen   (tw_next_gen),
       .tw_alloc     (tw_alloc),
       .tw_invert    (tw_invert),
       .wq_valid     (wq_valid),
@@ -584,6 +588,8 @@ module kx_top #(
       .tw_row_conf        (tw_row_conf),
       .tw_row_age         (tw_row_age),
       .tw_row_gen         (tw_row_gen),
+      .tw_next_valid      (tw_next_valid),
+      .tw_next_gen        (tw_next_gen),
       .tw_alloc           (tw_alloc),
       .tw_invert          (tw_invert),
       .wq_valid           (wq_valid),

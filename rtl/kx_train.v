@@ -63,6 +63,8 @@ module kx_train #(
     output wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] tw_row_conf,
     output wire [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] tw_row_age,
     output wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_gen,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] tw_next_valid,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] tw_next_gen,
     output wire [           `KX_LANES*`KX_WAYS-1:0] tw_alloc,
     output wire [           `KX_LANES*`KX_WAYS-1:0] tw_invert,
 
@@ -551,6 +553,10 @@ module kx_train #(
   wire [WAYS*CONF_W-1:0] lane0_conf;
   wire [ WAYS*AGE_W-1:0] lane0_age;
   wire [       WAYS-1:0] lane0_gen;
+  wire [       WAYS-1:0] write_valid0;
+  wire [       WAYS-1:0] write_gen0;
+  wire [       WAYS-1:0] write_valid1;
+  wire [       WAYS-1:0] write_gen1;
 
   localparam OUTCOMES = WAYS + 2;
   localparam CHOICES = WAYS + 1;
@@ -593,67 +599,77 @@ module kx_train #(
   assign cq_owner[0+:2*WAYS] = {2{in_row_thread[0+:WAYS]}};
 
   kx_train_lane u_lane0 (
-      .row_valid_in  (in_row_valid[0+:WAYS]),
-      .row_thread_in (in_row_thread[0+:WAYS]),
-      .row_domain_in (in_row_domain[0+:WAYS*DOM_W]),
-      .row_tag_in    (in_row_tag[0+:WAYS*TAG_W]),
-      .row_dir_in    (in_row_dir[0+:WAYS]),
-      .row_trip_in   (in_row_trip[0+:WAYS*CNT_W]),
-      .row_conf_in   (in_row_conf[0+:WAYS*CONF_W]),
-      .row_age_in    (in_row_age[0+:WAYS*AGE_W]),
-      .row_gen_in    (in_row_gen[0+:WAYS]),
-      .way_match     (in_way_match[0+:WAYS]),
-      .cmt_valid     (t2_valid_reg[0]),
-      .cmt_thread    (t2_thread_reg[0]),
-      .cmt_domain    (t2_domain_reg[0+:DOM_W]),
-      .cmt_tag       (t2_tag_reg[0+:TAG_W]),
-      .attempt_enable(t2_attempt_enable_reg[0]),
-      .rec_live      (in_live[0]),
-      .rec_way       (t2_rec_entry_reg[0+:WAY_W]),
-      .rec_count     (in_count[0+:CNT_W]),
-      .rec_count_inc (in_count_inc[0+:CNT_W]),
-      .rec_count_full(in_count_full[0]),
-      .rec_count_zero(count_zero[0]),
-      .rec_stay      (in_rec_stay[0]),
-      .rec_age_rise  (t2_age_rise_reg[0]),
-      .rec_trip      (in_rec_trip[0+:CNT_W]),
-      .rec_conf      (in_rec_conf[0+:CONF_W]),
-      .trip_equal    (trip_equal[0]),
-      .count_ge_trip (count_ge_trip[0]),
-      .share_valid   (cd_valid[0+:WAYS]),
-      .share_owner   (cd_owner[0+:WAYS]),
-      .share_attempt (tk_attempt[0]),
-      .var_valid     (lane0_var_valid),
-      .var_mask      (cq_mask[0+:2*WAYS]),
-      .var_select    ({lane0_overflow, !lane0_overflow}),
-      .token_ready   (tk_commit[0] && (tk_level[0+:4] != 4'd0)),
-      .alt_valid     (lane0_alt_valid),
-      .alt_thread    (lane0_alt_thread),
-      .alt_domain    (lane0_alt_domain),
-      .alt_tag       (lane0_alt_tag),
-      .alt_dir       (lane0_alt_dir),
-      .alt_trip      (lane0_alt_trip),
-      .alt_conf      (lane0_alt_conf),
-      .alt_age       (lane0_alt_age),
-      .alt_gen       (lane0_alt_gen),
-      .outcome       (lane0_outcome),
-      .row_valid_out (lane0_valid),
-      .row_thread_out(lane0_thread),
-      .row_domain_out(lane0_domain),
-      .row_tag_out   (lane0_tag),
-      .row_dir_out   (lane0_dir),
-      .row_trip_out  (lane0_trip),
-      .row_conf_out  (lane0_conf),
-      .row_age_out   (lane0_age),
-      .row_gen_out   (lane0_gen),
-      .learn_we      (lane_learn_we[0]),
-      .learn_count   (lane_learn_count[0+:CNT_W]),
-      .inval         (lane_inval[0]),
-      .invert        (lane_invert[0]),
-      .alloc         (lane_alloc[0]),
-      .alloc_way     (lane_alloc_way[0+:WAY_W]),
-      .kill_valid    (lane_kill_valid[0]),
-      .kill_way      (lane_kill_way[0+:WAY_W])
+      .row_valid_in     (in_row_valid[0+:WAYS]),
+      .row_thread_in    (in_row_thread[0+:WAYS]),
+      .row_domain_in    (in_row_domain[0+:WAYS*DOM_W]),
+      .row_tag_in       (in_row_tag[0+:WAYS*TAG_W]),
+      .row_dir_in       (in_row_dir[0+:WAYS]),
+      .row_trip_in      (in_row_trip[0+:WAYS*CNT_W]),
+      .row_conf_in      (in_row_conf[0+:WAYS*CONF_W]),
+      .row_age_in       (in_row_age[0+:WAYS*AGE_W]),
+      .row_gen_in       (in_row_gen[0+:WAYS]),
+      .way_match        (in_way_match[0+:WAYS]),
+      .cmt_valid        (t2_valid_reg[0]),
+      .cmt_thread       (t2_thread_reg[0]),
+      .cmt_domain       (t2_domain_reg[0+:DOM_W]),
+      .cmt_tag          (t2_tag_reg[0+:TAG_W]),
+      .attempt_enable   (t2_attempt_enable_reg[0]),
+      .rec_live         (in_live[0]),
+      .rec_way          (t2_rec_entry_reg[0+:WAY_W]),
+      .rec_count        (in_count[0+:CNT_W]),
+      .rec_count_inc    (in_count_inc[0+:CNT_W]),
+      .rec_count_full   (in_count_full[0]),
+      .rec_count_zero   (count_zero[0]),
+      .rec_stay         (in_rec_stay[0]),
+      .rec_age_rise     (t2_age_rise_reg[0]),
+      .rec_trip         (in_rec_trip[0+:CNT_W]),
+      .rec_conf         (in_rec_conf[0+:CONF_W]),
+      .trip_equal       (trip_equal[0]),
+      .count_ge_trip    (count_ge_trip[0]),
+      .share_valid      (cd_valid[0+:WAYS]),
+      .share_owner      (cd_owner[0+:WAYS]),
+      .share_attempt    (tk_attempt[0]),
+      .var_valid        (lane0_var_valid),
+      .var_mask         (cq_mask[0+:2*WAYS]),
+      .var_select       ({lane0_overflow, !lane0_overflow}),
+      .token_ready      (tk_commit[0] && (tk_level[0+:4] != 4'd0)),
+      .held_fl_threads  (t2_fl_threads_reg),
+      .held_fl_dom_valid(t2_fl_dom_valid_reg),
+      .held_fl_domain   (t2_fl_domain_reg),
+      .now_fl_threads   (fl_threads),
+      .now_fl_dom_valid (fl_dom_valid),
+      .now_fl_domain    (fl_domain),
+      .alt_valid        (lane0_alt_valid),
+      .alt_thread       (lane0_alt_thread),
+      .alt_domain       (lane0_alt_domain),
+      .alt_tag          (lane0_alt_tag),
+      .alt_dir          (lane0_alt_dir),
+      .alt_trip         (lane0_alt_trip),
+      .alt_conf         (lane0_alt_conf),
+      .alt_age          (lane0_alt_age),
+      .alt_gen          (lane0_alt_gen),
+      .outcome          (lane0_outcome),
+      .row_valid_out    (lane0_valid),
+      .row_thread_out   (lane0_thread),
+      .row_domain_out   (lane0_domain),
+      .row_tag_out      (lane0_tag),
+      .row_dir_out      (lane0_dir),
+      .row_trip_out     (lane0_trip),
+      .row_conf_out     (lane0_conf),
+      .row_age_out      (lane0_age),
+      .row_gen_out      (lane0_gen),
+      .flushed_valid    (write_valid0),
+      .flushed_gen      (write_gen0),
+      .state_valid      (tw_next_valid[0+:WAYS]),
+      .state_gen        (tw_next_gen[0+:WAYS]),
+      .learn_we         (lane_learn_we[0]),
+      .learn_count      (lane_learn_count[0+:CNT_W]),
+      .inval            (lane_inval[0]),
+      .invert           (lane_invert[0]),
+      .alloc            (lane_alloc[0]),
+      .alloc_way        (lane_alloc_way[0+:WAY_W]),
+      .kill_valid       (lane_kill_valid[0]),
+      .kill_way         (lane_kill_way[0+:WAY_W])
   );
 
   // --------------------------------------------------------------------------
@@ -706,6 +722,10 @@ module kx_train #(
   wire [OUTCOMES*WAYS*CONF_W-1:0] try_conf;
   wire [OUTCOMES*WAYS*AGE_W-1:0] try_age;
   wire [OUTCOMES*WAYS-1:0] try_gen;
+  wire [OUTCOMES*WAYS-1:0] try_flushed_valid;
+  wire [OUTCOMES*WAYS-1:0] try_flushed_gen;
+  wire [OUTCOMES*WAYS-1:0] try_state_valid;
+  wire [OUTCOMES*WAYS-1:0] try_state_gen;
   wire [OUTCOMES*WAYS-1:0] try_share_valid;
   wire [OUTCOMES*WAYS-1:0] try_share_owner;
   wire [OUTCOMES-1:0] try_attempt;
@@ -731,77 +751,87 @@ module kx_train #(
       kx_train_try #(
           .TRY(try)
       ) u_try (
-          .share_row       (share_row),
-          .lane0_valid     (lane0_alt_valid[try*WAYS+:WAYS]),
-          .lane0_thread    (lane0_alt_thread[try*WAYS+:WAYS]),
-          .lane0_domain    (lane0_alt_domain[try*WAYS*DOM_W+:WAYS*DOM_W]),
-          .lane0_tag       (lane0_alt_tag[try*WAYS*TAG_W+:WAYS*TAG_W]),
-          .lane0_dir       (lane0_alt_dir[try*WAYS+:WAYS]),
-          .lane0_trip      (lane0_alt_trip[try*WAYS*CNT_W+:WAYS*CNT_W]),
-          .lane0_conf      (lane0_alt_conf[try*WAYS*CONF_W+:WAYS*CONF_W]),
-          .lane0_age       (lane0_alt_age[try*WAYS*AGE_W+:WAYS*AGE_W]),
-          .lane0_gen       (lane0_alt_gen[try*WAYS+:WAYS]),
-          .lane0_read_valid(in_row_valid[0+:WAYS]),
-          .lane0_overflow  (lane0_overflow),
-          .lane0_renew     (lane_inval[0] || lane_invert[0]),
-          .lane0_rec_ways  (rec0_ways),
-          .own_valid       (in_row_valid[WAYS+:WAYS]),
-          .own_thread      (in_row_thread[WAYS+:WAYS]),
-          .own_domain      (in_row_domain[WAYS*DOM_W+:WAYS*DOM_W]),
-          .own_tag         (in_row_tag[WAYS*TAG_W+:WAYS*TAG_W]),
-          .own_dir         (in_row_dir[WAYS+:WAYS]),
-          .own_trip        (in_row_trip[WAYS*CNT_W+:WAYS*CNT_W]),
-          .own_conf        (in_row_conf[WAYS*CONF_W+:WAYS*CONF_W]),
-          .own_age         (in_row_age[WAYS*AGE_W+:WAYS*AGE_W]),
-          .own_gen         (in_row_gen[WAYS+:WAYS]),
-          .own_match       (in_way_match[WAYS+:WAYS]),
-          .same_triple     (t2_same_triple_reg),
-          .same_entry      (t2_same_entry_reg),
-          .rec_in_set0     (rec1_in_set0),
-          .cmt_valid       (t2_valid_reg[1]),
-          .cmt_thread      (t2_thread_reg[1]),
-          .cmt_domain      (t2_domain_reg[DOM_W+:DOM_W]),
-          .cmt_tag         (t2_tag_reg[TAG_W+:TAG_W]),
-          .attempt_enable  (t2_attempt_enable_reg[1]),
-          .rec_live_in     (in_live[1]),
-          .rec_way         (rec1_way),
-          .rec_ways        (rec1_ways),
-          .rec_count       (lane1_count),
-          .rec_count_inc   (lane1_count_inc),
-          .rec_count_full  (lane1_count_full),
-          .rec_count_zero  (lane1_count_zero),
-          .rec_stay        (in_rec_stay[1]),
-          .rec_age_rise    (t2_age_rise_reg[1]),
-          .rec_trip        (lane1_rec_trip),
-          .rec_conf        (lane1_rec_conf),
-          .trip_equal      (lane1_equal),
-          .count_ge_trip   (lane1_ge),
-          .query_valid     (query_valid),
-          .query_owner     (query_owner),
-          .query_mask      (cq_mask[(2+CHOICE*4)*WAYS+:4*WAYS]),
-          .token_ready     (tk_ready1[(try==WAYS)?0 : 1]),
-          .live            (try_live[try]),
-          .row_valid       (try_valid[try*WAYS+:WAYS]),
-          .row_thread      (try_thread[try*WAYS+:WAYS]),
-          .row_domain      (try_domain[try*WAYS*DOM_W+:WAYS*DOM_W]),
-          .row_tag         (try_tag[try*WAYS*TAG_W+:WAYS*TAG_W]),
-          .row_dir         (try_dir[try*WAYS+:WAYS]),
-          .row_trip        (try_trip[try*WAYS*CNT_W+:WAYS*CNT_W]),
-          .row_conf        (try_conf[try*WAYS*CONF_W+:WAYS*CONF_W]),
-          .row_age         (try_age[try*WAYS*AGE_W+:WAYS*AGE_W]),
-          .row_gen         (try_gen[try*WAYS+:WAYS]),
-          .share_valid     (try_share_valid[try*WAYS+:WAYS]),
-          .share_owner     (try_share_owner[try*WAYS+:WAYS]),
-          .share_attempt   (try_attempt[try]),
-          .learn_we        (try_learn_we[try]),
-          .learn_count     (try_learn_count[try*CNT_W+:CNT_W]),
-          .inval           (try_inval[try]),
-          .invert          (try_invert[try]),
-          .alloc           (try_alloc[try]),
-          .alloc_way       (try_alloc_way[try*WAY_W+:WAY_W]),
-          .alloc_ways      (try_alloc_ways[try*WAYS+:WAYS]),
-          .kill_valid      (try_kill_valid[try]),
-          .kill_way        (try_kill_way[try*WAY_W+:WAY_W])
+          .share_row        (share_row),
+          .lane0_valid      (lane0_alt_valid[try*WAYS+:WAYS]),
+          .lane0_thread     (lane0_alt_thread[try*WAYS+:WAYS]),
+          .lane0_domain     (lane0_alt_domain[try*WAYS*DOM_W+:WAYS*DOM_W]),
+          .lane0_tag        (lane0_alt_tag[try*WAYS*TAG_W+:WAYS*TAG_W]),
+          .lane0_dir        (lane0_alt_dir[try*WAYS+:WAYS]),
+          .lane0_trip       (lane0_alt_trip[try*WAYS*CNT_W+:WAYS*CNT_W]),
+          .lane0_conf       (lane0_alt_conf[try*WAYS*CONF_W+:WAYS*CONF_W]),
+          .lane0_age        (lane0_alt_age[try*WAYS*AGE_W+:WAYS*AGE_W]),
+          .lane0_gen        (lane0_alt_gen[try*WAYS+:WAYS]),
+          .lane0_read_valid (in_row_valid[0+:WAYS]),
+          .lane0_overflow   (lane0_overflow),
+          .lane0_renew      (lane_inval[0] || lane_invert[0]),
+          .lane0_rec_ways   (rec0_ways),
+          .own_valid        (in_row_valid[WAYS+:WAYS]),
+          .own_thread       (in_row_thread[WAYS+:WAYS]),
+          .own_domain       (in_row_domain[WAYS*DOM_W+:WAYS*DOM_W]),
+          .own_tag          (in_row_tag[WAYS*TAG_W+:WAYS*TAG_W]),
+          .own_dir          (in_row_dir[WAYS+:WAYS]),
+          .own_trip         (in_row_trip[WAYS*CNT_W+:WAYS*CNT_W]),
+          .own_conf         (in_row_conf[WAYS*CONF_W+:WAYS*CONF_W]),
+          .own_age          (in_row_age[WAYS*AGE_W+:WAYS*AGE_W]),
+          .own_gen          (in_row_gen[WAYS+:WAYS]),
+          .own_match        (in_way_match[WAYS+:WAYS]),
+          .same_triple      (t2_same_triple_reg),
+          .same_entry       (t2_same_entry_reg),
+          .rec_in_set0      (rec1_in_set0),
+          .cmt_valid        (t2_valid_reg[1]),
+          .cmt_thread       (t2_thread_reg[1]),
+          .cmt_domain       (t2_domain_reg[DOM_W+:DOM_W]),
+          .cmt_tag          (t2_tag_reg[TAG_W+:TAG_W]),
+          .attempt_enable   (t2_attempt_enable_reg[1]),
+          .rec_live_in      (in_live[1]),
+          .rec_way          (rec1_way),
+          .rec_ways         (rec1_ways),
+          .rec_count        (lane1_count),
+          .rec_count_inc    (lane1_count_inc),
+          .rec_count_full   (lane1_count_full),
+          .rec_count_zero   (lane1_count_zero),
+          .rec_stay         (in_rec_stay[1]),
+          .rec_age_rise     (t2_age_rise_reg[1]),
+          .rec_trip         (lane1_rec_trip),
+          .rec_conf         (lane1_rec_conf),
+          .trip_equal       (lane1_equal),
+          .count_ge_trip    (lane1_ge),
+          .query_valid      (query_valid),
+          .query_owner      (query_owner),
+          .query_mask       (cq_mask[(2+CHOICE*4)*WAYS+:4*WAYS]),
+          .token_ready      (tk_ready1[(try==WAYS)?0 : 1]),
+          .held_fl_threads  (t2_fl_threads_reg),
+          .held_fl_dom_valid(t2_fl_dom_valid_reg),
+          .held_fl_domain   (t2_fl_domain_reg),
+          .now_fl_threads   (fl_threads),
+          .now_fl_dom_valid (fl_dom_valid),
+          .now_fl_domain    (fl_domain),
+          .live             (try_live[try]),
+          .row_valid        (try_valid[try*WAYS+:WAYS]),
+          .row_thread       (try_thread[try*WAYS+:WAYS]),
+          .row_domain       (try_domain[try*WAYS*DOM_W+:WAYS*DOM_W]),
+          .row_tag          (try_tag[try*WAYS*TAG_W+:WAYS*TAG_W]),
+          .row_dir          (try_dir[try*WAYS+:WAYS]),
+          .row_trip         (try_trip[try*WAYS*CNT_W+:WAYS*CNT_W]),
+          .row_conf         (try_conf[try*WAYS*CONF_W+:WAYS*CONF_W]),
+          .row_age          (try_age[try*WAYS*AGE_W+:WAYS*AGE_W]),
+          .row_gen          (try_gen[try*WAYS+:WAYS]),
+          .flushed_valid    (try_flushed_valid[try*WAYS+:WAYS]),
+          .flushed_gen      (try_flushed_gen[try*WAYS+:WAYS]),
+          .state_valid      (try_state_valid[try*WAYS+:WAYS]),
+          .state_gen        (try_state_gen[try*WAYS+:WAYS]),
+          .share_valid      (try_share_valid[try*WAYS+:WAYS]),
+          .share_owner      (try_share_owner[try*WAYS+:WAYS]),
+          .share_attempt    (try_attempt[try]),
+          .learn_we         (try_learn_we[try]),
+          .learn_count      (try_learn_count[try*CNT_W+:CNT_W]),
+          .inval            (try_inval[try]),
+          .invert           (try_invert[try]),
+          .alloc            (try_alloc[try]),
+          .alloc_way        (try_alloc_way[try*WAY_W+:WAY_W]),
+          .alloc_ways       (try_alloc_ways[try*WAYS+:WAYS]),
+          .kill_valid       (try_kill_valid[try]),
+          .kill_way         (try_kill_way[try*WAY_W+:WAY_W])
       );
 
       // Outcomes 4 and 5 leave lane 1 the same row and share one query set
@@ -906,60 +936,32 @@ module kx_train #(
   assign tk_thread = t2_thread_reg;
 
   // --------------------------------------------------------------------------
-  // Row writes with the T1 flush
+  // Row writes with the flushes
   // --------------------------------------------------------------------------
-  // The T1 snapshot and a substituted row predate a flush of the T1 cycle,
-  // which is younger than these commits, so the flush is applied again to
-  // every way written here. It runs on every outcome row, ahead of the
-  // select by lane 0's outcome.
-  wire [LANES*WAYS-1:0] write_valid;
-  wire [LANES*WAYS-1:0] write_gen;
+  // The T1 snapshot and a substituted row predate the flushes of the T1 and
+  // T2 cycles, which are younger than these commits, so each lane applies
+  // them to its own row. Lane 1's rows then wait only for lane 0's outcome.
+  wire [OUTCOMES*4*WAYS-1:0] try_flush_rows;
 
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_write
-      wire [OUTCOMES*WAYS-1:0] row_valid = (lane == 0) ? lane0_alt_valid : try_valid;
-      wire [OUTCOMES*WAYS-1:0] row_thread = (lane == 0) ? lane0_alt_thread : try_thread;
-      wire [OUTCOMES*WAYS*DOM_W-1:0] row_domain = (lane == 0) ? lane0_alt_domain : try_domain;
-      wire [OUTCOMES*WAYS-1:0] row_gen = (lane == 0) ? lane0_alt_gen : try_gen;
-
-      reg [OUTCOMES*WAYS-1:0] flushed_valid;
-      reg [OUTCOMES*WAYS-1:0] flushed_gen;
-      reg [OUTCOMES*2*WAYS-1:0] flushed_rows;
-      integer row_way;
-      integer row_outcome;
-
-      always @* begin
-        flushed_valid = row_valid;
-        flushed_gen   = row_gen;
-        for (row_way = 0; row_way < OUTCOMES * WAYS; row_way = row_way + 1) begin
-          if (row_valid[row_way] && kx_flush_hit(
-                  t2_fl_threads_reg,
-                  t2_fl_dom_valid_reg,
-                  t2_fl_domain_reg,
-                  row_thread[row_way],
-                  row_domain[row_way*DOM_W+:DOM_W]
-              )) begin
-            flushed_valid[row_way] = 1'b0;
-            flushed_gen[row_way]   = ~row_gen[row_way];
-          end
-        end
-        for (row_outcome = 0; row_outcome < OUTCOMES; row_outcome = row_outcome + 1) begin
-          flushed_rows[row_outcome*2*WAYS+:2*WAYS] = {
-            flushed_valid[row_outcome*WAYS+:WAYS], flushed_gen[row_outcome*WAYS+:WAYS]
-          };
-        end
-      end
-
-      kx_train_select #(
-          .WIDTH  (2 * WAYS),
-          .CHOICES(OUTCOMES)
-      ) u_write_select (
-          .select(lane0_outcome),
-          .data  (flushed_rows),
-          .result({write_valid[lane*WAYS+:WAYS], write_gen[lane*WAYS+:WAYS]})
-      );
+    for (try = 0; try < OUTCOMES; try = try + 1) begin : g_try_rows
+      assign try_flush_rows[try*4*WAYS+:4*WAYS] = {
+        try_state_valid[try*WAYS+:WAYS],
+        try_state_gen[try*WAYS+:WAYS],
+        try_flushed_valid[try*WAYS+:WAYS],
+        try_flushed_gen[try*WAYS+:WAYS]
+      };
     end
   endgenerate
+
+  kx_train_select #(
+      .WIDTH  (4 * WAYS),
+      .CHOICES(OUTCOMES)
+  ) u_write_select (
+      .select(lane0_outcome),
+      .data  (try_flush_rows),
+      .result({tw_next_valid[WAYS+:WAYS], tw_next_gen[WAYS+:WAYS], write_valid1, write_gen1})
+  );
 
   // Ways allocated in each written row. Lane 1's row carries lane 0's
   // allocation too when both lanes write one set.
@@ -982,7 +984,7 @@ module kx_train #(
 
   assign tw_valid      = t2_valid_reg;
   assign tw_set        = t2_set_reg;
-  assign tw_row_valid  = write_valid;
+  assign tw_row_valid  = {write_valid1, write_valid0};
   assign tw_row_thread = {lane1_thread, lane0_thread};
   assign tw_row_domain = {lane1_domain, lane0_domain};
   assign tw_row_tag    = {lane1_tag, lane0_tag};
@@ -990,7 +992,7 @@ module kx_train #(
   assign tw_row_trip   = {lane1_trip, lane0_trip};
   assign tw_row_conf   = {lane1_conf, lane0_conf};
   assign tw_row_age    = {lane1_age, lane0_age};
-  assign tw_row_gen    = write_gen;
+  assign tw_row_gen    = {write_gen1, write_gen0};
 
   // --------------------------------------------------------------------------
   // Count writes and kills

@@ -47,6 +47,14 @@ module kx_train_lane #(
     input wire [         VARIANTS-1:0] var_select,
     input wire                         token_ready,
 
+    // Flushes of the T1 cycle and of this cycle
+    input wire [`KX_THREADS-1:0] held_fl_threads,
+    input wire                   held_fl_dom_valid,
+    input wire [  `KX_DOM_W-1:0] held_fl_domain,
+    input wire [`KX_THREADS-1:0] now_fl_threads,
+    input wire                   now_fl_dom_valid,
+    input wire [  `KX_DOM_W-1:0] now_fl_domain,
+
     // Sharing
     output wire [`KX_WAYS-1:0] share_valid,
     output wire [`KX_WAYS-1:0] share_owner,
@@ -75,6 +83,12 @@ module kx_train_lane #(
     output wire [ `KX_WAYS*`KX_AGE_W-1:0] row_age_out,
     output wire [           `KX_WAYS-1:0] row_gen_out,
 
+    // Valid and gen of the row leaving, after the T1 flush and after both
+    output wire [`KX_WAYS-1:0] flushed_valid,
+    output wire [`KX_WAYS-1:0] flushed_gen,
+    output wire [`KX_WAYS-1:0] state_valid,
+    output wire [`KX_WAYS-1:0] state_gen,
+
     // Results
     output wire                 learn_we,
     output wire [`KX_CNT_W-1:0] learn_count,
@@ -95,6 +109,12 @@ module kx_train_lane #(
   localparam OUTCOMES = WAYS + 2;
   localparam AGE_DOWN_INDEX = WAYS + 1;
   localparam [CNT_W-1:0] INVERT_COUNT = 1;
+  // Sizes for kx_func.vh, of which only the flush match is used here
+  localparam SET_W = $clog2(`KX_SETS);
+  localparam FTQ_DEPTH = `KX_FTQ_DEPTH;
+  localparam FTQ_PTR_W = $clog2(FTQ_DEPTH) + 1;
+
+  `include "kx_func.vh"
 
   // --------------------------------------------------------------------------
   // Learning
@@ -396,6 +416,74 @@ module kx_train_lane #(
       .select(outcome),
       .data  (alt_gen),
       .result(row_gen_out)
+  );
+
+  // --------------------------------------------------------------------------
+  // Flushes of the row leaving
+  // --------------------------------------------------------------------------
+  // A commit is older than the flushes of its T1 and T2 cycles, so both are
+  // applied to the row that it writes. A way leaves with the owner of the
+  // row entering or, when it is allocated, with the commit's, so the matches
+  // are taken on those and not on the outcome rows, and only the outcome
+  // select follows them.
+  wire held_alloc_hit = kx_flush_hit(
+      held_fl_threads, held_fl_dom_valid, held_fl_domain, cmt_thread, cmt_domain
+  );
+  wire now_alloc_hit = kx_flush_hit(
+      now_fl_threads, now_fl_dom_valid, now_fl_domain, cmt_thread, cmt_domain
+  );
+
+  reg [WAYS-1:0] held_keep_hit;
+  reg [WAYS-1:0] now_keep_hit;
+  reg [OUTCOMES*4*WAYS-1:0] flush_rows;
+  reg held_hit;
+  reg any_hit;
+  reg way_valid;
+  reg way_gen;
+  integer flush_way;
+  integer flush_outcome;
+
+  always @* begin
+    for (flush_way = 0; flush_way < WAYS; flush_way = flush_way + 1) begin
+      held_keep_hit[flush_way] = kx_flush_hit(
+        held_fl_threads,
+        held_fl_dom_valid,
+        held_fl_domain,
+        row_thread_in[flush_way],
+        row_domain_in[flush_way*DOM_W+:DOM_W]
+      );
+      now_keep_hit[flush_way] = kx_flush_hit(
+        now_fl_threads,
+        now_fl_dom_valid,
+        now_fl_domain,
+        row_thread_in[flush_way],
+        row_domain_in[flush_way*DOM_W+:DOM_W]
+      );
+    end
+    for (flush_outcome = 0; flush_outcome < OUTCOMES; flush_outcome = flush_outcome + 1) begin
+      for (flush_way = 0; flush_way < WAYS; flush_way = flush_way + 1) begin
+        way_valid = alt_valid[flush_outcome*WAYS+flush_way];
+        way_gen = alt_gen[flush_outcome*WAYS+flush_way];
+        held_hit  = way_valid && ((flush_outcome == flush_way) ? held_alloc_hit :
+                                                                held_keep_hit[flush_way]);
+        any_hit   = way_valid && ((flush_outcome == flush_way) ?
+                                  (held_alloc_hit || now_alloc_hit) :
+                                  (held_keep_hit[flush_way] || now_keep_hit[flush_way]));
+        flush_rows[flush_outcome*4*WAYS+flush_way] = way_gen ^ held_hit;
+        flush_rows[flush_outcome*4*WAYS+WAYS+flush_way] = way_valid && !held_hit;
+        flush_rows[flush_outcome*4*WAYS+2*WAYS+flush_way] = way_gen ^ any_hit;
+        flush_rows[flush_outcome*4*WAYS+3*WAYS+flush_way] = way_valid && !any_hit;
+      end
+    end
+  end
+
+  kx_train_select #(
+      .WIDTH  (4 * WAYS),
+      .CHOICES(OUTCOMES)
+  ) u_flush_out (
+      .select(outcome),
+      .data  (flush_rows),
+      .result({state_valid, state_gen, flushed_valid, flushed_gen})
   );
 
   // --------------------------------------------------------------------------
