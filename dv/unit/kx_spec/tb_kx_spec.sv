@@ -302,6 +302,11 @@ module tb_kx_spec;
   logic                        fl_dom_valid;
   logic [DOM_W-1:0]            fl_domain;
   logic [ENTRIES-1:0]          ent_gen;
+
+  // The bench's count model advances on taken, so every entry continues on
+  // taken and none is inverted
+  wire  [ENTRIES-1:0]          ent_dir = {ENTRIES{1'b1}};
+  wire  [1:0]                  t2_invert_valid = 2'b00;
   logic                        rewind_busy;
   logic [1:0]                  pending;
   logic [2*LOG_CNT_W-1:0]      log_free;
@@ -364,10 +369,12 @@ module tb_kx_spec;
       .t2_kill_valid   (t2_kill_valid),
       .t2_kill_entry   (t2_kill_entry),
       .t2_alloc_valid  (t2_alloc_valid),
+      .t2_invert_valid (t2_invert_valid),
       .fl_threads      (fl_threads),
       .fl_dom_valid    (fl_dom_valid),
       .fl_domain       (fl_domain),
       .ent_gen         (ent_gen),
+      .ent_dir         (ent_dir),
       .rewind_busy     (rewind_busy),
       .pending         (pending),
       .log_free        (log_free),
