@@ -61,7 +61,10 @@ does not load the output path. When both slots are on one entry, slot 1
 takes the count that a not-taken slot 0 leaves, in the response as well as
 in its record. That count is 0 for ``dir`` 1 and slot 0's advance for
 ``dir`` 0, so slot 1 also forms, per candidate, the loop compare of slot
-0's advance and its advance by one more, and ``dir`` selects.
+0's advance and its advance by one more, and ``dir`` selects. No adder
+stands in front of that compare: the advance of a forwarded bump is
+registered with the bump (``fwd_next_reg``), and slot 1's stored advances
+and their compare for the P1 result are formed in P1.
 
 The compare results and the thread select of ``s_req_ready`` are read
 through trees of selects rather than by an index. An unknown main input
@@ -200,11 +203,17 @@ record (kx_pred marks a P1 flush match in the record request, and kx_spec
 applies a P2 flush match itself).
 
 A commit accepted in ``c`` is older than a flush of ``c + 1`` or ``c + 2``.
-Its T1 snapshot does not contain those flushes, so kx_train applies a flush
-of its T1 cycle to the row that it writes in T2, and kx_table applies the
-flush of the T2 cycle to every row that it writes. The row substituted from
-``wq_*`` is the row before the flush of its own cycle, which is the T1 cycle
-of the reading commit, so the same rule covers it. ``t1_rec_dead`` holds the
+Its T1 snapshot does not contain those flushes, so kx_train applies the
+flushes of its T1 and T2 cycles to the row that it writes in T2. Each lane
+matches them on the owners that its ways can leave with (the entering
+row's, or the commit's for an allocated way) and selects the result by its
+own outcome, so no flush match follows the outcome selects. kx_train
+issues the row after the T1 flush (``tw_row_valid``, ``tw_row_gen``) and
+its valid and gen after both (``tw_next_valid``, ``tw_next_gen``), and
+kx_table keeps the latter and applies the flush only to rows that it holds.
+The row substituted from ``wq_*`` is the row before the flush of its own
+cycle, which is the T1 cycle of the reading commit, so the same rule covers
+it. ``t1_rec_dead`` holds the
 stored dead bit and the kills and flushes of cycle C, never a flush of the
 T1 or T2 cycle, and never a T2 kill of the T1 cycle. kx_train finds the
 latter itself from the substituted row: a record is not live when its way
@@ -342,6 +351,8 @@ Port                   Width                  Dir  Meaning
                                                    on one set)
 ``tw_invert``          2*WAYS                 in   Ways inverted in the written row,
                                                    carried as ``tw_alloc``
+``tw_next_valid``      2*WAYS                 in   Valid and gen of the written row
+``tw_next_gen``        2*WAYS                 in   after the flush of this cycle
 ``wq_valid``           2                      out  Registered ``tw_valid``
 ``wq_set``             2*SET_W                out  Registered ``tw_set``
 ``wq_row_*``           as ``tw_row_*``        out  Registered rows, before the flush
@@ -361,7 +372,9 @@ Port                   Width                  Dir  Meaning
 
 The next state of an entry is the training write (if any, lane 1 over
 lane 0 on one set), and then, when the value left is valid and matches the
-flush, valid cleared and gen inverted. A decoded flush matches an owner
+flush, valid cleared and gen inverted. kx_train applies that flush to the
+written row (``tw_next_*``), and kx_table applies it to a row that no lane
+writes. A decoded flush matches an owner
 ``(thread, domain)`` when ``fl_threads[thread]`` is set, or when
 ``fl_dom_valid`` is set and ``domain`` equals ``fl_domain``
 (``kx_flush_hit`` in ``kx_func.vh``).
