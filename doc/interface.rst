@@ -223,7 +223,8 @@ dir             1      Loop direction, the direction in which the branch
 trip            14     Learned trip count
 conf            3      Confidence, 7 is full
 age             3      Replacement age
-gen             1      Generation, inverted on every allocation and invalidation
+gen             1      Generation, inverted on every allocation, inversion and
+                       invalidation
 spec            14     Speculative count
 commit          14     Committed count
 ==============  =====  =====================================================
@@ -309,10 +310,12 @@ The request then updates the log and the counts, slot 0 first:
    ``adv(c, final)``.
 
 A slot 1 that is not live reports its hit, override and loop direction as
-above, appends no record and changes no count. The override and usefulness
-counters follow from retired records (section 7.1), so they never count
-such a slot. The front end is expected to drop slot 1 after a taken
-slot 0.
+above, appends no record and changes no count. These fields describe no
+prediction. The front end must not follow them and must not commit slot 1
+under that block, also when a redirect names ``(p, 0)`` and so ends the
+block at slot 0. Slot 1 is fetched again in a new block, which makes its own
+prediction. The override and usefulness counters follow from retired
+records (section 7.1), so they never count such a slot.
 
 The usefulness counter, the entries and the counts seen by a request include
 every transaction accepted in an earlier cycle and the flush of the same

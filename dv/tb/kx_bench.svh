@@ -754,7 +754,7 @@ class kx_bench;
   function void deliver(kx_rsp_t r);
     last_rsp[r.thread][pos_of_ftq(r.ftq)] = r;
     if (fe_on[r.thread]) fe[r.thread].on_response(r.ftq, r.hit, r.override_, r.loop_dir, now);
-    if (r.override_ != 0) cnt_override++;
+    if (r.override_[0] || (r.override_[1] && r.records > int'(r.hit[0]))) cnt_override++;
   endfunction
 
   // ------------------------------------------------------------------------

@@ -1149,6 +1149,10 @@ task dispatch();
     "dir_loop_once":             test_dir_loop_once();
     "dir_change_rewind":         test_dir_change_rewind();
     "dir_two_lanes_one_entry":   test_dir_two_lanes_one_entry();
+    "dir_alternating":           test_dir_alternating();
+    "dir_change_next_request":   test_dir_change_next_request();
+    "dir_both_slots_inverted":   test_dir_both_slots_inverted();
+    "dir_change_flush":          test_dir_change_flush();
     default:                err($sformatf("unknown test %s", test_name));
   endcase
 endtask

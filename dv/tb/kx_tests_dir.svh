@@ -395,3 +395,148 @@ task test_dir_two_lanes_one_entry();
   quiet_check();
   figure($sformatf("inversions=%0d two_lane_inversions=%0d", cnt_invert, cnt_invert_two_lanes));
 endtask
+
+// A branch that alternates taken and not taken, first with serial commits,
+// where the inverting commit counts as the first not-taken iteration and
+// trip 1 is learned at the next exit, then as the inner loop of trip 1 of a
+// program with blocks in flight
+task test_dir_alternating();
+  longint unsigned pc = make_pc(64'({2'(rnd(4)), 32'(rnd32())}), 10);
+  kx_obs_t o;
+  kx_rsp_t r;
+  int      wrong = 0;
+  kx_program p = new(64'({2'(rnd(4)), 32'(rnd32())} & 34'h3_FFFF_FF00));
+  int inner = p.add_loop(1);
+  int outer = p.add_loop(rnd_range(100, 200));
+  longint unsigned inner_pc;
+
+  fresh_start();
+  s_alloc(0, pc, o);
+  expect_alloc(o, "dir_alternating entry");
+  idle(2);
+  for (int i = 0; i < 20; i++) begin
+    s_branch_rsp(0, pc, 1'b0, 1'b0, r);
+    if (i >= 10 && !(r.override_[0] && r.loop_dir[0] == 1'b0)) wrong++;
+    s_branch_rsp(0, pc, 1'b1, 1'b1, r);
+    if (i >= 10 && !(r.override_[0] && r.loop_dir[0] == 1'b1)) wrong++;
+  end
+  if (model_conf_of(0, pc) != 7) err($sformatf("serial: model confidence %0d after 20 pairs, not 7", model_conf_of(0, pc)));
+  if (wrong != 0) err($sformatf("serial: %0d of the last 20 commits not predicted by the model", wrong));
+  quiet_check();
+
+  void'(p.add_block());
+  void'(p.add_block());
+  void'(p.add_block());
+  p.add_branch(1, rnd_range(0, 15), BR_LOOP, 1, inner, 0);
+  p.add_branch(2, rnd_range(0, 15), BR_LOOP, 0, outer, 0);
+  inner_pc = p.pc_of(1, 0);
+  make_front_end(0, p);
+  random_knobs(0);
+  fresh_start();
+  traffic(8000, 2000);
+  finish_test();
+  figure($sformatf("alternating inner conf=%0d dir=%0d inversions=%0d", model_conf_of(0, inner_pc),
+                   model_dir_of(0, inner_pc), cnt_invert));
+  if (model_conf_of(0, inner_pc) != 7) err("program: the alternating inner branch did not reach confidence 7");
+endtask
+
+// The zero trip of an entry of trip 2 below full confidence commits in cycle C, on
+// lane 0 or on lane 1 behind another branch, while one request of the
+// entry is accepted in each of cycles C to C + 3. The request of cycle C sees
+// the entry before the inversion (loop direction taken) and loses its
+// record, and the later ones see the inverted entry at counts 1, 2 and 3.
+task test_dir_change_next_request();
+  for (int lane = 0; lane < 2; lane++) begin
+    longint unsigned blk = 64'({2'(rnd(4)), 32'(rnd32())});
+    longint unsigned pc = make_pc(blk, 12);
+    longint unsigned pc_other = make_pc(blk ^ 64'h40, 2);
+    kx_obs_t o;
+    kx_rsp_t r;
+    int      ftq;
+    int      zero;
+    int      other;
+
+    fresh_start();
+    s_alloc(0, pc, o);
+    expect_alloc(o, "next_request entry");
+    idle(2);
+    s_rounds(0, pc, 1'b1, 2, 3);
+    s_fetch(0, pc_other >> 4, 2'b01, {4'h0, 4'(pc_other)}, 2'b00, other, 400, 0);
+    s_fetch(0, blk, 2'b01, 8'h0C, 2'b00, zero, 400, 0);
+    idle(3);
+    if (lane == 1) s_lane(0, 0, other, 1'b0, pc_other, 1'b0, 1'b0, 1'b0);
+    s_lane(lane, 0, zero, 1'b0, pc, 1'b0, 1'b1, 1'b0);
+    for (int d = 0; d < 4; d++) begin
+      s_fetch(0, blk, 2'b01, 8'h0C, 2'b00, ftq, 1, 0);
+      r = rsp_pipe[2'(now + 1)];
+      if (d == 0 && (acc_obs[lane].invert == 0 || r.loop_dir[0] != 1'b1))
+        err($sformatf("lane %0d: the model did not invert, or the request of the commit cycle saw the new entry", lane));
+      if (d > 0 && r.loop_dir[0] != 1'b0)
+        err($sformatf("lane %0d, cycle C + %0d: the model request did not see the inverted entry", lane, d));
+    end
+    quiet_check();
+  end
+  figure($sformatf("inversions=%0d", cnt_invert));
+endtask
+
+// Both slots on an entry that continues not taken, trip 2, counts 1: slot 0
+// is not overridden (main confidence 3 against a limit of 2) and continues,
+// so slot 1 is live on count 2 and overrides the exit
+task test_dir_both_slots_inverted();
+  longint unsigned blk = 64'({2'(rnd(4)), 32'(rnd32())});
+  longint unsigned pc0 = make_pc(blk, 4);
+  longint unsigned pc1 = make_pc(blk, 5);
+  kx_rsp_t r;
+  int      ftq;
+
+  fresh_start();
+  s_confident(0, pc0, 1'b0, 2);
+  s_branch_rsp(0, pc0, 1'b0, 1'b0, r);
+  apb_write(REG_QUOTA, 32'h0000_0222);
+  s_fetch(0, blk, 2'b11, 8'h54, 2'b00, ftq, 400, 3);
+  r = rsp_pipe[2'(now + 1)];
+  expect_rsp(r, 2'b11, 2'b10, 2'b10, "slot 0 continues on count 1, slot 1 exits on count 2");
+  if (r.records != 2) err("slot 1 after a not-taken slot 0 is not live in the model");
+  idle(2);
+  s_lane(0, 0, ftq, 1'b0, pc0, 1'b0, 1'b1, 1'b0);
+  s_lane(1, 0, ftq, 1'b1, pc1, 1'b1, 1'b1, 1'b0);
+  step();
+  quiet_check();
+  apb_write(REG_QUOTA, 32'h0000_0422);
+  s_rounds(0, pc0, 1'b0, 2, 2);
+  quiet_check();
+endtask
+
+// A zero trip commits in cycle C and a flush of its thread is accepted in
+// cycle C + d. With d = 0 the flush comes first and the record is dead, so
+// nothing inverts. Later flushes meet the inversion in training and leave
+// the entry invalid with its generation inverted twice.
+task test_dir_change_flush();
+  for (int d = 0; d < 4; d++) begin
+    longint unsigned pc = make_pc(64'({2'(rnd(4)), 32'(rnd32())}), 14);
+    kx_obs_t o;
+    int      ftq;
+    fresh_start();
+    s_alloc(0, pc, o);
+    expect_alloc(o, "change_flush entry");
+    idle(2);
+    s_fetch(0, pc >> 4, 2'b01, {4'h0, 4'(pc)}, 2'b00, ftq, 400, 0);
+    s_fetch(0, pc >> 4, 2'b01, {4'h0, 4'(pc)}, 2'b00, ftq, 400, 0);
+    idle(3);
+    s_lane(0, 0, ftq_of_pos(s_pos[0] - 2), 1'b0, pc, 1'b0, 1'b1, 1'b0);
+    if (d > 0) begin
+      step();
+      if (acc_obs[0].invert == 0) err($sformatf("flush delay %0d: the model did not invert", d));
+      idle(d - 1);
+    end
+    cy.flush_valid  = 1'b1;
+    cy.flush_kind   = 0;
+    cy.flush_thread = 1'b0;
+    cy.flush_domain = 0;
+    step();
+    if (d == 0 && acc_obs[0].invert != 0) err("flush in the commit cycle: the model inverted a dead record");
+    s_lane(0, 0, ftq, 1'b0, pc, 1'b0, 1'b1, 1'b0);
+    step();
+    quiet_check();
+  end
+endtask
