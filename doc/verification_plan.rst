@@ -123,7 +123,10 @@ Test                      Purpose
 ``reset_mid``             Reset in the middle of traffic, model reset with it
 ``rand_init``             Random initial state of every flop
 ``rdr_cmt_same_entry``    Redirect in the cycle of a commit to the same entry
-``both_slots_one_entry``  Two branches in one 4-byte word
+``both_slots_one_entry``  Two branches in one 4-byte word, an inner loop in
+                          slot 0 and a long outer loop in slot 1, until both
+                          slots of one block override together; the outer
+                          exits invert the entry, which regains confidence
 ``same_set_alloc``        Both threads allocating into one set in one cycle
 ``trip_overflow``         A trip count past 16,383
 ``rewind_full``           Full 96-record rewind, alone and with a redirect of the
@@ -224,6 +227,54 @@ Test                      Purpose
                           the accuracy figures of the requirements
 ========================  ======================================================
 
+The tests of the slot response and of the learned loop direction are listed
+below. They drive scripted blocks whose expected responses come from the
+model, and each also checks that the model reached the case it names.
+
+================================  ==============================================
+Test                              Purpose
+================================  ==============================================
+``rsp_slot0_taken_slot1_hit``     Slot 1 on a confident entry after slot 0 is
+                                  overridden taken, main-predicted taken while
+                                  it hits without an override, and
+                                  main-predicted taken while it misses: slot 1
+                                  reports its hit and override and logs no
+                                  record; then slot 1 live after a not-taken
+                                  slot 0
+``rsp_both_one_entry_taken``      Both slots on one entry with slot 0 taken and
+                                  not taken, for an entry that continues on
+                                  taken and one that continues on not taken
+``dir_exit_taken_loop``           A branch that leaves its loop when taken,
+                                  inside a random program: after the model's
+                                  entry is confident, every exit and every
+                                  iteration must be overridden correctly
+``dir_loop_once``                 A confident loop entered once with no taken
+                                  iteration inverts and relearns its trip, then
+                                  programs with a zero trip every 4 to 9 visits
+``dir_change_rewind``             30 records of a fresh entry in flight, the
+                                  first commits a zero trip, and a redirect at
+                                  the second block rewinds across the
+                                  inversion: after it with younger records of
+                                  the new direction, in its cycle, and 1, 3 and
+                                  6 cycles into the rewind
+``dir_two_lanes_one_entry``       A zero trip on lane 0 with the next commit of
+                                  the entry on lane 1, a normal exit on lane 0
+                                  with a zero trip on lane 1, and a zero trip on
+                                  lane 0 beside another entry of its set
+``dir_alternating``               A branch alternating taken and not taken,
+                                  serially and with blocks in flight, which
+                                  must reach confidence 7
+``dir_change_next_request``       Requests of the entry in each of the four
+                                  cycles from the commit of its zero trip, on
+                                  lane 0 and on lane 1
+``dir_both_slots_inverted``       Both slots on an entry that continues on not
+                                  taken, slot 0 not overridden, slot 1 live on
+                                  slot 0's count plus one and overriding the
+                                  exit
+``dir_change_flush``              A thread flush 0 to 3 cycles after the commit
+                                  of a zero trip
+================================  ==============================================
+
 3.1 Error behaviour
 -------------------
 
@@ -311,7 +362,10 @@ read the observation nets (the same five sharing tests and ``tokens``).
 ``orphan`` runs as many rounds of a full log as take ``STATUS.ORPHAN`` past
 255 at either size, and ``rand_init`` checks VALID and GEN after reset
 through the debug registers alone in the ports-only build. The outcome of
-the runs on this tree is given below.
+the runs on this tree is given below. These runs predate the tests of the
+slot response and the learned loop direction, which were not run in the
+option builds. ``dir_change_rewind`` keeps 30 blocks in flight and is left
+out at the reduced size.
 
 ====================  =====  ======  ======  ====================================
 Target                Runs   Passed  Failed  Runs left out
