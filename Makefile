@@ -69,8 +69,12 @@ test-model:
 test-known:
 	@mkdir -p $(RESULTS)
 	@if $(MAKE) --no-print-directory -f dv/gl/gl.mk rsp-known > $(BUILD)/known.log 2>&1; \
-	 then echo "PASS rsp_known" > $(RESULTS)/known.txt; \
-	 else echo "FAIL rsp_known see $(BUILD)/known.log" > $(RESULTS)/known.txt; fi
+	 then echo "PASS rsp_known" > $(BUILD)/known_results.txt; \
+	 else echo "FAIL rsp_known see $(BUILD)/known.log" > $(BUILD)/known_results.txt; fi
+	@if $(MAKE) --no-print-directory -f dv/gl/gl.mk rsp-main-x > $(BUILD)/main_x.log 2>&1; \
+	 then echo "PASS rsp_main_x" >> $(BUILD)/known_results.txt; \
+	 else echo "FAIL rsp_main_x see $(BUILD)/main_x.log" >> $(BUILD)/known_results.txt; fi
+	$(call collect,$(BUILD)/known_results.txt,known)
 	@cat $(RESULTS)/known.txt
 
 # UNIT_JOBS sets the parallel kx_spec runs, by default one per core up to four

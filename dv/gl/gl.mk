@@ -21,7 +21,7 @@ GL_LIBS         := $(GL_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                    $(GL_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 GL_FLAT         := $(GL_BUILD)/kx_top_flat.v
 
-.PHONY: gl-reset gl-flat gl-top rsp-known
+.PHONY: gl-reset gl-flat gl-top rsp-known rsp-main-x
 
 # ----------------------------------------------------------------------------
 # Reset from unknown state in Icarus
@@ -87,3 +87,13 @@ rsp-known:
 	@status=0; timeout 300 $(VVP) -n $(GL_BUILD)/rsp_known.vvp > $(GL_BUILD)/rsp_known.log 2>&1 || status=$$?; \
 	grep -E '^(ERROR|PASS|FAIL) ' $(GL_BUILD)/rsp_known.log; \
 	test $$status -eq 0 && grep -q '^PASS rsp_known' $(GL_BUILD)/rsp_known.log
+
+# The same bench with +main_x, which ends on hits under unknown main inputs
+rsp-main-x:
+	@mkdir -p $(GL_BUILD)
+	@$(IVERILOG) -g2005 -I$(GL_ROOT)/rtl -s rsp_known_tb -o $(GL_BUILD)/rsp_known.vvp \
+	  $(GL_ROOT)/dv/gl/rsp_known_tb.v $(RSP_SRCS) > $(GL_BUILD)/rsp_known_build.log 2>&1 || \
+	  { cat $(GL_BUILD)/rsp_known_build.log; echo "FAIL rsp_main_x build"; exit 1; }
+	@status=0; timeout 300 $(VVP) -n $(GL_BUILD)/rsp_known.vvp +main_x > $(GL_BUILD)/rsp_main_x.log 2>&1 || status=$$?; \
+	grep -E '^(ERROR|PASS|FAIL) ' $(GL_BUILD)/rsp_main_x.log; \
+	test $$status -eq 0 && grep -q '^PASS rsp_main_x' $(GL_BUILD)/rsp_main_x.log

@@ -135,10 +135,12 @@ module rsp_known_tb;
   // --------------------------------------------------------------------------
   integer errors;
   integer checks;
+  reg     main_x;
 
   initial begin
     errors = 0;
     checks = 0;
+    main_x = $test$plusargs("main_x");
   end
 
   task expect_bits;
@@ -274,10 +276,68 @@ module rsp_known_tb;
       expect_bits("commit X m_rsp_valid", m_rsp_valid, 1'b0);
     end
 
+    // With +main_x: entries at offsets 2 and 6 of block 0x1234, which lie
+    // in different sets, and at offset 2 of blocks 0x1274 and 0x12F4, each
+    // allocated by a commit that the main predictor missed
+    if (main_x) begin
+      for (cycle = 0; cycle < 4; cycle = cycle + 1) begin
+        @(negedge clk);
+        idle_inputs;
+        s_cmt_valid    = 2'b01;
+        s_cmt_taken    = 2'b01;
+        s_cmt_backward = 2'b01;
+        case (cycle)
+          0: s_cmt_pc = {{`KX_PC_W{1'b0}}, 34'h0_0000_1234, 4'h2};
+          1: s_cmt_pc = {{`KX_PC_W{1'b0}}, 34'h0_0000_1234, 4'h6};
+          2: s_cmt_pc = {{`KX_PC_W{1'b0}}, 34'h0_0000_1274, 4'h2};
+          default: s_cmt_pc = {{`KX_PC_W{1'b0}}, 34'h0_0000_12F4, 4'h2};
+        endcase
+      end
+      @(negedge clk);
+      idle_inputs;
+      repeat (4) @(negedge clk);
+
+      // Every slot hits at count 0 and trip 0: two entries of one block, then
+      // both slots on one entry twice. The main direction reaches no output,
+      // and each override sees only its own confidence. The unknown main
+      // inputs reach the records and counts, so this case comes last.
+      s_req_valid      = 1'b1;
+      s_req_slot_valid = 2'b11;
+      s_req_pc         = 34'h0_0000_1234;
+      s_req_slot_off   = 8'h62;
+      @(negedge clk);
+      s_req_pc         = 34'h0_0000_1274;
+      s_req_slot_off   = 8'h32;
+      @(negedge clk);
+      s_req_pc         = 34'h0_0000_12F4;
+      s_main_dir       = 2'bxx;
+      s_main_conf      = 4'bxxxx;
+      settle;
+      expect_bits("two entries m_rsp_valid", m_rsp_valid, 1'b1);
+      expect_bits("two entries m_rsp_hit", m_rsp_hit, 2'b11);
+      expect_bits("two entries m_rsp_loop_dir", m_rsp_loop_dir, 2'b00);
+      @(negedge clk);
+      idle_inputs;
+      s_main_dir  = 2'bxx;
+      s_main_conf = 4'bxxxx;
+      settle;
+      expect_bits("one entry m_rsp_valid", m_rsp_valid, 1'b1);
+      expect_bits("one entry m_rsp_hit", m_rsp_hit, 2'b11);
+      expect_bits("one entry m_rsp_loop_dir", m_rsp_loop_dir, 2'b00);
+      @(negedge clk);
+      s_main_dir  = 2'bxx;
+      s_main_conf = 4'b0000;
+      settle;
+      expect_bits("dir X m_rsp_valid", m_rsp_valid, 1'b1);
+      expect_bits("dir X m_rsp_hit", m_rsp_hit, 2'b11);
+      expect_bits("dir X m_rsp_override", m_rsp_override, 2'b00);
+      expect_bits("dir X m_rsp_loop_dir", m_rsp_loop_dir, 2'b00);
+    end
+
     if (errors != 0) begin
-      $display("FAIL rsp_known %0d of %0d checks", errors, checks);
+      $display("FAIL %0s %0d of %0d checks", main_x ? "rsp_main_x" : "rsp_known", errors, checks);
     end else begin
-      $display("PASS rsp_known %0d checks", checks);
+      $display("PASS %0s %0d checks", main_x ? "rsp_main_x" : "rsp_known", checks);
     end
     $finish;
   end
