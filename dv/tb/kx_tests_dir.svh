@@ -218,6 +218,7 @@ task test_dir_exit_taken_loop();
   int outer = p.add_loop(rnd_range(12, 30));
   longint unsigned pc;
   longint start;
+  longint warm;
   void'(p.add_block());
   void'(p.add_block());
   void'(p.add_block());
@@ -231,12 +232,13 @@ task test_dir_exit_taken_loop();
   while (model_conf_of(0, pc) != 7 && now - start < 30000 && errors == 0) traffic(500, 0);
   if (model_conf_of(0, pc) != 7) err("warm-up: the exit-taken branch never reached confidence 7 in the model");
   traffic(600, 0);
+  warm = now;
   watch_start(pc, 1'b0);
   traffic(10000, 2500);
   watch_on = 1'b0;
   finish_test();
   figure($sformatf("exit_taken_loop trip=%0d warmup_cycles=%0d exits=%0d predicted=%0d iterations=%0d predicted=%0d",
-                   p.trip[outer], now, watch_exits, watch_exits_ok, watch_iters, watch_iters_ok));
+                   p.trip[outer], warm, watch_exits, watch_exits_ok, watch_iters, watch_iters_ok));
   if (watch_exits < 5) err($sformatf("only %0d exits after warm-up", watch_exits));
   if (watch_exits_ok != watch_exits)
     err($sformatf("%0d of %0d exits after warm-up not predicted", watch_exits - watch_exits_ok, watch_exits));
