@@ -627,7 +627,9 @@ Point                               Event
 ``c_rdr_cmt_same_entry``            Redirect and commit of one thread in one cycle on
                                     one branch word, and the commit retires a live
                                     record
-``c_both_slots_one_entry``          Both slots of one block hit, in one 4-byte word
+``c_both_slots_one_entry``          Both slots of one block hit, in one 4-byte word,
+                                    and slot 1 is live
+``c_dir_invert``                    Learning inverts an entry's loop direction
 ``c_same_set_alloc``                Both lanes allocate into one set in one cycle, for
                                     different threads
 ``c_trip_overflow``                 Learning invalidates an entry past 16,383
@@ -938,9 +940,12 @@ written.
 7.6 Results
 -----------
 
-The figures below were measured on the RTL of this tree with the make target
-named in each row, on the shared 8-core machine with other jobs running, so
-the times are upper figures. The targets are those of the requirements.
+The figures below were measured with the make target named in each row on
+the RTL before the slot response and loop direction changes, on the shared
+8-core machine with other jobs running, so the times are upper figures.
+Coverage, the formal tasks and the mutants were not run again after those
+changes, so ``c_dir_invert`` has no figure yet. The targets are those of the
+requirements.
 
 .. list-table::
    :header-rows: 1
