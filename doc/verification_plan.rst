@@ -943,7 +943,7 @@ written.
 The figures below were measured with the make target named in each row on
 the RTL before the slot response and loop direction changes, on the shared
 8-core machine with other jobs running, so the times are upper figures.
-Coverage, the formal tasks and the mutants were not run again after those
+The coverage, formal and mutant rows were not measured again after those
 changes, so ``c_dir_invert`` has no figure yet. The targets are those of the
 requirements.
 
