@@ -298,10 +298,12 @@ module tb_kx_spec;
   logic [1:0]                  t2_kill_valid;
   logic [2*ENTRY_W-1:0]        t2_kill_entry;
   logic [1:0]                  t2_alloc_valid;
+  logic [1:0]                  t2_invert_valid;
   logic [1:0]                  fl_threads;
   logic                        fl_dom_valid;
   logic [DOM_W-1:0]            fl_domain;
   logic [ENTRIES-1:0]          ent_gen;
+  logic [ENTRIES-1:0]          ent_dir;
   logic                        rewind_busy;
   logic [1:0]                  pending;
   logic [2*LOG_CNT_W-1:0]      log_free;
@@ -364,10 +366,12 @@ module tb_kx_spec;
       .t2_kill_valid   (t2_kill_valid),
       .t2_kill_entry   (t2_kill_entry),
       .t2_alloc_valid  (t2_alloc_valid),
+      .t2_invert_valid (t2_invert_valid),
       .fl_threads      (fl_threads),
       .fl_dom_valid    (fl_dom_valid),
       .fl_domain       (fl_domain),
       .ent_gen         (ent_gen),
+      .ent_dir         (ent_dir),
       .rewind_busy     (rewind_busy),
       .pending         (pending),
       .log_free        (log_free),
@@ -778,6 +782,11 @@ module tb_kx_spec;
     fl_dom_valid   = st_fl_valid && (st_fl_kind == 1);
     fl_domain      = DOM_W'(st_fl_domain);
     for (int e = 0; e < ENTRIES; e++) ent_gen[e] = model.gen[e];
+
+    // Every entry continues on taken here, and the top-level tests cover
+    // the inversion
+    ent_dir         = '1;
+    t2_invert_valid = 2'b00;
   endfunction
 
   // ==========================================================================
