@@ -298,15 +298,12 @@ module tb_kx_spec;
   logic [1:0]                  t2_kill_valid;
   logic [2*ENTRY_W-1:0]        t2_kill_entry;
   logic [1:0]                  t2_alloc_valid;
+  logic [1:0]                  t2_invert_valid;
   logic [1:0]                  fl_threads;
   logic                        fl_dom_valid;
   logic [DOM_W-1:0]            fl_domain;
   logic [ENTRIES-1:0]          ent_gen;
-
-  // The bench's count model advances on taken, so every entry continues on
-  // taken and none is inverted
-  wire  [ENTRIES-1:0]          ent_dir = {ENTRIES{1'b1}};
-  wire  [1:0]                  t2_invert_valid = 2'b00;
+  logic [ENTRIES-1:0]          ent_dir;
   logic                        rewind_busy;
   logic [1:0]                  pending;
   logic [2*LOG_CNT_W-1:0]      log_free;
@@ -785,6 +782,11 @@ module tb_kx_spec;
     fl_dom_valid   = st_fl_valid && (st_fl_kind == 1);
     fl_domain      = DOM_W'(st_fl_domain);
     for (int e = 0; e < ENTRIES; e++) ent_gen[e] = model.gen[e];
+
+    // Every entry continues on taken here, and the top-level tests cover
+    // the inversion
+    ent_dir         = '1;
+    t2_invert_valid = 2'b00;
   endfunction
 
   // ==========================================================================
