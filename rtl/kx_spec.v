@@ -194,39 +194,22 @@ module kx_spec #(
     kill_entry_reg <= t2_kill_entry;
   end
 
-  function automatic kill_hit;
+  // Match of an entry against the registered per-lane entries. The registers
+  // are passed as arguments, because a simulator re-evaluates a function in a
+  // continuous assignment only when its arguments change.
+  function automatic lane_hit;
+    input [`KX_LANES-1:0] valid;
+    input [`KX_LANES*ENTRY_W-1:0] entries;
     input [ENTRY_W-1:0] entry;
     begin
-      kill_hit = (kill_valid_reg[0] && (kill_entry_reg[0+:ENTRY_W] == entry)) ||
-                 (kill_valid_reg[1] && (kill_entry_reg[ENTRY_W+:ENTRY_W] == entry));
-    end
-  endfunction
-
-  function automatic alloc_hit;
-    input [ENTRY_W-1:0] entry;
-    begin
-      alloc_hit = (alloc_valid_reg[0] && (kill_entry_reg[0+:ENTRY_W] == entry)) ||
-                  (alloc_valid_reg[1] && (kill_entry_reg[ENTRY_W+:ENTRY_W] == entry));
+      lane_hit = (valid[0] && (entries[0+:ENTRY_W] == entry)) ||
+                 (valid[1] && (entries[ENTRY_W+:ENTRY_W] == entry));
     end
   endfunction
 
   // An inversion writes its committed count of 1 through the count write of
-  // its entry, and the speculative count follows it here.
-  function automatic invert_hit;
-    input [ENTRY_W-1:0] entry;
-    begin
-      invert_hit = (invert_valid_reg[0] && (ccnt_entry_reg[0+:ENTRY_W] == entry)) ||
-                   (invert_valid_reg[1] && (ccnt_entry_reg[ENTRY_W+:ENTRY_W] == entry));
-    end
-  endfunction
-
-  // Speculative count of a registered reset, an allocation over an inversion
-  function automatic [CNT_W-1:0] reset_value;
-    input [ENTRY_W-1:0] entry;
-    begin
-      reset_value = {{(CNT_W - 1) {1'b0}}, !alloc_hit(entry) && invert_hit(entry)};
-    end
-  endfunction
+  // its entry, and the speculative count follows it (invert_valid_reg with
+  // ccnt_entry_reg). An allocation of the same entry wins.
 
   // --------------------------------------------------------------------------
   // Counts
@@ -237,16 +220,22 @@ module kx_spec #(
 
   // Committed count with the registered T2 writes
   function automatic [CNT_W-1:0] commit_read;
+    input [ENTRIES*CNT_W-1:0] counts;
+    input [`KX_LANES-1:0] write;
+    input [`KX_LANES*ENTRY_W-1:0] write_entry;
+    input [`KX_LANES*CNT_W-1:0] write_value;
+    input [`KX_LANES-1:0] alloc;
+    input [`KX_LANES*ENTRY_W-1:0] alloc_entry;
     input [ENTRY_W-1:0] entry;
     begin
-      commit_read = commit_reg[entry*CNT_W+:CNT_W];
-      if (ccnt_we_reg[0] && (ccnt_entry_reg[0+:ENTRY_W] == entry)) begin
-        commit_read = ccnt_value_reg[0+:CNT_W];
+      commit_read = counts[entry*CNT_W+:CNT_W];
+      if (write[0] && (write_entry[0+:ENTRY_W] == entry)) begin
+        commit_read = write_value[0+:CNT_W];
       end
-      if (ccnt_we_reg[1] && (ccnt_entry_reg[ENTRY_W+:ENTRY_W] == entry)) begin
-        commit_read = ccnt_value_reg[CNT_W+:CNT_W];
+      if (write[1] && (write_entry[ENTRY_W+:ENTRY_W] == entry)) begin
+        commit_read = write_value[CNT_W+:CNT_W];
       end
-      if (alloc_hit(entry)) begin
+      if (lane_hit(alloc, alloc_entry, entry)) begin
         commit_read = {CNT_W{1'b0}};
       end
     end
@@ -440,7 +429,9 @@ module kx_spec #(
       // flush of the T1 cycle is left to kx_train.
       wire [ENTRY_W-1:0] count_entry = ((lane == 1) && !t1_retire_reg[lane]) ? dbg_entry : entry;
 
-      assign t1_rec_dead[lane] = t1_dead_reg[lane] || kill_hit(entry);
+      assign t1_rec_dead[lane] = t1_dead_reg[lane] || lane_hit(
+          kill_valid_reg, kill_entry_reg, entry
+      );
       assign t1_rec_entry[lane*ENTRY_W+:ENTRY_W] = entry;
       assign t1_rec_gen[lane] = rec[R_GEN];
       assign t1_rec_old[lane*CNT_W+:CNT_W] = rec[R_OLD+:CNT_W];
@@ -448,7 +439,15 @@ module kx_spec #(
       assign t1_rec_main_dir[lane] = rec[R_MAIN];
       assign t1_rec_override[lane] = rec[R_OVR];
       assign t1_rec_confident[lane] = rec[R_CONF];
-      assign t1_commit_count[lane*CNT_W+:CNT_W] = commit_read(count_entry);
+      assign t1_commit_count[lane*CNT_W+:CNT_W] = commit_read(
+          commit_reg,
+          ccnt_we_reg,
+          ccnt_entry_reg,
+          ccnt_value_reg,
+          alloc_valid_reg,
+          kill_entry_reg,
+          count_entry
+      );
     end
   endgenerate
 
@@ -596,9 +595,10 @@ module kx_spec #(
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : gen_count
       wire [ENTRY_W-1:0] entry_id = entry;
-      wire alloc_here = alloc_hit(entry_id);
-      wire reset_here = alloc_here || invert_hit(entry_id);
-      wire [CNT_W-1:0] reset_count = reset_value(entry_id);
+      wire alloc_here = lane_hit(alloc_valid_reg, kill_entry_reg, entry_id);
+      wire invert_here = lane_hit(invert_valid_reg, ccnt_entry_reg, entry_id);
+      wire reset_here = alloc_here || invert_here;
+      wire [CNT_W-1:0] reset_count = {{(CNT_W - 1) {1'b0}}, !alloc_here && invert_here};
       wire corr_here = corr_we && (corr_entry == entry_id);
       wire bump0_here = bump_set_hot[entry/WAYS] && bump_way_hot[entry%WAYS];
       wire bump1_here = bump_set_hot[SETS+entry/WAYS] && bump_way_hot[WAYS+entry%WAYS];
@@ -659,11 +659,12 @@ module kx_spec #(
         wire [`KX_WAY_W-1:0] way_id = way;
         wire [ENTRY_W-1:0] read_entry = {cr_set[read_slot*SET_W+:SET_W], way_id};
 
-        wire read_reset = alloc_hit(read_entry) || invert_hit(read_entry);
-        wire [CNT_W-1:0] reset_count = reset_value(read_entry);
+        wire read_alloc = lane_hit(alloc_valid_reg, kill_entry_reg, read_entry);
+        wire read_invert = lane_hit(invert_valid_reg, ccnt_entry_reg, read_entry);
+        wire [CNT_W-1:0] reset_count = {{(CNT_W - 1) {1'b0}}, !read_alloc && read_invert};
 
         assign cr_spec[(read_slot*WAYS+way)*CNT_W+:CNT_W] =
-            read_reset ? reset_count : spec_reg[read_entry*CNT_W+:CNT_W];
+            (read_alloc || read_invert) ? reset_count : spec_reg[read_entry*CNT_W+:CNT_W];
       end
     end
   endgenerate
