@@ -528,7 +528,13 @@ module kx_pred #(
         assign cand_count[cand*CNT_W+:CNT_W] = forward_1 ? bump_1 : forward_0 ? bump_0 : stored;
         assign cand_count_inc[cand*CNT_W+:CNT_W] = forward_1 ? bump_1_inc :
                                                    forward_0 ? bump_0_inc : stored_inc;
-        wire off_trip = forward_1 ? bump_1_loop : forward_0 ? bump_0_loop : stored_loop;
+        // The loop compares are selected as AND-OR terms, which synthesis does
+        // not fold into one compare behind the count select.
+        wire from_bump_1 = forward_1;
+        wire from_bump_0 = forward_0 && !forward_1;
+        wire from_stored = !forward_0 && !forward_1;
+        wire off_trip = (from_bump_1 && bump_1_loop) || (from_bump_0 && bump_0_loop) ||
+                        (from_stored && stored_loop);
 
         // The entry's direction away from the trip, its inverse at the trip
         assign cand_loop[cand] = cand_dir[cand] ? off_trip : !off_trip;
@@ -549,8 +555,8 @@ module kx_pred #(
           end
 
           // Slot 0's advance reaches the trip
-          wire next_stop = forward_1 ? (bump_1_inc == trip) :
-                           forward_0 ? (bump_0_inc == trip) : stored_stop;
+          wire next_stop = (from_bump_1 && (bump_1_inc == trip)) ||
+                           (from_bump_0 && (bump_0_inc == trip)) || (from_stored && stored_stop);
 
           assign cand_chain_loop[cand] = cand_dir[cand] ? (trip != {CNT_W{1'b0}}) : next_stop;
           assign cand_chain_inc[cand*CNT_W+:CNT_W] =
