@@ -38,21 +38,40 @@ P2     For a matched set, tag compare again on the written row; forward the
        record and bump requests to kx_spec
 =====  =======================================================================
 
-For a matched set P2 takes hit, way, generation, trip, confidence and count
-from the written row, and a way that the write allocated counts 0. The P1
-result is used only when the set did not match. The count, its advance and
-the loop direction are formed for the P1 result and for every way of both
-written rows in parallel, so the lookup and the forwarding only select.
+For a matched set P2 takes hit, way, generation, direction, trip,
+confidence and count from the written row. A way that the write allocated
+counts 0 and a way that it inverted counts 1. The P1 result is used only
+when the set did not match. The count, its advance and the loop direction
+are formed for the P1 result and for every way of both written rows in
+parallel, so the lookup and the forwarding only select. The loop direction
+is the entry's ``dir`` short of the trip and its inverse at the trip. The
+bump value is formed for both final directions (the advance when the
+direction equals ``dir``, else 0), and the late final direction selects
+one.
 
-The slot 1 response fields are tabulated over slot 0's main confidence for
-both values of slot 0's main direction, and the late main inputs only
-select among the table entries. The tables are read through trees of
-selects rather than by an index, and the thread select of ``s_req_ready`` is
-a select as well. An unknown main input therefore gives known response
-fields in a 4-state simulation whenever the selected entries agree, which
-holds in every cycle without a request in P2 and, for slot 0's inputs, for
-a request whose slot 0 is absent. ``make test-known`` checks these cases and
-idle commit lanes with an unknown thread, with Icarus on the RTL.
+Each slot responds as if it is reached. Hit and loop direction come from
+registered state and the substituted rows alone, and the override of slot
+``s`` adds only the main confidence of slot ``s``, which selects one of the
+four limit compares registered in P1. The liveness of slot 1 (slot 0 absent
+or its final direction not taken) uses slot 0's main direction and override
+and gates only the record and bump requests, and through the records the
+override counts and usefulness. The response override is built apart from
+the one that drives the bump enables, so that their fanout into kx_spec
+does not load the output path. When both slots are on one entry, slot 1
+takes the count that a not-taken slot 0 leaves, in the response as well as
+in its record. That count is 0 for ``dir`` 1 and slot 0's advance for
+``dir`` 0, so slot 1 also forms, per candidate, the loop compare of slot
+0's advance and its advance by one more, and ``dir`` selects. No adder
+stands in front of that compare: the advance of a forwarded bump is
+registered with the bump (``fwd_next_reg``), and slot 1's stored advances
+and their compare for the P1 result are formed in P1.
+
+The compare results and the thread select of ``s_req_ready`` are read
+through trees of selects rather than by an index. An unknown main input
+therefore gives known response fields in a 4-state simulation whenever the
+selected compares agree, which holds in every cycle without a request in
+P2. ``make test-known`` checks these cases and idle commit lanes with an
+unknown thread, with Icarus on the RTL.
 
 2.2 Commit
 ----------
@@ -96,6 +115,12 @@ within the clock by the measures below.
    select.
 3. Lane 1 on lane 0's entry derives its count, trip, confidence and
    compares from lane 0's inputs and compares, not from lane 0's result.
+   Learning compares the outcome with the ``dir`` of the record's way. The
+   compare is made on the read row and on both write copies, the
+   substitution only selects its result, and the zero test of the count is
+   registered like the limit compares. Lane 1 on lane 0's entry after a
+   lane 0 exit sees count 0, so its zero-trip test is lane 0's exit. An
+   inversion by lane 0 kills lane 1's record of that entry.
 4. The attempt, the candidate ways and the victim of each lane are
    evaluated for every combination of the lane overflows (an overflow
    clears the valid bit of the record's way) from valid bits that are
@@ -160,8 +185,9 @@ A prediction accepted in cycle ``d`` must see every commit accepted before
 ``d``. The commit accepted in ``d - 2`` or earlier has landed before the
 prediction's P1 read. The T2 write of a commit accepted in ``d - 1`` lands
 at the end of P1, so P2 substitutes it from ``wq_*``. A way that the
-substituted write allocated reads a speculative count of 0. Commits
-accepted in ``d`` or later reach T2 in P2 or after, and their allocations
+substituted write allocated reads a speculative count of 0, and a way that
+it inverted reads 1 (``wq_alloc``, ``wq_invert``). Commits accepted in
+``d`` or later reach T2 in P2 or after, and their allocations, inversions
 and invalidations kill the prediction's record in kx_spec. A training
 pipeline with more than two stages keeps this rule by substituting every
 write that is older than the prediction and has not landed before P1.
@@ -177,16 +203,22 @@ record (kx_pred marks a P1 flush match in the record request, and kx_spec
 applies a P2 flush match itself).
 
 A commit accepted in ``c`` is older than a flush of ``c + 1`` or ``c + 2``.
-Its T1 snapshot does not contain those flushes, so kx_train applies a flush
-of its T1 cycle to the row that it writes in T2, and kx_table applies the
-flush of the T2 cycle to every row that it writes. The row substituted from
-``wq_*`` is the row before the flush of its own cycle, which is the T1 cycle
-of the reading commit, so the same rule covers it. ``t1_rec_dead`` holds the
+Its T1 snapshot does not contain those flushes, so kx_train applies the
+flushes of its T1 and T2 cycles to the row that it writes in T2. Each lane
+matches them on the owners that its ways can leave with (the entering
+row's, or the commit's for an allocated way) and selects the result by its
+own outcome, so no flush match follows the outcome selects. kx_train
+issues the row after the T1 flush (``tw_row_valid``, ``tw_row_gen``) and
+its valid and gen after both (``tw_next_valid``, ``tw_next_gen``), and
+kx_table keeps the latter and applies the flush only to rows that it holds.
+The row substituted from ``wq_*`` is the row before the flush of its own
+cycle, which is the T1 cycle of the reading commit, so the same rule covers
+it. ``t1_rec_dead`` holds the
 stored dead bit and the kills and flushes of cycle C, never a flush of the
 T1 or T2 cycle, and never a T2 kill of the T1 cycle. kx_train finds the
 latter itself from the substituted row: a record is not live when its way
-was allocated by the substituted write or its generation differs from the
-substituted row's. The committed count of the record's entry is read
+was allocated or inverted by the substituted write or its generation
+differs from the substituted row's. The committed count of the record's entry is read
 without write-through as well, and kx_train substitutes the value that its
 own previous T2 wrote to that entry, lane 1's value when both lanes wrote
 it. Both substitutions give the same result when the read already contains
@@ -211,6 +243,19 @@ kill of its entry or a flush match), and its generation equals
 records of that entry or leaves the entry invalid, so this rule is
 equivalent to the next-state rule of the architecture. An allocation's count
 reset wins over every other count write of the cycle.
+
+An inversion (interface section 7.5) is signalled apart from an allocation,
+because it takes no token and is no attempt. The lane raises
+``lane_invert``, which drives the lane's kill of the record's way, a
+committed count write of 1, ``t2_invert_valid`` to kx_spec (the speculative
+count follows the committed one) and ``tw_invert`` to kx_table. Each lane
+has one kill. When an inversion and an allocation of another way meet in
+one lane, which needs a commit whose tag differs from its record's entry,
+the allocation takes the kill. The records of the inverted way then stay
+unkilled but carry the old generation, so none of them writes while the way
+keeps its new generation. kx_spec corrects a mispredicting redirect with
+the entry's current ``dir`` (``ent_dir``), which is the ``dir`` of every
+live record because each change of ``dir`` kills the entry's records.
 
 2.5 Debug read
 --------------
@@ -276,7 +321,7 @@ below use ``SET_W = $clog2(SETS)``, ``ENTRY_W = SET_W + 2``,
 4.1 kx_table
 ------------
 
-Entry storage (valid, thread, domain, tag, trip, conf, age, gen). The table
+Entry storage (valid, thread, domain, tag, dir, trip, conf, age, gen). The table
 has two lookup read ports and three write ports. The two training write
 ports are read-modify-write ports that read the set they modify, and the
 third write port is the invalidation by flush. Every read port is
@@ -290,6 +335,7 @@ Port                   Width                  Dir  Meaning
 ``lk_thread``          2*WAYS                 out
 ``lk_domain``          2*WAYS*DOM_W           out
 ``lk_tag``             2*WAYS*TAG_W           out
+``lk_dir``             2*WAYS                 out
 ``lk_trip``            2*WAYS*CNT_W           out
 ``lk_conf``            2*WAYS*CONF_W          out
 ``lk_gen``             2*WAYS                 out
@@ -299,20 +345,26 @@ Port                   Width                  Dir  Meaning
 ``tw_valid``           2                      in   Row write per lane
 ``tw_set``             2*SET_W                in
 ``tw_row_valid`` ...   2*WAYS etc.            in   Full row: valid, thread, domain,
-                                                   tag, trip, conf, age, gen
+                                                   tag, dir, trip, conf, age, gen
 ``tw_alloc``           2*WAYS                 in   Ways allocated in the written row
                                                    (lane 1's includes lane 0's
                                                    on one set)
+``tw_invert``          2*WAYS                 in   Ways inverted in the written row,
+                                                   carried as ``tw_alloc``
+``tw_next_valid``      2*WAYS                 in   Valid and gen of the written row
+``tw_next_gen``        2*WAYS                 in   after the flush of this cycle
 ``wq_valid``           2                      out  Registered ``tw_valid``
 ``wq_set``             2*SET_W                out  Registered ``tw_set``
 ``wq_row_*``           as ``tw_row_*``        out  Registered rows, before the flush
 ``wq_alloc``           2*WAYS                 out  Registered ``tw_alloc``
+``wq_invert``          2*WAYS                 out  Registered ``tw_invert``
 ``fl_threads``         2                      in   Decoded flush (kx_iso)
 ``fl_dom_valid``       1                      in
 ``fl_domain``          DOM_W                  in
 ``ent_valid``          ENTRIES                out  Current valid bits
 ``ent_thread``         ENTRIES                out
 ``ent_gen``            ENTRIES                out
+``ent_dir``            ENTRIES                out
 ``ent_domain`` ...     ENTRIES*W              out  ``ent_domain``, ``ent_tag``,
                                                    ``ent_trip``, ``ent_conf``,
                                                    ``ent_age`` (observation)
@@ -320,7 +372,9 @@ Port                   Width                  Dir  Meaning
 
 The next state of an entry is the training write (if any, lane 1 over
 lane 0 on one set), and then, when the value left is valid and matches the
-flush, valid cleared and gen inverted. A decoded flush matches an owner
+flush, valid cleared and gen inverted. kx_train applies that flush to the
+written row (``tw_next_*``), and kx_table applies it to a row that no lane
+writes. A decoded flush matches an owner
 ``(thread, domain)`` when ``fl_threads[thread]`` is set, or when
 ``fl_dom_valid`` is set and ``domain`` equals ``fl_domain``
 (``kx_flush_hit`` in ``kx_func.vh``).
@@ -380,8 +434,12 @@ Port                     Width               Dir  Meaning
 ``t2_kill_valid``        2                   in   T2 kill of all records of an entry
 ``t2_kill_entry``        2*ENTRY_W           in
 ``t2_alloc_valid``       2                   in   With the kill: both counts reset
+``t2_invert_valid``      2                   in   Inversion of the count write's
+                                                  entry: speculative count 1
 ``fl_*``                 as 4.1              in   Decoded flush
 ``ent_gen``              ENTRIES             in   Current generations
+``ent_dir``              ENTRIES             in   Current directions, for the
+                                                  correction
 ``rewind_busy``          1                   out  Registered; a rewind runs or waits
 ``pending``              2                   out  A rewind waits, per thread
 ``log_free``             2*LOG_CNT_W         out  Free records per log

@@ -73,12 +73,14 @@ module kx_spec #(
     input wire [                 `KX_LANES-1:0] t2_kill_valid,
     input wire [`KX_LANES*($clog2(SETS)+2)-1:0] t2_kill_entry,
     input wire [                 `KX_LANES-1:0] t2_alloc_valid,
+    input wire [                 `KX_LANES-1:0] t2_invert_valid,
 
     // Flush and generations
     input wire [  `KX_THREADS-1:0] fl_threads,
     input wire                     fl_dom_valid,
     input wire [    `KX_DOM_W-1:0] fl_domain,
     input wire [SETS*`KX_WAYS-1:0] ent_gen,
+    input wire [SETS*`KX_WAYS-1:0] ent_dir,
 
     // Status and observation
     output wire                                       rewind_busy,
@@ -170,16 +172,19 @@ module kx_spec #(
   reg [`KX_LANES-1:0] kill_valid_reg;
   reg [`KX_LANES*ENTRY_W-1:0] kill_entry_reg;
   reg [`KX_LANES-1:0] alloc_valid_reg;
+  reg [`KX_LANES-1:0] invert_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ccnt_we_reg     <= {`KX_LANES{1'b0}};
-      kill_valid_reg  <= {`KX_LANES{1'b0}};
-      alloc_valid_reg <= {`KX_LANES{1'b0}};
+      ccnt_we_reg      <= {`KX_LANES{1'b0}};
+      kill_valid_reg   <= {`KX_LANES{1'b0}};
+      alloc_valid_reg  <= {`KX_LANES{1'b0}};
+      invert_valid_reg <= {`KX_LANES{1'b0}};
     end else begin
-      ccnt_we_reg     <= t2_ccnt_we & {`KX_LANES{in_ready_reg}};
-      kill_valid_reg  <= t2_kill_valid & {`KX_LANES{in_ready_reg}};
-      alloc_valid_reg <= t2_alloc_valid & {`KX_LANES{in_ready_reg}};
+      ccnt_we_reg      <= t2_ccnt_we & {`KX_LANES{in_ready_reg}};
+      kill_valid_reg   <= t2_kill_valid & {`KX_LANES{in_ready_reg}};
+      alloc_valid_reg  <= t2_alloc_valid & {`KX_LANES{in_ready_reg}};
+      invert_valid_reg <= t2_invert_valid & {`KX_LANES{in_ready_reg}};
     end
   end
 
@@ -189,21 +194,22 @@ module kx_spec #(
     kill_entry_reg <= t2_kill_entry;
   end
 
-  function automatic kill_hit;
+  // Match of an entry against the registered per-lane entries. The registers
+  // are passed as arguments, because a simulator re-evaluates a function in a
+  // continuous assignment only when its arguments change.
+  function automatic lane_hit;
+    input [`KX_LANES-1:0] valid;
+    input [`KX_LANES*ENTRY_W-1:0] entries;
     input [ENTRY_W-1:0] entry;
     begin
-      kill_hit = (kill_valid_reg[0] && (kill_entry_reg[0+:ENTRY_W] == entry)) ||
-                 (kill_valid_reg[1] && (kill_entry_reg[ENTRY_W+:ENTRY_W] == entry));
+      lane_hit = (valid[0] && (entries[0+:ENTRY_W] == entry)) ||
+                 (valid[1] && (entries[ENTRY_W+:ENTRY_W] == entry));
     end
   endfunction
 
-  function automatic alloc_hit;
-    input [ENTRY_W-1:0] entry;
-    begin
-      alloc_hit = (alloc_valid_reg[0] && (kill_entry_reg[0+:ENTRY_W] == entry)) ||
-                  (alloc_valid_reg[1] && (kill_entry_reg[ENTRY_W+:ENTRY_W] == entry));
-    end
-  endfunction
+  // An inversion writes its committed count of 1 through the count write of
+  // its entry, and the speculative count follows it (invert_valid_reg with
+  // ccnt_entry_reg). An allocation of the same entry wins.
 
   // --------------------------------------------------------------------------
   // Counts
@@ -214,16 +220,22 @@ module kx_spec #(
 
   // Committed count with the registered T2 writes
   function automatic [CNT_W-1:0] commit_read;
+    input [ENTRIES*CNT_W-1:0] counts;
+    input [`KX_LANES-1:0] write;
+    input [`KX_LANES*ENTRY_W-1:0] write_entry;
+    input [`KX_LANES*CNT_W-1:0] write_value;
+    input [`KX_LANES-1:0] alloc;
+    input [`KX_LANES*ENTRY_W-1:0] alloc_entry;
     input [ENTRY_W-1:0] entry;
     begin
-      commit_read = commit_reg[entry*CNT_W+:CNT_W];
-      if (ccnt_we_reg[0] && (ccnt_entry_reg[0+:ENTRY_W] == entry)) begin
-        commit_read = ccnt_value_reg[0+:CNT_W];
+      commit_read = counts[entry*CNT_W+:CNT_W];
+      if (write[0] && (write_entry[0+:ENTRY_W] == entry)) begin
+        commit_read = write_value[0+:CNT_W];
       end
-      if (ccnt_we_reg[1] && (ccnt_entry_reg[ENTRY_W+:ENTRY_W] == entry)) begin
-        commit_read = ccnt_value_reg[CNT_W+:CNT_W];
+      if (write[1] && (write_entry[ENTRY_W+:ENTRY_W] == entry)) begin
+        commit_read = write_value[CNT_W+:CNT_W];
       end
-      if (alloc_hit(entry)) begin
+      if (lane_hit(alloc, alloc_entry, entry)) begin
         commit_read = {CNT_W{1'b0}};
       end
     end
@@ -417,7 +429,9 @@ module kx_spec #(
       // flush of the T1 cycle is left to kx_train.
       wire [ENTRY_W-1:0] count_entry = ((lane == 1) && !t1_retire_reg[lane]) ? dbg_entry : entry;
 
-      assign t1_rec_dead[lane] = t1_dead_reg[lane] || kill_hit(entry);
+      assign t1_rec_dead[lane] = t1_dead_reg[lane] || lane_hit(
+          kill_valid_reg, kill_entry_reg, entry
+      );
       assign t1_rec_entry[lane*ENTRY_W+:ENTRY_W] = entry;
       assign t1_rec_gen[lane] = rec[R_GEN];
       assign t1_rec_old[lane*CNT_W+:CNT_W] = rec[R_OLD+:CNT_W];
@@ -425,7 +439,15 @@ module kx_spec #(
       assign t1_rec_main_dir[lane] = rec[R_MAIN];
       assign t1_rec_override[lane] = rec[R_OVR];
       assign t1_rec_confident[lane] = rec[R_CONF];
-      assign t1_commit_count[lane*CNT_W+:CNT_W] = commit_read(count_entry);
+      assign t1_commit_count[lane*CNT_W+:CNT_W] = commit_read(
+          commit_reg,
+          ccnt_we_reg,
+          ccnt_entry_reg,
+          ccnt_value_reg,
+          alloc_valid_reg,
+          kill_entry_reg,
+          count_entry
+      );
     end
   endgenerate
 
@@ -482,6 +504,7 @@ module kx_spec #(
       .fl_dom_valid  (fl_dom_valid_in),
       .fl_domain     (fl_domain),
       .ent_gen       (ent_gen),
+      .ent_dir       (ent_dir),
       .hold_valid    (hold_valid),
       .hold_ftq      (hold_ftq),
       .hold_slot     (hold_slot),
@@ -563,16 +586,19 @@ module kx_spec #(
   // Count writes
   // --------------------------------------------------------------------------
   // Speculative: correction, undo group, slot 1, slot 0, registered
-  // allocation reset. The reset belongs to a commit that is older than the
-  // bumps of this cycle, so a bump wins, and it kills every record of its
-  // entry, so no undo or correction meets it. Committed: registered
+  // allocation or inversion reset. The reset belongs to a commit that is
+  // older than the bumps of this cycle, so a bump wins, and it kills every
+  // record of its entry, so no undo or correction meets it. Committed: registered
   // allocation reset, lane 1, lane 0. At most one undo record of a group
   // writes an entry.
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : gen_count
       wire [ENTRY_W-1:0] entry_id = entry;
-      wire alloc_here = alloc_hit(entry_id);
+      wire alloc_here = lane_hit(alloc_valid_reg, kill_entry_reg, entry_id);
+      wire invert_here = lane_hit(invert_valid_reg, ccnt_entry_reg, entry_id);
+      wire reset_here = alloc_here || invert_here;
+      wire [CNT_W-1:0] reset_count = {{(CNT_W - 1) {1'b0}}, !alloc_here && invert_here};
       wire corr_here = corr_we && (corr_entry == entry_id);
       wire bump0_here = bump_set_hot[entry/WAYS] && bump_way_hot[entry%WAYS];
       wire bump1_here = bump_set_hot[SETS+entry/WAYS] && bump_way_hot[WAYS+entry%WAYS];
@@ -583,8 +609,8 @@ module kx_spec #(
       wire [CNT_W-1:0] bump_value = bump1_here ? pq_new[CNT_W+:CNT_W] : pq_new[0+:CNT_W];
       wire spec_source = rewind_here || bump1_here || bump0_here;
       wire [CNT_W-1:0] spec_source_value = rewind_here ? rewind_value : bump_value;
-      wire spec_we = alloc_here || spec_source;
-      wire [CNT_W-1:0] spec_value = spec_source ? spec_source_value : {CNT_W{1'b0}};
+      wire spec_we = reset_here || spec_source;
+      wire [CNT_W-1:0] spec_value = spec_source ? spec_source_value : reset_count;
       wire commit0_here = ccnt_we_reg[0] && (ccnt_entry_reg[0+:ENTRY_W] == entry_id);
       wire commit1_here = ccnt_we_reg[1] && (ccnt_entry_reg[ENTRY_W+:ENTRY_W] == entry_id);
       wire commit_we = alloc_here || commit0_here || commit1_here;
@@ -614,8 +640,7 @@ module kx_spec #(
       end
 
       // Current state for observation, with the registered T2 writes
-      assign ent_spec[entry*CNT_W+:CNT_W] = alloc_here ? {CNT_W{1'b0}} :
-                                            spec_reg[entry*CNT_W+:CNT_W];
+      assign ent_spec[entry*CNT_W+:CNT_W] = reset_here ? reset_count : spec_reg[entry*CNT_W+:CNT_W];
       assign ent_commit[entry*CNT_W+:CNT_W] = commit_we ? commit_value :
                                               commit_reg[entry*CNT_W+:CNT_W];
     end
@@ -624,19 +649,22 @@ module kx_spec #(
   // --------------------------------------------------------------------------
   // P1 count read
   // --------------------------------------------------------------------------
-  // The registered allocation reset is forwarded, and no write of this
-  // cycle is.
+  // The registered allocation and inversion resets are forwarded, and no
+  // write of this cycle is.
   genvar read_slot;
   genvar way;
   generate
     for (read_slot = 0; read_slot < `KX_SLOTS; read_slot = read_slot + 1) begin : gen_read
       for (way = 0; way < WAYS; way = way + 1) begin : gen_way
         wire [`KX_WAY_W-1:0] way_id = way;
-        wire [  ENTRY_W-1:0] read_entry = {cr_set[read_slot*SET_W+:SET_W], way_id};
+        wire [ENTRY_W-1:0] read_entry = {cr_set[read_slot*SET_W+:SET_W], way_id};
 
-        assign cr_spec[(read_slot*WAYS+way)*CNT_W+:CNT_W] = alloc_hit(
-            read_entry
-        ) ? {CNT_W{1'b0}} : spec_reg[read_entry*CNT_W+:CNT_W];
+        wire read_alloc = lane_hit(alloc_valid_reg, kill_entry_reg, read_entry);
+        wire read_invert = lane_hit(invert_valid_reg, ccnt_entry_reg, read_entry);
+        wire [CNT_W-1:0] reset_count = {{(CNT_W - 1) {1'b0}}, !read_alloc && read_invert};
+
+        assign cr_spec[(read_slot*WAYS+way)*CNT_W+:CNT_W] =
+            (read_alloc || read_invert) ? reset_count : spec_reg[read_entry*CNT_W+:CNT_W];
       end
     end
   endgenerate

@@ -45,6 +45,7 @@ module kx_train #(
     input  wire [           `KX_LANES*`KX_WAYS-1:0] tr_thread,
     input  wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] tr_domain,
     input  wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] tr_tag,
+    input  wire [           `KX_LANES*`KX_WAYS-1:0] tr_dir,
     input  wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] tr_trip,
     input  wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] tr_conf,
     input  wire [           `KX_LANES*`KX_WAYS-1:0] tr_gen,
@@ -57,11 +58,15 @@ module kx_train #(
     output wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_thread,
     output wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] tw_row_domain,
     output wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] tw_row_tag,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_dir,
     output wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] tw_row_trip,
     output wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] tw_row_conf,
     output wire [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] tw_row_age,
     output wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_gen,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] tw_next_valid,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] tw_next_gen,
     output wire [           `KX_LANES*`KX_WAYS-1:0] tw_alloc,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] tw_invert,
 
     // Training writes of the T1 cycle, substituted in T2
     input wire [                    `KX_LANES-1:0] wq_valid,
@@ -69,11 +74,13 @@ module kx_train #(
     input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_thread,
     input wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] wq_row_domain,
     input wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] wq_row_tag,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_dir,
     input wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] wq_row_trip,
     input wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] wq_row_conf,
     input wire [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] wq_row_age,
     input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_gen,
     input wire [           `KX_LANES*`KX_WAYS-1:0] wq_alloc,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] wq_invert,
 
     // Count writes and kills (T2)
     output wire [                 `KX_LANES-1:0] t2_ccnt_we,
@@ -82,6 +89,7 @@ module kx_train #(
     output wire [                 `KX_LANES-1:0] t2_kill_valid,
     output wire [`KX_LANES*($clog2(SETS)+2)-1:0] t2_kill_entry,
     output wire [                 `KX_LANES-1:0] t2_alloc_valid,
+    output wire [                 `KX_LANES-1:0] t2_invert_valid,
 
     // Flush of the T1 cycle
     input wire [`KX_THREADS-1:0] fl_threads,
@@ -122,6 +130,7 @@ module kx_train #(
     output wire [`KX_LANES*($clog2(SETS)+2)-1:0] obs_cmt_entry,
     output wire [       `KX_LANES*`KX_CNT_W-1:0] obs_cmt_count,
     output wire [                 `KX_LANES-1:0] obs_cmt_inval,
+    output wire [                 `KX_LANES-1:0] obs_cmt_invert,
     output wire [                 `KX_LANES-1:0] obs_cmt_attempt,
     output wire [                 `KX_LANES-1:0] obs_cmt_alloc,
     output wire [`KX_LANES*($clog2(SETS)+2)-1:0] obs_cmt_alloc_entry
@@ -223,6 +232,7 @@ module kx_train #(
   reg [LANES*CNT_W-1:0] t2_rec_trip_reg;
   reg [LANES*CONF_W-1:0] t2_rec_conf_reg;
   reg [LANES-1:0] t2_count_full_reg;
+  reg [LANES-1:0] t2_count_zero_reg;
   reg t2_count_almost_reg;
   reg [LANES*WAYS-1:0] t2_way_match_reg;
   reg [LANES*LANES-1:0] t2_row_hit_reg;
@@ -236,6 +246,7 @@ module kx_train #(
   reg [LANES*WAYS-1:0] t2_row_thread_reg;
   reg [LANES*WAYS*DOM_W-1:0] t2_row_domain_reg;
   reg [LANES*WAYS*TAG_W-1:0] t2_row_tag_reg;
+  reg [LANES*WAYS-1:0] t2_row_dir_reg;
   reg [LANES*WAYS*CNT_W-1:0] t2_row_trip_reg;
   reg [LANES*WAYS*CONF_W-1:0] t2_row_conf_reg;
   reg [LANES*WAYS*AGE_W-1:0] t2_row_age_reg;
@@ -249,6 +260,7 @@ module kx_train #(
   reg [LANES-1:0] t2_last_we_reg;
   reg [LANES*CNT_W-1:0] t2_last_count_reg;
   reg [LANES-1:0] t2_last_full_reg;
+  reg [LANES-1:0] t2_last_zero_reg;
   reg [LANES-1:0] t2_last_almost_reg;
 
   // --------------------------------------------------------------------------
@@ -323,9 +335,13 @@ module kx_train #(
     end
   endgenerate
 
-  // Count compares ahead of T2, so the overflow test does not start the T2 chain
+  // Count compares ahead of T2, so the overflow and inversion tests do not
+  // start the T2 chain
   wire [LANES-1:0] t1_count_full;
-  wire             t1_count_almost = (t1_commit_count[0+:CNT_W] == `KX_CNT_MAX - 1'b1);
+  wire [LANES-1:0] t1_count_zero = {
+    t1_commit_count[CNT_W+:CNT_W] == {CNT_W{1'b0}}, t1_commit_count[0+:CNT_W] == {CNT_W{1'b0}}
+  };
+  wire t1_count_almost = (t1_commit_count[0+:CNT_W] == `KX_CNT_MAX - 1'b1);
 
   assign t1_count_full[0] = (t1_commit_count[0+:CNT_W] == `KX_CNT_MAX);
   assign t1_count_full[1] = (t1_commit_count[CNT_W+:CNT_W] == `KX_CNT_MAX);
@@ -340,11 +356,13 @@ module kx_train #(
   // Limit compares of the written counts, registered with them
   wire [LANES-1:0] last_full;
   wire [LANES-1:0] last_almost;
+  wire [LANES-1:0] last_zero;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_last
       assign last_full[lane]   = (t2_ccnt_value[lane*CNT_W+:CNT_W] == `KX_CNT_MAX);
       assign last_almost[lane] = (t2_ccnt_value[lane*CNT_W+:CNT_W] == `KX_CNT_MAX - 1'b1);
+      assign last_zero[lane]   = (t2_ccnt_value[lane*CNT_W+:CNT_W] == {CNT_W{1'b0}});
     end
   endgenerate
 
@@ -392,6 +410,7 @@ module kx_train #(
     t2_rec_trip_reg       <= t1_rec_trip;
     t2_rec_conf_reg       <= t1_rec_conf;
     t2_count_full_reg     <= t1_count_full;
+    t2_count_zero_reg     <= t1_count_zero;
     t2_count_almost_reg   <= t1_count_almost;
     t2_way_match_reg      <= t1_way_match;
     t2_row_hit_reg        <= t1_row_hit;
@@ -404,6 +423,7 @@ module kx_train #(
     t2_row_thread_reg     <= tr_thread;
     t2_row_domain_reg     <= tr_domain;
     t2_row_tag_reg        <= tr_tag;
+    t2_row_dir_reg        <= tr_dir;
     t2_row_trip_reg       <= tr_trip;
     t2_row_conf_reg       <= tr_conf;
     t2_row_age_reg        <= tr_age;
@@ -411,6 +431,7 @@ module kx_train #(
     t2_fl_domain_reg      <= fl_domain;
     t2_last_count_reg     <= t2_ccnt_value;
     t2_last_full_reg      <= last_full;
+    t2_last_zero_reg      <= last_zero;
     t2_last_almost_reg    <= last_almost;
   end
 
@@ -421,6 +442,8 @@ module kx_train #(
   wire [       LANES*WAYS-1:0] in_row_thread;
   wire [ LANES*WAYS*DOM_W-1:0] in_row_domain;
   wire [ LANES*WAYS*TAG_W-1:0] in_row_tag;
+  wire [       LANES*WAYS-1:0] in_row_dir;
+  wire [            LANES-1:0] in_rec_stay;
   wire [ LANES*WAYS*CNT_W-1:0] in_row_trip;
   wire [LANES*WAYS*CONF_W-1:0] in_row_conf;
   wire [ LANES*WAYS*AGE_W-1:0] in_row_age;
@@ -433,6 +456,7 @@ module kx_train #(
   wire [      LANES*CNT_W-1:0] in_rec_trip;
   wire [     LANES*CONF_W-1:0] in_rec_conf;
   wire [            LANES-1:0] in_count_full;
+  wire [            LANES-1:0] count_zero;
   wire                         in_count_almost;
 
 
@@ -442,15 +466,18 @@ module kx_train #(
       .wq_row_thread    (wq_row_thread),
       .wq_row_domain    (wq_row_domain),
       .wq_row_tag       (wq_row_tag),
+      .wq_row_dir       (wq_row_dir),
       .wq_row_trip      (wq_row_trip),
       .wq_row_conf      (wq_row_conf),
       .wq_row_age       (wq_row_age),
       .wq_row_gen       (wq_row_gen),
       .wq_alloc         (wq_alloc),
+      .wq_invert        (wq_invert),
       .row_hit          (t2_row_hit_reg),
       .row_take         (t2_row_take_reg),
       .count_hit        (t2_count_hit_reg),
       .cmt_thread       (t2_thread_reg),
+      .cmt_taken        (t2_taken_reg),
       .cmt_domain       (t2_domain_reg),
       .cmt_tag          (t2_tag_reg),
       .rec_ok           (t2_rec_ok_reg),
@@ -460,6 +487,7 @@ module kx_train #(
       .read_thread      (t2_row_thread_reg),
       .read_domain      (t2_row_domain_reg),
       .read_tag         (t2_row_tag_reg),
+      .read_dir         (t2_row_dir_reg),
       .read_trip        (t2_row_trip_reg),
       .read_conf        (t2_row_conf_reg),
       .read_age         (t2_row_age_reg),
@@ -470,27 +498,32 @@ module kx_train #(
       .read_rec_conf    (t2_rec_conf_reg),
       .read_count_in    (t2_count_reg),
       .read_count_full  (t2_count_full_reg),
+      .read_count_zero  (t2_count_zero_reg),
       .read_count_almost(t2_count_almost_reg),
       .last_we          (t2_last_we_reg),
       .last_count       (t2_last_count_reg),
       .last_full        (t2_last_full_reg),
+      .last_zero        (t2_last_zero_reg),
       .last_almost      (t2_last_almost_reg),
       .row_valid        (in_row_valid),
       .row_thread       (in_row_thread),
       .row_domain       (in_row_domain),
       .row_tag          (in_row_tag),
+      .row_dir          (in_row_dir),
       .row_trip         (in_row_trip),
       .row_conf         (in_row_conf),
       .row_age          (in_row_age),
       .row_gen          (in_row_gen),
       .way_match        (in_way_match),
       .live             (in_live),
+      .rec_stay         (in_rec_stay),
       .rec_trip         (in_rec_trip),
       .rec_conf         (in_rec_conf),
       .count            (in_count),
       .count_inc        (in_count_inc),
       .count_inc2       (in_count_inc2),
       .count_full       (in_count_full),
+      .count_zero       (count_zero),
       .count_almost     (in_count_almost)
   );
 
@@ -507,7 +540,6 @@ module kx_train #(
 
   wire                   trip_plus0 = (in_count_inc[0+:CNT_W] == in_rec_trip[0+:CNT_W]);
   wire                   trip_zero0 = (in_rec_trip[0+:CNT_W] == {CNT_W{1'b0}});
-  wire                   count_zero0 = (in_count[0+:CNT_W] == {CNT_W{1'b0}});
 
   // --------------------------------------------------------------------------
   // T2 lane 0
@@ -516,10 +548,15 @@ module kx_train #(
   wire [       WAYS-1:0] lane0_thread;
   wire [ WAYS*DOM_W-1:0] lane0_domain;
   wire [ WAYS*TAG_W-1:0] lane0_tag;
+  wire [       WAYS-1:0] lane0_dir;
   wire [ WAYS*CNT_W-1:0] lane0_trip;
   wire [WAYS*CONF_W-1:0] lane0_conf;
   wire [ WAYS*AGE_W-1:0] lane0_age;
   wire [       WAYS-1:0] lane0_gen;
+  wire [       WAYS-1:0] write_valid0;
+  wire [       WAYS-1:0] write_gen0;
+  wire [       WAYS-1:0] write_valid1;
+  wire [       WAYS-1:0] write_gen1;
 
   localparam OUTCOMES = WAYS + 2;
   localparam CHOICES = WAYS + 1;
@@ -528,6 +565,7 @@ module kx_train #(
   wire [       OUTCOMES*WAYS-1:0] lane0_alt_thread;
   wire [ OUTCOMES*WAYS*DOM_W-1:0] lane0_alt_domain;
   wire [ OUTCOMES*WAYS*TAG_W-1:0] lane0_alt_tag;
+  wire [       OUTCOMES*WAYS-1:0] lane0_alt_dir;
   wire [ OUTCOMES*WAYS*CNT_W-1:0] lane0_alt_trip;
   wire [OUTCOMES*WAYS*CONF_W-1:0] lane0_alt_conf;
   wire [ OUTCOMES*WAYS*AGE_W-1:0] lane0_alt_age;
@@ -541,6 +579,7 @@ module kx_train #(
   wire [               LANES-1:0] lane_learn_we;
   wire [         LANES*CNT_W-1:0] lane_learn_count;
   wire [               LANES-1:0] lane_inval;
+  wire [               LANES-1:0] lane_invert;
   wire [               LANES-1:0] lane_alloc;
   wire [         LANES*WAY_W-1:0] lane_alloc_way;
   wire [               LANES-1:0] lane_kill_valid;
@@ -551,7 +590,8 @@ module kx_train #(
 
   wire [WAYS-1:0] rec0_ways = WAY_ONE << t2_rec_entry_reg[0+:WAY_W];
   wire [WAYS-1:0] rec1_ways = WAY_ONE << t2_rec_entry_reg[ENTRY_W+:WAY_W];
-  wire lane0_overflow = in_live[0] && t2_taken_reg[0] && in_count_full[0];
+  wire stay0 = in_rec_stay[0];
+  wire lane0_overflow = in_live[0] && stay0 && in_count_full[0];
   wire [2*WAYS-1:0] lane0_var_valid = {in_row_valid[0+:WAYS] & ~rec0_ways, in_row_valid[0+:WAYS]};
 
   assign cq_thread[1:0] = {2{t2_thread_reg[0]}};
@@ -559,62 +599,77 @@ module kx_train #(
   assign cq_owner[0+:2*WAYS] = {2{in_row_thread[0+:WAYS]}};
 
   kx_train_lane u_lane0 (
-      .row_valid_in  (in_row_valid[0+:WAYS]),
-      .row_thread_in (in_row_thread[0+:WAYS]),
-      .row_domain_in (in_row_domain[0+:WAYS*DOM_W]),
-      .row_tag_in    (in_row_tag[0+:WAYS*TAG_W]),
-      .row_trip_in   (in_row_trip[0+:WAYS*CNT_W]),
-      .row_conf_in   (in_row_conf[0+:WAYS*CONF_W]),
-      .row_age_in    (in_row_age[0+:WAYS*AGE_W]),
-      .row_gen_in    (in_row_gen[0+:WAYS]),
-      .way_match     (in_way_match[0+:WAYS]),
-      .cmt_valid     (t2_valid_reg[0]),
-      .cmt_thread    (t2_thread_reg[0]),
-      .cmt_domain    (t2_domain_reg[0+:DOM_W]),
-      .cmt_tag       (t2_tag_reg[0+:TAG_W]),
-      .cmt_taken     (t2_taken_reg[0]),
-      .attempt_enable(t2_attempt_enable_reg[0]),
-      .rec_live      (in_live[0]),
-      .rec_way       (t2_rec_entry_reg[0+:WAY_W]),
-      .rec_count     (in_count[0+:CNT_W]),
-      .rec_count_inc (in_count_inc[0+:CNT_W]),
-      .rec_count_full(in_count_full[0]),
-      .rec_age_rise  (t2_age_rise_reg[0]),
-      .rec_trip      (in_rec_trip[0+:CNT_W]),
-      .rec_conf      (in_rec_conf[0+:CONF_W]),
-      .trip_equal    (trip_equal[0]),
-      .count_ge_trip (count_ge_trip[0]),
-      .share_valid   (cd_valid[0+:WAYS]),
-      .share_owner   (cd_owner[0+:WAYS]),
-      .share_attempt (tk_attempt[0]),
-      .var_valid     (lane0_var_valid),
-      .var_mask      (cq_mask[0+:2*WAYS]),
-      .var_select    ({lane0_overflow, !lane0_overflow}),
-      .token_ready   (tk_commit[0] && (tk_level[0+:4] != 4'd0)),
-      .alt_valid     (lane0_alt_valid),
-      .alt_thread    (lane0_alt_thread),
-      .alt_domain    (lane0_alt_domain),
-      .alt_tag       (lane0_alt_tag),
-      .alt_trip      (lane0_alt_trip),
-      .alt_conf      (lane0_alt_conf),
-      .alt_age       (lane0_alt_age),
-      .alt_gen       (lane0_alt_gen),
-      .outcome       (lane0_outcome),
-      .row_valid_out (lane0_valid),
-      .row_thread_out(lane0_thread),
-      .row_domain_out(lane0_domain),
-      .row_tag_out   (lane0_tag),
-      .row_trip_out  (lane0_trip),
-      .row_conf_out  (lane0_conf),
-      .row_age_out   (lane0_age),
-      .row_gen_out   (lane0_gen),
-      .learn_we      (lane_learn_we[0]),
-      .learn_count   (lane_learn_count[0+:CNT_W]),
-      .inval         (lane_inval[0]),
-      .alloc         (lane_alloc[0]),
-      .alloc_way     (lane_alloc_way[0+:WAY_W]),
-      .kill_valid    (lane_kill_valid[0]),
-      .kill_way      (lane_kill_way[0+:WAY_W])
+      .row_valid_in     (in_row_valid[0+:WAYS]),
+      .row_thread_in    (in_row_thread[0+:WAYS]),
+      .row_domain_in    (in_row_domain[0+:WAYS*DOM_W]),
+      .row_tag_in       (in_row_tag[0+:WAYS*TAG_W]),
+      .row_dir_in       (in_row_dir[0+:WAYS]),
+      .row_trip_in      (in_row_trip[0+:WAYS*CNT_W]),
+      .row_conf_in      (in_row_conf[0+:WAYS*CONF_W]),
+      .row_age_in       (in_row_age[0+:WAYS*AGE_W]),
+      .row_gen_in       (in_row_gen[0+:WAYS]),
+      .way_match        (in_way_match[0+:WAYS]),
+      .cmt_valid        (t2_valid_reg[0]),
+      .cmt_thread       (t2_thread_reg[0]),
+      .cmt_domain       (t2_domain_reg[0+:DOM_W]),
+      .cmt_tag          (t2_tag_reg[0+:TAG_W]),
+      .attempt_enable   (t2_attempt_enable_reg[0]),
+      .rec_live         (in_live[0]),
+      .rec_way          (t2_rec_entry_reg[0+:WAY_W]),
+      .rec_count        (in_count[0+:CNT_W]),
+      .rec_count_inc    (in_count_inc[0+:CNT_W]),
+      .rec_count_full   (in_count_full[0]),
+      .rec_count_zero   (count_zero[0]),
+      .rec_stay         (in_rec_stay[0]),
+      .rec_age_rise     (t2_age_rise_reg[0]),
+      .rec_trip         (in_rec_trip[0+:CNT_W]),
+      .rec_conf         (in_rec_conf[0+:CONF_W]),
+      .trip_equal       (trip_equal[0]),
+      .count_ge_trip    (count_ge_trip[0]),
+      .share_valid      (cd_valid[0+:WAYS]),
+      .share_owner      (cd_owner[0+:WAYS]),
+      .share_attempt    (tk_attempt[0]),
+      .var_valid        (lane0_var_valid),
+      .var_mask         (cq_mask[0+:2*WAYS]),
+      .var_select       ({lane0_overflow, !lane0_overflow}),
+      .token_ready      (tk_commit[0] && (tk_level[0+:4] != 4'd0)),
+      .held_fl_threads  (t2_fl_threads_reg),
+      .held_fl_dom_valid(t2_fl_dom_valid_reg),
+      .held_fl_domain   (t2_fl_domain_reg),
+      .now_fl_threads   (fl_threads),
+      .now_fl_dom_valid (fl_dom_valid),
+      .now_fl_domain    (fl_domain),
+      .alt_valid        (lane0_alt_valid),
+      .alt_thread       (lane0_alt_thread),
+      .alt_domain       (lane0_alt_domain),
+      .alt_tag          (lane0_alt_tag),
+      .alt_dir          (lane0_alt_dir),
+      .alt_trip         (lane0_alt_trip),
+      .alt_conf         (lane0_alt_conf),
+      .alt_age          (lane0_alt_age),
+      .alt_gen          (lane0_alt_gen),
+      .outcome          (lane0_outcome),
+      .row_valid_out    (lane0_valid),
+      .row_thread_out   (lane0_thread),
+      .row_domain_out   (lane0_domain),
+      .row_tag_out      (lane0_tag),
+      .row_dir_out      (lane0_dir),
+      .row_trip_out     (lane0_trip),
+      .row_conf_out     (lane0_conf),
+      .row_age_out      (lane0_age),
+      .row_gen_out      (lane0_gen),
+      .flushed_valid    (write_valid0),
+      .flushed_gen      (write_gen0),
+      .state_valid      (tw_next_valid[0+:WAYS]),
+      .state_gen        (tw_next_gen[0+:WAYS]),
+      .learn_we         (lane_learn_we[0]),
+      .learn_count      (lane_learn_count[0+:CNT_W]),
+      .inval            (lane_inval[0]),
+      .invert           (lane_invert[0]),
+      .alloc            (lane_alloc[0]),
+      .alloc_way        (lane_alloc_way[0+:WAY_W]),
+      .kill_valid       (lane_kill_valid[0]),
+      .kill_way         (lane_kill_way[0+:WAY_W])
   );
 
   // --------------------------------------------------------------------------
@@ -632,18 +687,17 @@ module kx_train #(
   wire [CNT_W-1:0] count0 = in_count[0+:CNT_W];
   wire [CNT_W-1:0] trip0 = in_rec_trip[0+:CNT_W];
   wire [CONF_W-1:0] conf0 = in_rec_conf[0+:CONF_W];
-  wire taken0 = t2_taken_reg[0];
 
   // Lane 1 on lane 0's learned entry, derived from lane 0's own compares
-  wire [CNT_W-1:0] chain_count = taken0 ? in_count_inc[0+:CNT_W] : {CNT_W{1'b0}};
-  wire [CNT_W-1:0] chain_count_inc = taken0 ? in_count_inc2 : {{CNT_W - 1{1'b0}}, 1'b1};
-  wire [CNT_W-1:0] chain_trip = (taken0 || trip_equal[0]) ? trip0 : count0;
-  wire [CONF_W-1:0] chain_conf = taken0 ? (count_ge_trip[0] ? {CONF_W{1'b0}} : conf0) :
+  wire [CNT_W-1:0] chain_count = stay0 ? in_count_inc[0+:CNT_W] : {CNT_W{1'b0}};
+  wire [CNT_W-1:0] chain_count_inc = stay0 ? in_count_inc2 : {{CNT_W - 1{1'b0}}, 1'b1};
+  wire [CNT_W-1:0] chain_trip = (stay0 || trip_equal[0]) ? trip0 : count0;
+  wire [CONF_W-1:0] chain_conf = stay0 ? (count_ge_trip[0] ? {CONF_W{1'b0}} : conf0) :
                                  !trip_equal[0] ? {CONF_W{1'b0}} :
                                  (conf0 == `KX_CONF_MAX) ? conf0 : conf0 + 1'b1;
-  wire chain_zero = trip_equal[0] ? trip_zero0 : count_zero0;
-  wire chain_equal = taken0 ? trip_plus0 : chain_zero;
-  wire chain_ge = taken0 ? (count_ge_trip[0] || trip_plus0) : chain_zero;
+  wire chain_zero = trip_equal[0] ? trip_zero0 : count_zero[0];
+  wire chain_equal = stay0 ? trip_plus0 : chain_zero;
+  wire chain_ge = stay0 ? (count_ge_trip[0] || trip_plus0) : chain_zero;
 
   wire [CNT_W-1:0] lane1_count = lane1_chained ? chain_count : in_count[CNT_W+:CNT_W];
   wire [CNT_W-1:0] lane1_count_inc = lane1_chained ? chain_count_inc : in_count_inc[CNT_W+:CNT_W];
@@ -652,8 +706,9 @@ module kx_train #(
   wire lane1_equal = lane1_chained ? chain_equal : trip_equal[1];
   wire lane1_ge = lane1_chained ? chain_ge : count_ge_trip[1];
 
-  // Lane 0 leaves the count full only by a taken step from one below
-  wire lane1_count_full = lane1_chained ? (t2_taken_reg[0] && in_count_almost) : in_count_full[1];
+  // Lane 0 leaves the count full only by a continuing step from one below
+  wire lane1_count_full = lane1_chained ? (stay0 && in_count_almost) : in_count_full[1];
+  wire lane1_count_zero = lane1_chained ? !stay0 : count_zero[1];
 
   wire share_row = t2_same_set_reg && t2_valid_reg[0];
 
@@ -662,16 +717,22 @@ module kx_train #(
   wire [OUTCOMES*WAYS-1:0] try_thread;
   wire [OUTCOMES*WAYS*DOM_W-1:0] try_domain;
   wire [OUTCOMES*WAYS*TAG_W-1:0] try_tag;
+  wire [OUTCOMES*WAYS-1:0] try_dir;
   wire [OUTCOMES*WAYS*CNT_W-1:0] try_trip;
   wire [OUTCOMES*WAYS*CONF_W-1:0] try_conf;
   wire [OUTCOMES*WAYS*AGE_W-1:0] try_age;
   wire [OUTCOMES*WAYS-1:0] try_gen;
+  wire [OUTCOMES*WAYS-1:0] try_flushed_valid;
+  wire [OUTCOMES*WAYS-1:0] try_flushed_gen;
+  wire [OUTCOMES*WAYS-1:0] try_state_valid;
+  wire [OUTCOMES*WAYS-1:0] try_state_gen;
   wire [OUTCOMES*WAYS-1:0] try_share_valid;
   wire [OUTCOMES*WAYS-1:0] try_share_owner;
   wire [OUTCOMES-1:0] try_attempt;
   wire [OUTCOMES-1:0] try_learn_we;
   wire [OUTCOMES*CNT_W-1:0] try_learn_count;
   wire [OUTCOMES-1:0] try_inval;
+  wire [OUTCOMES-1:0] try_invert;
   wire [OUTCOMES-1:0] try_alloc;
   wire [OUTCOMES*WAY_W-1:0] try_alloc_way;
   wire [OUTCOMES-1:0] try_kill_valid;
@@ -690,72 +751,87 @@ module kx_train #(
       kx_train_try #(
           .TRY(try)
       ) u_try (
-          .share_row       (share_row),
-          .lane0_valid     (lane0_alt_valid[try*WAYS+:WAYS]),
-          .lane0_thread    (lane0_alt_thread[try*WAYS+:WAYS]),
-          .lane0_domain    (lane0_alt_domain[try*WAYS*DOM_W+:WAYS*DOM_W]),
-          .lane0_tag       (lane0_alt_tag[try*WAYS*TAG_W+:WAYS*TAG_W]),
-          .lane0_trip      (lane0_alt_trip[try*WAYS*CNT_W+:WAYS*CNT_W]),
-          .lane0_conf      (lane0_alt_conf[try*WAYS*CONF_W+:WAYS*CONF_W]),
-          .lane0_age       (lane0_alt_age[try*WAYS*AGE_W+:WAYS*AGE_W]),
-          .lane0_gen       (lane0_alt_gen[try*WAYS+:WAYS]),
-          .lane0_read_valid(in_row_valid[0+:WAYS]),
-          .lane0_overflow  (lane0_overflow),
-          .lane0_inval     (lane_inval[0]),
-          .lane0_rec_ways  (rec0_ways),
-          .own_valid       (in_row_valid[WAYS+:WAYS]),
-          .own_thread      (in_row_thread[WAYS+:WAYS]),
-          .own_domain      (in_row_domain[WAYS*DOM_W+:WAYS*DOM_W]),
-          .own_tag         (in_row_tag[WAYS*TAG_W+:WAYS*TAG_W]),
-          .own_trip        (in_row_trip[WAYS*CNT_W+:WAYS*CNT_W]),
-          .own_conf        (in_row_conf[WAYS*CONF_W+:WAYS*CONF_W]),
-          .own_age         (in_row_age[WAYS*AGE_W+:WAYS*AGE_W]),
-          .own_gen         (in_row_gen[WAYS+:WAYS]),
-          .own_match       (in_way_match[WAYS+:WAYS]),
-          .same_triple     (t2_same_triple_reg),
-          .same_entry      (t2_same_entry_reg),
-          .rec_in_set0     (rec1_in_set0),
-          .cmt_valid       (t2_valid_reg[1]),
-          .cmt_thread      (t2_thread_reg[1]),
-          .cmt_domain      (t2_domain_reg[DOM_W+:DOM_W]),
-          .cmt_tag         (t2_tag_reg[TAG_W+:TAG_W]),
-          .cmt_taken       (t2_taken_reg[1]),
-          .attempt_enable  (t2_attempt_enable_reg[1]),
-          .rec_live_in     (in_live[1]),
-          .rec_way         (rec1_way),
-          .rec_ways        (rec1_ways),
-          .rec_count       (lane1_count),
-          .rec_count_inc   (lane1_count_inc),
-          .rec_count_full  (lane1_count_full),
-          .rec_age_rise    (t2_age_rise_reg[1]),
-          .rec_trip        (lane1_rec_trip),
-          .rec_conf        (lane1_rec_conf),
-          .trip_equal      (lane1_equal),
-          .count_ge_trip   (lane1_ge),
-          .query_valid     (query_valid),
-          .query_owner     (query_owner),
-          .query_mask      (cq_mask[(2+CHOICE*4)*WAYS+:4*WAYS]),
-          .token_ready     (tk_ready1[(try==WAYS)?0 : 1]),
-          .live            (try_live[try]),
-          .row_valid       (try_valid[try*WAYS+:WAYS]),
-          .row_thread      (try_thread[try*WAYS+:WAYS]),
-          .row_domain      (try_domain[try*WAYS*DOM_W+:WAYS*DOM_W]),
-          .row_tag         (try_tag[try*WAYS*TAG_W+:WAYS*TAG_W]),
-          .row_trip        (try_trip[try*WAYS*CNT_W+:WAYS*CNT_W]),
-          .row_conf        (try_conf[try*WAYS*CONF_W+:WAYS*CONF_W]),
-          .row_age         (try_age[try*WAYS*AGE_W+:WAYS*AGE_W]),
-          .row_gen         (try_gen[try*WAYS+:WAYS]),
-          .share_valid     (try_share_valid[try*WAYS+:WAYS]),
-          .share_owner     (try_share_owner[try*WAYS+:WAYS]),
-          .share_attempt   (try_attempt[try]),
-          .learn_we        (try_learn_we[try]),
-          .learn_count     (try_learn_count[try*CNT_W+:CNT_W]),
-          .inval           (try_inval[try]),
-          .alloc           (try_alloc[try]),
-          .alloc_way       (try_alloc_way[try*WAY_W+:WAY_W]),
-          .alloc_ways      (try_alloc_ways[try*WAYS+:WAYS]),
-          .kill_valid      (try_kill_valid[try]),
-          .kill_way        (try_kill_way[try*WAY_W+:WAY_W])
+          .share_row        (share_row),
+          .lane0_valid      (lane0_alt_valid[try*WAYS+:WAYS]),
+          .lane0_thread     (lane0_alt_thread[try*WAYS+:WAYS]),
+          .lane0_domain     (lane0_alt_domain[try*WAYS*DOM_W+:WAYS*DOM_W]),
+          .lane0_tag        (lane0_alt_tag[try*WAYS*TAG_W+:WAYS*TAG_W]),
+          .lane0_dir        (lane0_alt_dir[try*WAYS+:WAYS]),
+          .lane0_trip       (lane0_alt_trip[try*WAYS*CNT_W+:WAYS*CNT_W]),
+          .lane0_conf       (lane0_alt_conf[try*WAYS*CONF_W+:WAYS*CONF_W]),
+          .lane0_age        (lane0_alt_age[try*WAYS*AGE_W+:WAYS*AGE_W]),
+          .lane0_gen        (lane0_alt_gen[try*WAYS+:WAYS]),
+          .lane0_read_valid (in_row_valid[0+:WAYS]),
+          .lane0_overflow   (lane0_overflow),
+          .lane0_renew      (lane_inval[0] || lane_invert[0]),
+          .lane0_rec_ways   (rec0_ways),
+          .own_valid        (in_row_valid[WAYS+:WAYS]),
+          .own_thread       (in_row_thread[WAYS+:WAYS]),
+          .own_domain       (in_row_domain[WAYS*DOM_W+:WAYS*DOM_W]),
+          .own_tag          (in_row_tag[WAYS*TAG_W+:WAYS*TAG_W]),
+          .own_dir          (in_row_dir[WAYS+:WAYS]),
+          .own_trip         (in_row_trip[WAYS*CNT_W+:WAYS*CNT_W]),
+          .own_conf         (in_row_conf[WAYS*CONF_W+:WAYS*CONF_W]),
+          .own_age          (in_row_age[WAYS*AGE_W+:WAYS*AGE_W]),
+          .own_gen          (in_row_gen[WAYS+:WAYS]),
+          .own_match        (in_way_match[WAYS+:WAYS]),
+          .same_triple      (t2_same_triple_reg),
+          .same_entry       (t2_same_entry_reg),
+          .rec_in_set0      (rec1_in_set0),
+          .cmt_valid        (t2_valid_reg[1]),
+          .cmt_thread       (t2_thread_reg[1]),
+          .cmt_domain       (t2_domain_reg[DOM_W+:DOM_W]),
+          .cmt_tag          (t2_tag_reg[TAG_W+:TAG_W]),
+          .attempt_enable   (t2_attempt_enable_reg[1]),
+          .rec_live_in      (in_live[1]),
+          .rec_way          (rec1_way),
+          .rec_ways         (rec1_ways),
+          .rec_count        (lane1_count),
+          .rec_count_inc    (lane1_count_inc),
+          .rec_count_full   (lane1_count_full),
+          .rec_count_zero   (lane1_count_zero),
+          .rec_stay         (in_rec_stay[1]),
+          .rec_age_rise     (t2_age_rise_reg[1]),
+          .rec_trip         (lane1_rec_trip),
+          .rec_conf         (lane1_rec_conf),
+          .trip_equal       (lane1_equal),
+          .count_ge_trip    (lane1_ge),
+          .query_valid      (query_valid),
+          .query_owner      (query_owner),
+          .query_mask       (cq_mask[(2+CHOICE*4)*WAYS+:4*WAYS]),
+          .token_ready      (tk_ready1[(try==WAYS)?0 : 1]),
+          .held_fl_threads  (t2_fl_threads_reg),
+          .held_fl_dom_valid(t2_fl_dom_valid_reg),
+          .held_fl_domain   (t2_fl_domain_reg),
+          .now_fl_threads   (fl_threads),
+          .now_fl_dom_valid (fl_dom_valid),
+          .now_fl_domain    (fl_domain),
+          .live             (try_live[try]),
+          .row_valid        (try_valid[try*WAYS+:WAYS]),
+          .row_thread       (try_thread[try*WAYS+:WAYS]),
+          .row_domain       (try_domain[try*WAYS*DOM_W+:WAYS*DOM_W]),
+          .row_tag          (try_tag[try*WAYS*TAG_W+:WAYS*TAG_W]),
+          .row_dir          (try_dir[try*WAYS+:WAYS]),
+          .row_trip         (try_trip[try*WAYS*CNT_W+:WAYS*CNT_W]),
+          .row_conf         (try_conf[try*WAYS*CONF_W+:WAYS*CONF_W]),
+          .row_age          (try_age[try*WAYS*AGE_W+:WAYS*AGE_W]),
+          .row_gen          (try_gen[try*WAYS+:WAYS]),
+          .flushed_valid    (try_flushed_valid[try*WAYS+:WAYS]),
+          .flushed_gen      (try_flushed_gen[try*WAYS+:WAYS]),
+          .state_valid      (try_state_valid[try*WAYS+:WAYS]),
+          .state_gen        (try_state_gen[try*WAYS+:WAYS]),
+          .share_valid      (try_share_valid[try*WAYS+:WAYS]),
+          .share_owner      (try_share_owner[try*WAYS+:WAYS]),
+          .share_attempt    (try_attempt[try]),
+          .learn_we         (try_learn_we[try]),
+          .learn_count      (try_learn_count[try*CNT_W+:CNT_W]),
+          .inval            (try_inval[try]),
+          .invert           (try_invert[try]),
+          .alloc            (try_alloc[try]),
+          .alloc_way        (try_alloc_way[try*WAY_W+:WAY_W]),
+          .alloc_ways       (try_alloc_ways[try*WAYS+:WAYS]),
+          .kill_valid       (try_kill_valid[try]),
+          .kill_way         (try_kill_way[try*WAY_W+:WAY_W])
       );
 
       // Outcomes 4 and 5 leave lane 1 the same row and share one query set
@@ -773,8 +849,8 @@ module kx_train #(
   wire unused_tries = ^tk_grant;
 
   // Lane 0 outcome selects lane 1
-  localparam ROW_BITS = WAYS * (2 + DOM_W + TAG_W + CNT_W + CONF_W + AGE_W);
-  localparam RESULT_W = ROW_BITS + 4 * WAYS + CNT_W + 2 * WAY_W + 6;
+  localparam ROW_BITS = WAYS * (3 + DOM_W + TAG_W + CNT_W + CONF_W + AGE_W);
+  localparam RESULT_W = ROW_BITS + 4 * WAYS + CNT_W + 2 * WAY_W + 7;
 
   wire [OUTCOMES*RESULT_W-1:0] try_results;
 
@@ -785,6 +861,7 @@ module kx_train #(
         try_thread[try*WAYS+:WAYS],
         try_domain[try*WAYS*DOM_W+:WAYS*DOM_W],
         try_tag[try*WAYS*TAG_W+:WAYS*TAG_W],
+        try_dir[try*WAYS+:WAYS],
         try_trip[try*WAYS*CNT_W+:WAYS*CNT_W],
         try_conf[try*WAYS*CONF_W+:WAYS*CONF_W],
         try_age[try*WAYS*AGE_W+:WAYS*AGE_W],
@@ -797,6 +874,7 @@ module kx_train #(
         try_learn_we[try],
         try_learn_count[try*CNT_W+:CNT_W],
         try_inval[try],
+        try_invert[try],
         try_alloc[try],
         try_alloc_way[try*WAY_W+:WAY_W],
         try_kill_valid[try],
@@ -820,6 +898,7 @@ module kx_train #(
   wire [WAYS-1:0] lane1_thread;
   wire [WAYS*DOM_W-1:0] lane1_domain;
   wire [WAYS*TAG_W-1:0] lane1_tag;
+  wire [WAYS-1:0] lane1_dir;
   wire [WAYS*CNT_W-1:0] lane1_trip;
   wire [WAYS*CONF_W-1:0] lane1_conf;
   wire [WAYS*AGE_W-1:0] lane1_age;
@@ -832,6 +911,7 @@ module kx_train #(
     lane1_thread,
     lane1_domain,
     lane1_tag,
+    lane1_dir,
     lane1_trip,
     lane1_conf,
     lane1_age,
@@ -844,6 +924,7 @@ module kx_train #(
     lane_learn_we[1],
     lane_learn_count[CNT_W+:CNT_W],
     lane_inval[1],
+    lane_invert[1],
     lane_alloc[1],
     lane_alloc_way[WAY_W+:WAY_W],
     lane_kill_valid[1],
@@ -855,60 +936,32 @@ module kx_train #(
   assign tk_thread = t2_thread_reg;
 
   // --------------------------------------------------------------------------
-  // Row writes with the T1 flush
+  // Row writes with the flushes
   // --------------------------------------------------------------------------
-  // The T1 snapshot and a substituted row predate a flush of the T1 cycle,
-  // which is younger than these commits, so the flush is applied again to
-  // every way written here. It runs on every outcome row, ahead of the
-  // select by lane 0's outcome.
-  wire [LANES*WAYS-1:0] write_valid;
-  wire [LANES*WAYS-1:0] write_gen;
+  // The T1 snapshot and a substituted row predate the flushes of the T1 and
+  // T2 cycles, which are younger than these commits, so each lane applies
+  // them to its own row. Lane 1's rows then wait only for lane 0's outcome.
+  wire [OUTCOMES*4*WAYS-1:0] try_flush_rows;
 
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_write
-      wire [OUTCOMES*WAYS-1:0] row_valid = (lane == 0) ? lane0_alt_valid : try_valid;
-      wire [OUTCOMES*WAYS-1:0] row_thread = (lane == 0) ? lane0_alt_thread : try_thread;
-      wire [OUTCOMES*WAYS*DOM_W-1:0] row_domain = (lane == 0) ? lane0_alt_domain : try_domain;
-      wire [OUTCOMES*WAYS-1:0] row_gen = (lane == 0) ? lane0_alt_gen : try_gen;
-
-      reg [OUTCOMES*WAYS-1:0] flushed_valid;
-      reg [OUTCOMES*WAYS-1:0] flushed_gen;
-      reg [OUTCOMES*2*WAYS-1:0] flushed_rows;
-      integer row_way;
-      integer row_outcome;
-
-      always @* begin
-        flushed_valid = row_valid;
-        flushed_gen   = row_gen;
-        for (row_way = 0; row_way < OUTCOMES * WAYS; row_way = row_way + 1) begin
-          if (row_valid[row_way] && kx_flush_hit(
-                  t2_fl_threads_reg,
-                  t2_fl_dom_valid_reg,
-                  t2_fl_domain_reg,
-                  row_thread[row_way],
-                  row_domain[row_way*DOM_W+:DOM_W]
-              )) begin
-            flushed_valid[row_way] = 1'b0;
-            flushed_gen[row_way]   = ~row_gen[row_way];
-          end
-        end
-        for (row_outcome = 0; row_outcome < OUTCOMES; row_outcome = row_outcome + 1) begin
-          flushed_rows[row_outcome*2*WAYS+:2*WAYS] = {
-            flushed_valid[row_outcome*WAYS+:WAYS], flushed_gen[row_outcome*WAYS+:WAYS]
-          };
-        end
-      end
-
-      kx_train_select #(
-          .WIDTH  (2 * WAYS),
-          .CHOICES(OUTCOMES)
-      ) u_write_select (
-          .select(lane0_outcome),
-          .data  (flushed_rows),
-          .result({write_valid[lane*WAYS+:WAYS], write_gen[lane*WAYS+:WAYS]})
-      );
+    for (try = 0; try < OUTCOMES; try = try + 1) begin : g_try_rows
+      assign try_flush_rows[try*4*WAYS+:4*WAYS] = {
+        try_state_valid[try*WAYS+:WAYS],
+        try_state_gen[try*WAYS+:WAYS],
+        try_flushed_valid[try*WAYS+:WAYS],
+        try_flushed_gen[try*WAYS+:WAYS]
+      };
     end
   endgenerate
+
+  kx_train_select #(
+      .WIDTH  (4 * WAYS),
+      .CHOICES(OUTCOMES)
+  ) u_write_select (
+      .select(lane0_outcome),
+      .data  (try_flush_rows),
+      .result({tw_next_valid[WAYS+:WAYS], tw_next_gen[WAYS+:WAYS], write_valid1, write_gen1})
+  );
 
   // Ways allocated in each written row. Lane 1's row carries lane 0's
   // allocation too when both lanes write one set.
@@ -918,19 +971,28 @@ module kx_train #(
     lane1_alloc_ways | (share_row ? lane0_alloc_ways : {WAYS{1'b0}}), lane0_alloc_ways
   };
 
+  // Ways renewed by an inversion, carried the same way
+  wire [WAYS-1:0] lane0_invert_ways = {WAYS{lane_invert[0]}} & rec0_ways;
+  wire [WAYS-1:0] lane1_invert_ways = {WAYS{lane_invert[1]}} & rec1_ways;
+
+  assign tw_invert = {
+    lane1_invert_ways | (share_row ? lane0_invert_ways : {WAYS{1'b0}}), lane0_invert_ways
+  };
+
   // Rows before the flush are read by the bound checker only
   wire unused_rows = ^{lane0_valid, lane1_valid, lane0_gen, lane1_gen};
 
   assign tw_valid      = t2_valid_reg;
   assign tw_set        = t2_set_reg;
-  assign tw_row_valid  = write_valid;
+  assign tw_row_valid  = {write_valid1, write_valid0};
   assign tw_row_thread = {lane1_thread, lane0_thread};
   assign tw_row_domain = {lane1_domain, lane0_domain};
   assign tw_row_tag    = {lane1_tag, lane0_tag};
+  assign tw_row_dir    = {lane1_dir, lane0_dir};
   assign tw_row_trip   = {lane1_trip, lane0_trip};
   assign tw_row_conf   = {lane1_conf, lane0_conf};
   assign tw_row_age    = {lane1_age, lane0_age};
-  assign tw_row_gen    = write_gen;
+  assign tw_row_gen    = {write_gen1, write_gen0};
 
   // --------------------------------------------------------------------------
   // Count writes and kills
@@ -948,6 +1010,7 @@ module kx_train #(
     lane_kill_way[0+:WAY_W]
   };
   assign t2_alloc_valid = lane_alloc;
+  assign t2_invert_valid = lane_invert;
 
   // --------------------------------------------------------------------------
   // Usefulness
@@ -1013,6 +1076,7 @@ module kx_train #(
   assign obs_cmt_entry = t2_rec_entry_reg;
   assign obs_cmt_count = lane_learn_count;
   assign obs_cmt_inval = lane_inval;
+  assign obs_cmt_invert = lane_invert;
   assign obs_cmt_attempt = tk_attempt & tk_grant;
   assign obs_cmt_alloc = lane_alloc;
   assign obs_cmt_alloc_entry = {

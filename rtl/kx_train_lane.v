@@ -12,6 +12,7 @@ module kx_train_lane #(
     input wire [           `KX_WAYS-1:0] row_thread_in,
     input wire [ `KX_WAYS*`KX_DOM_W-1:0] row_domain_in,
     input wire [ `KX_WAYS*`KX_TAG_W-1:0] row_tag_in,
+    input wire [           `KX_WAYS-1:0] row_dir_in,
     input wire [ `KX_WAYS*`KX_CNT_W-1:0] row_trip_in,
     input wire [`KX_WAYS*`KX_CONF_W-1:0] row_conf_in,
     input wire [ `KX_WAYS*`KX_AGE_W-1:0] row_age_in,
@@ -23,7 +24,6 @@ module kx_train_lane #(
     input wire                 cmt_thread,
     input wire [`KX_DOM_W-1:0] cmt_domain,
     input wire [`KX_TAG_W-1:0] cmt_tag,
-    input wire                 cmt_taken,
     input wire                 attempt_enable,
 
     // Retired record
@@ -32,6 +32,8 @@ module kx_train_lane #(
     input wire [ `KX_CNT_W-1:0] rec_count,
     input wire [ `KX_CNT_W-1:0] rec_count_inc,
     input wire                  rec_count_full,
+    input wire                  rec_count_zero,
+    input wire                  rec_stay,
     input wire                  rec_age_rise,
     input wire [ `KX_CNT_W-1:0] rec_trip,
     input wire [`KX_CONF_W-1:0] rec_conf,
@@ -45,6 +47,14 @@ module kx_train_lane #(
     input wire [         VARIANTS-1:0] var_select,
     input wire                         token_ready,
 
+    // Flushes of the T1 cycle and of this cycle
+    input wire [`KX_THREADS-1:0] held_fl_threads,
+    input wire                   held_fl_dom_valid,
+    input wire [  `KX_DOM_W-1:0] held_fl_domain,
+    input wire [`KX_THREADS-1:0] now_fl_threads,
+    input wire                   now_fl_dom_valid,
+    input wire [  `KX_DOM_W-1:0] now_fl_domain,
+
     // Sharing
     output wire [`KX_WAYS-1:0] share_valid,
     output wire [`KX_WAYS-1:0] share_owner,
@@ -55,6 +65,7 @@ module kx_train_lane #(
     output reg  [           (`KX_WAYS+2)*`KX_WAYS-1:0] alt_thread,
     output reg  [ (`KX_WAYS+2)*`KX_WAYS*`KX_DOM_W-1:0] alt_domain,
     output reg  [ (`KX_WAYS+2)*`KX_WAYS*`KX_TAG_W-1:0] alt_tag,
+    output reg  [           (`KX_WAYS+2)*`KX_WAYS-1:0] alt_dir,
     output reg  [ (`KX_WAYS+2)*`KX_WAYS*`KX_CNT_W-1:0] alt_trip,
     output reg  [(`KX_WAYS+2)*`KX_WAYS*`KX_CONF_W-1:0] alt_conf,
     output reg  [ (`KX_WAYS+2)*`KX_WAYS*`KX_AGE_W-1:0] alt_age,
@@ -66,15 +77,23 @@ module kx_train_lane #(
     output wire [           `KX_WAYS-1:0] row_thread_out,
     output wire [ `KX_WAYS*`KX_DOM_W-1:0] row_domain_out,
     output wire [ `KX_WAYS*`KX_TAG_W-1:0] row_tag_out,
+    output wire [           `KX_WAYS-1:0] row_dir_out,
     output wire [ `KX_WAYS*`KX_CNT_W-1:0] row_trip_out,
     output wire [`KX_WAYS*`KX_CONF_W-1:0] row_conf_out,
     output wire [ `KX_WAYS*`KX_AGE_W-1:0] row_age_out,
     output wire [           `KX_WAYS-1:0] row_gen_out,
 
+    // Valid and gen of the row leaving, after the T1 flush and after both
+    output wire [`KX_WAYS-1:0] flushed_valid,
+    output wire [`KX_WAYS-1:0] flushed_gen,
+    output wire [`KX_WAYS-1:0] state_valid,
+    output wire [`KX_WAYS-1:0] state_gen,
+
     // Results
     output wire                 learn_we,
     output wire [`KX_CNT_W-1:0] learn_count,
     output wire                 inval,
+    output wire                 invert,
     output wire                 alloc,
     output wire [`KX_WAY_W-1:0] alloc_way,
     output wire                 kill_valid,
@@ -89,32 +108,48 @@ module kx_train_lane #(
   localparam TAG_W = `KX_TAG_W;
   localparam OUTCOMES = WAYS + 2;
   localparam AGE_DOWN_INDEX = WAYS + 1;
+  localparam [CNT_W-1:0] INVERT_COUNT = 1;
+  // Sizes for kx_func.vh, of which only the flush match is used here
+  localparam SET_W = $clog2(`KX_SETS);
+  localparam FTQ_DEPTH = `KX_FTQ_DEPTH;
+  localparam FTQ_PTR_W = $clog2(FTQ_DEPTH) + 1;
+
+  `include "kx_func.vh"
 
   // --------------------------------------------------------------------------
   // Learning
   // --------------------------------------------------------------------------
   // Trip, confidence and their compares with the count arrive precomputed
-  wire [ AGE_W-1:0] rec_age = row_age_in[rec_way*AGE_W+:AGE_W];
+  wire [AGE_W-1:0] rec_age = row_age_in[rec_way*AGE_W+:AGE_W];
 
-  wire              conf_full = (rec_conf == `KX_CONF_MAX);
-  wire              age_full = (rec_age == `KX_AGE_MAX);
+  wire             conf_full = (rec_conf == `KX_CONF_MAX);
+  wire             age_full = (rec_age == `KX_AGE_MAX);
 
-  wire              overflow = rec_live && cmt_taken && rec_count_full;
+  // rec_stay is set when the outcome continues the loop
+  wire             overflow = rec_live && rec_stay && rec_count_full;
 
-  reg  [ CNT_W-1:0] new_trip;
-  reg  [CONF_W-1:0] new_conf;
-  reg  [ CNT_W-1:0] new_count;
+  // An exit at count 0 renews the way in the other direction. Its commit
+  // counts as the first iteration there.
+  assign invert = rec_live && !rec_stay && rec_count_zero;
+
+  reg [ CNT_W-1:0] new_trip;
+  reg [CONF_W-1:0] new_conf;
+  reg [ CNT_W-1:0] new_count;
 
   always @* begin
     new_trip  = rec_trip;
     new_conf  = rec_conf;
     new_count = {CNT_W{1'b0}};
-    if (cmt_taken) begin
+    if (rec_stay) begin
       new_count = rec_count_inc;
       // count + 1 exceeds the trip exactly when count >= trip
       if (count_ge_trip) begin
         new_conf = {CONF_W{1'b0}};
       end
+    end else if (rec_count_zero) begin
+      new_trip  = {CNT_W{1'b0}};
+      new_conf  = {CONF_W{1'b0}};
+      new_count = INVERT_COUNT;
     end else if (trip_equal) begin
       new_conf = conf_full ? rec_conf : rec_conf + 1'b1;
     end else begin
@@ -130,6 +165,7 @@ module kx_train_lane #(
   // --------------------------------------------------------------------------
   reg  [       WAYS-1:0] learned_valid;
   reg  [       WAYS-1:0] learned_gen;
+  reg  [       WAYS-1:0] learned_dir;
   reg  [ WAYS*CNT_W-1:0] learned_trip;
   reg  [WAYS*CONF_W-1:0] learned_conf;
   reg  [ WAYS*AGE_W-1:0] learned_age;
@@ -137,6 +173,7 @@ module kx_train_lane #(
   always @* begin
     learned_valid = row_valid_in;
     learned_gen   = row_gen_in;
+    learned_dir   = row_dir_in;
     learned_trip  = row_trip_in;
     learned_conf  = row_conf_in;
     learned_age   = row_age_in;
@@ -148,6 +185,10 @@ module kx_train_lane #(
       end else begin
         learned_trip[rec_way*CNT_W+:CNT_W]   = new_trip;
         learned_conf[rec_way*CONF_W+:CONF_W] = new_conf;
+      end
+      if (invert) begin
+        learned_dir[rec_way] = ~row_dir_in[rec_way];
+        learned_gen[rec_way] = ~row_gen_in[rec_way];
       end
     end
   end
@@ -246,6 +287,7 @@ module kx_train_lane #(
   reg [WAYS-1:0] next_thread;
   reg [WAYS*DOM_W-1:0] next_domain;
   reg [WAYS*TAG_W-1:0] next_tag;
+  reg [WAYS-1:0] next_dir;
   reg [WAYS*CNT_W-1:0] next_trip;
   reg [WAYS*CONF_W-1:0] next_conf;
   reg [WAYS*AGE_W-1:0] next_age;
@@ -259,6 +301,7 @@ module kx_train_lane #(
       next_thread = row_thread_in;
       next_domain = row_domain_in;
       next_tag    = row_tag_in;
+      next_dir    = learned_dir;
       next_trip   = learned_trip;
       next_conf   = learned_conf;
       next_age    = learned_age;
@@ -272,6 +315,7 @@ module kx_train_lane #(
           next_thread[write_way]              = cmt_thread;
           next_domain[write_way*DOM_W+:DOM_W] = cmt_domain;
           next_tag[write_way*TAG_W+:TAG_W]    = cmt_tag;
+          next_dir[write_way]                 = 1'b1;
           next_trip[write_way*CNT_W+:CNT_W]   = {CNT_W{1'b0}};
           next_conf[write_way*CONF_W+:CONF_W] = {CONF_W{1'b0}};
           next_age[write_way*AGE_W+:AGE_W]    = `KX_AGE_INIT;
@@ -282,6 +326,7 @@ module kx_train_lane #(
       alt_thread[row_outcome*WAYS+:WAYS]             = next_thread;
       alt_domain[row_outcome*WAYS*DOM_W+:WAYS*DOM_W] = next_domain;
       alt_tag[row_outcome*WAYS*TAG_W+:WAYS*TAG_W]    = next_tag;
+      alt_dir[row_outcome*WAYS+:WAYS]                = next_dir;
       alt_trip[row_outcome*WAYS*CNT_W+:WAYS*CNT_W]   = next_trip;
       alt_conf[row_outcome*WAYS*CONF_W+:WAYS*CONF_W] = next_conf;
       alt_age[row_outcome*WAYS*AGE_W+:WAYS*AGE_W]    = next_age;
@@ -329,6 +374,15 @@ module kx_train_lane #(
   );
 
   kx_train_select #(
+      .WIDTH  (WAYS),
+      .CHOICES(OUTCOMES)
+  ) u_dir_out (
+      .select(outcome),
+      .data  (alt_dir),
+      .result(row_dir_out)
+  );
+
+  kx_train_select #(
       .WIDTH  (WAYS * CNT_W),
       .CHOICES(OUTCOMES)
   ) u_trip_out (
@@ -365,17 +419,85 @@ module kx_train_lane #(
   );
 
   // --------------------------------------------------------------------------
+  // Flushes of the row leaving
+  // --------------------------------------------------------------------------
+  // A commit is older than the flushes of its T1 and T2 cycles, so both are
+  // applied to the row that it writes. A way leaves with the owner of the
+  // row entering or, when it is allocated, with the commit's, so the matches
+  // are taken on those and not on the outcome rows, and only the outcome
+  // select follows them.
+  wire held_alloc_hit = kx_flush_hit(
+      held_fl_threads, held_fl_dom_valid, held_fl_domain, cmt_thread, cmt_domain
+  );
+  wire now_alloc_hit = kx_flush_hit(
+      now_fl_threads, now_fl_dom_valid, now_fl_domain, cmt_thread, cmt_domain
+  );
+
+  reg [WAYS-1:0] held_keep_hit;
+  reg [WAYS-1:0] now_keep_hit;
+  reg [OUTCOMES*4*WAYS-1:0] flush_rows;
+  reg held_hit;
+  reg any_hit;
+  reg way_valid;
+  reg way_gen;
+  integer flush_way;
+  integer flush_outcome;
+
+  always @* begin
+    for (flush_way = 0; flush_way < WAYS; flush_way = flush_way + 1) begin
+      held_keep_hit[flush_way] = kx_flush_hit(
+        held_fl_threads,
+        held_fl_dom_valid,
+        held_fl_domain,
+        row_thread_in[flush_way],
+        row_domain_in[flush_way*DOM_W+:DOM_W]
+      );
+      now_keep_hit[flush_way] = kx_flush_hit(
+        now_fl_threads,
+        now_fl_dom_valid,
+        now_fl_domain,
+        row_thread_in[flush_way],
+        row_domain_in[flush_way*DOM_W+:DOM_W]
+      );
+    end
+    for (flush_outcome = 0; flush_outcome < OUTCOMES; flush_outcome = flush_outcome + 1) begin
+      for (flush_way = 0; flush_way < WAYS; flush_way = flush_way + 1) begin
+        way_valid = alt_valid[flush_outcome*WAYS+flush_way];
+        way_gen = alt_gen[flush_outcome*WAYS+flush_way];
+        held_hit  = way_valid && ((flush_outcome == flush_way) ? held_alloc_hit :
+                                                                held_keep_hit[flush_way]);
+        any_hit   = way_valid && ((flush_outcome == flush_way) ?
+                                  (held_alloc_hit || now_alloc_hit) :
+                                  (held_keep_hit[flush_way] || now_keep_hit[flush_way]));
+        flush_rows[flush_outcome*4*WAYS+flush_way] = way_gen ^ held_hit;
+        flush_rows[flush_outcome*4*WAYS+WAYS+flush_way] = way_valid && !held_hit;
+        flush_rows[flush_outcome*4*WAYS+2*WAYS+flush_way] = way_gen ^ any_hit;
+        flush_rows[flush_outcome*4*WAYS+3*WAYS+flush_way] = way_valid && !any_hit;
+      end
+    end
+  end
+
+  kx_train_select #(
+      .WIDTH  (4 * WAYS),
+      .CHOICES(OUTCOMES)
+  ) u_flush_out (
+      .select(outcome),
+      .data  (flush_rows),
+      .result({state_valid, state_gen, flushed_valid, flushed_gen})
+  );
+
+  // --------------------------------------------------------------------------
   // Results
   // --------------------------------------------------------------------------
   assign learn_we    = rec_live && !overflow;
   assign learn_count = overflow ? rec_count : new_count;
   assign inval       = overflow;
 
-  // One kill per lane. When an overflow and an allocation of another way meet,
-  // the allocation takes the kill, and the inverted generation of the
-  // invalidated way keeps its records from writing until a later allocation
-  // of that way kills them.
-  assign kill_valid  = alloc || overflow;
+  // One kill per lane. When an overflow or an inversion meets an allocation
+  // of another way, the allocation takes the kill, and the inverted
+  // generation of the record's way keeps its records from writing until a
+  // later kill of that way.
+  assign kill_valid  = alloc || overflow || invert;
   assign kill_way    = alloc ? alloc_way : rec_way;
 
 endmodule

@@ -66,6 +66,7 @@ module kx_cover #(
     input logic [        `KX_LANES-1:0] obs_cmt_orphan,
     input logic [        `KX_LANES-1:0] obs_cmt_live,
     input logic [        `KX_LANES-1:0] obs_cmt_inval,
+    input logic [        `KX_LANES-1:0] obs_cmt_invert,
     input logic [        `KX_LANES-1:0] obs_cmt_attempt,
     input logic [        `KX_LANES-1:0] obs_cmt_alloc,
     input logic [`KX_LANES*ENTRY_W-1:0] obs_cmt_alloc_entry,
@@ -75,6 +76,7 @@ module kx_cover #(
     input logic [ENTRIES*`KX_DOM_W-1:0] obs_domain,
     input logic [ENTRIES*`KX_TAG_W-1:0] obs_tag,
     input logic [          ENTRIES-1:0] obs_gen,
+    input logic [          ENTRIES-1:0] obs_dir,
     input logic [ENTRIES*`KX_CNT_W-1:0] obs_spec,
     input logic [ENTRIES*`KX_CNT_W-1:0] obs_commit,
     input logic                         obs_busy
@@ -177,9 +179,12 @@ module kx_cover #(
   c_rdr_cmt_same_entry :
   cover property (@(posedge clk) active && |(rdr_cmt_word_q2 & obs_cmt_valid & obs_cmt_retire & obs_cmt_live));
 
+  // Slot 1 meets slot 0's entry only after a not-taken slot 0
+  wire rsp_final_0 = m_rsp_override[0] ? m_rsp_loop_dir[0] : s_main_dir[0];
+
   c_both_slots_one_entry :
   cover property (@(posedge clk) active && m_rsp_valid && m_rsp_hit == 2'b11 &&
-                  rsp_off[3:1] == rsp_off[7:5]);
+                  !rsp_final_0 && rsp_off[3:1] == rsp_off[7:5]);
 
   logic [1:0] cmt_thread_q1, cmt_thread_q2;
   always @(posedge clk) begin
@@ -193,6 +198,9 @@ module kx_cover #(
 
   c_trip_overflow :
   cover property (@(posedge clk) active && |(obs_cmt_valid & obs_cmt_retire & obs_cmt_live & obs_cmt_inval));
+
+  c_dir_invert :
+  cover property (@(posedge clk) active && |(obs_cmt_valid & obs_cmt_retire & obs_cmt_live & obs_cmt_invert));
 
   c_flush_in_rewind :
   cover property (@(posedge clk) active && s_flush_valid && s_flush_kind != 2'd3 && obs_busy);

@@ -71,6 +71,7 @@ module kx_shadow #(
     input logic [ENTRIES*`KX_DOM_W-1:0] obs_domain,
     input logic [ENTRIES*`KX_TAG_W-1:0] obs_tag,
     input logic [          ENTRIES-1:0] obs_gen,
+    input logic [          ENTRIES-1:0] obs_dir,
     input logic [ENTRIES*`KX_CNT_W-1:0] obs_spec,
     input logic [ENTRIES*`KX_CNT_W-1:0] obs_commit,
     input logic                         obs_busy,
@@ -149,8 +150,10 @@ module kx_shadow #(
     point_younger = ptr_younger(a, b) || ((a == b) && sa && !sb);
   endfunction
 
-  function automatic [CNT_W-1:0] adv(input [CNT_W-1:0] c, input taken);
-    adv = !taken ? '0 : (c == `KX_CNT_MAX) ? c : c + 1'b1;
+  // stay is set when the direction is the entry's own, which continues the
+  // loop
+  function automatic [CNT_W-1:0] adv(input [CNT_W-1:0] c, input stay);
+    adv = !stay ? '0 : (c == `KX_CNT_MAX) ? c : c + 1'b1;
   endfunction
 
   function automatic [2:0] eff_quota(input [5:0] ctrl, input [10:0] quota, input integer t);
@@ -253,6 +256,7 @@ module kx_shadow #(
   logic [PTR_W-1:0] p_ftq[0:1];
   logic [`KX_BLK_W-1:0] p_pc[0:1];
   logic [`KX_SLOTS*`KX_OFF_W-1:0] p_off[0:1];
+  logic [`KX_SLOTS-1:0] p_present[0:1];
   logic [`KX_DOM_W-1:0] p_domain[0:1];
   logic p_thread[0:1];
 
@@ -260,18 +264,20 @@ module kx_shadow #(
     if (!rst_n) begin
       p_valid <= 2'b00;
     end else begin
-      p_valid[0]  <= req_fire;
-      p_valid[1]  <= p_valid[0];
-      p_ftq[0]    <= s_req_ftq;
-      p_ftq[1]    <= p_ftq[0];
-      p_pc[0]     <= s_req_pc;
-      p_pc[1]     <= p_pc[0];
-      p_off[0]    <= s_req_slot_off;
-      p_off[1]    <= p_off[0];
-      p_thread[0] <= s_req_thread;
-      p_thread[1] <= p_thread[0];
-      p_domain[0] <= s_req_thread ? domain_reg[7:4] : domain_reg[3:0];
-      p_domain[1] <= p_domain[0];
+      p_valid[0]   <= req_fire;
+      p_valid[1]   <= p_valid[0];
+      p_ftq[0]     <= s_req_ftq;
+      p_ftq[1]     <= p_ftq[0];
+      p_pc[0]      <= s_req_pc;
+      p_pc[1]      <= p_pc[0];
+      p_off[0]     <= s_req_slot_off;
+      p_off[1]     <= p_off[0];
+      p_present[0] <= s_req_slot_valid;
+      p_present[1] <= p_present[0];
+      p_thread[0]  <= s_req_thread;
+      p_thread[1]  <= p_thread[0];
+      p_domain[0]  <= s_req_thread ? domain_reg[7:4] : domain_reg[3:0];
+      p_domain[1]  <= p_domain[0];
     end
   end
 
@@ -316,7 +322,9 @@ module kx_shadow #(
   // --------------------------------------------------------------------------
   // Records sit oldest first at index 0 of each thread's row. A record whose
   // entry was not found in the state of its response cycle is held dead, as
-  // are records whose entry later changes valid or generation.
+  // are records whose entry later changes valid or generation. An inversion
+  // changes the generation, so every live record was made under the entry's
+  // current direction.
   logic [PTR_W-1:0] r_ftq[0:RECORDS-1], n_ftq[0:RECORDS-1];
   logic r_slot[0:RECORDS-1], n_slot[0:RECORDS-1];
   logic [ENTRY_W-1:0] r_entry[0:RECORDS-1], n_entry[0:RECORDS-1];
@@ -444,7 +452,9 @@ module kx_shadow #(
     if (active && m_rsp_valid && m_rsp_hit[0])
       append(m_rsp_thread, m_rsp_ftq, 1'b0, way0,
              m_rsp_override[0] ? m_rsp_loop_dir[0] : s_main_dir[0], p_domain[1]);
-    if (active && m_rsp_valid && m_rsp_hit[1])
+    // slot 1 responds also after a taken slot 0, but logs only when reached
+    if (active && m_rsp_valid && m_rsp_hit[1] &&
+        (!p_present[1][0] || !(m_rsp_override[0] ? m_rsp_loop_dir[0] : s_main_dir[0])))
       append(m_rsp_thread, m_rsp_ftq, 1'b1, way1,
              m_rsp_override[1] ? m_rsp_loop_dir[1] : s_main_dir[1], p_domain[1]);
 
@@ -548,7 +558,9 @@ module kx_shadow #(
     for (t = 0; t < THREADS; t = t + 1)
     for (i = 0; i < LOG_DEPTH; i = i + 1)
     if (i < r_count[t] && !r_dead[t*LOG_DEPTH+i])
-      chain[r_entry[t*LOG_DEPTH+i]] = adv(chain[r_entry[t*LOG_DEPTH+i]], r_final[t*LOG_DEPTH+i]);
+      chain[r_entry[t*LOG_DEPTH+i]] = adv(
+        chain[r_entry[t*LOG_DEPTH+i]], r_final[t*LOG_DEPTH+i] == obs_dir[r_entry[t*LOG_DEPTH+i]]
+      );
     count_ok = 1'b1;
     count_entry = '0;
     count_expected = '0;

@@ -47,6 +47,9 @@ module kx_pred_chk #(
     input logic [          `KX_SLOTS-1:0] pq_main_dir,
     input logic [          `KX_SLOTS-1:0] pq_override,
     input logic [          `KX_SLOTS-1:0] pq_landed,
+    input logic [          `KX_SLOTS-1:0] sub_dir,
+    input logic [`KX_SLOTS*`KX_CNT_W-1:0] fwd_count_reg,
+    input logic [`KX_SLOTS*`KX_CNT_W-1:0] fwd_next_reg,
 
     // Pipeline state
     input logic                                  p1_valid_reg,
@@ -174,12 +177,13 @@ module kx_pred_chk #(
   // --------------------------------------------------------------------------
   // Slot liveness and response fields
   // --------------------------------------------------------------------------
+  // Every slot responds as if it is reached. Records, bumps and the override
+  // counts follow the slots that are live, and slot 1 is live only after a
+  // not-taken slot 0.
   wire final_0 = m_rsp_override[0] ? m_rsp_loop_dir[0] : s_main_dir[0];
-
-  assert_slot1_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (m_rsp_valid && (m_rsp_hit[1] || m_rsp_override[1])) |->
-      (p2_present_reg[1] && (!p2_present_reg[0] || !final_0)));
+  wire [SLOTS-1:0] live = {
+    p2_present_reg[1] && (!p2_present_reg[0] || !final_0), p2_present_reg[0]
+  };
 
   genvar slot;
   generate
@@ -203,11 +207,11 @@ module kx_pred_chk #(
       // Records for live hits only, and for every live hit
       assert_record_live_hit :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pq_valid[slot] |-> (m_rsp_valid && m_rsp_hit[slot]));
+          pq_valid[slot] |-> (m_rsp_valid && m_rsp_hit[slot] && live[slot]));
 
       assert_live_hit_record :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (m_rsp_valid && m_rsp_hit[slot]) |-> pq_valid[slot]);
+          (m_rsp_valid && m_rsp_hit[slot] && live[slot]) |-> pq_valid[slot]);
 
       assert_record_fields :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -215,10 +219,18 @@ module kx_pred_chk #(
                               (pq_override[slot] == m_rsp_override[slot]) &&
                               (pq_main_dir[slot] == s_main_dir[slot])));
 
+      // The count advances when the final direction continues the loop
       assert_bump_value :
       assert property (@(posedge clk) disable iff (!rst_n) pq_valid[slot] |-> (new_count == kx_adv(
-          old_count, final_dir
+          old_count, final_dir == sub_dir[slot]
       )));
+
+      // The registered advance of a forwarded bump
+      assert_forward_next :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fwd_next_reg[slot*CNT_W+:CNT_W] == kx_adv(
+          fwd_count_reg[slot*CNT_W+:CNT_W], 1'b1
+      ));
 
       assert_landed_requested :
       assert property (@(posedge clk) disable iff (!rst_n) pq_landed[slot] |-> pq_valid[slot]);
@@ -280,6 +292,9 @@ bind kx_pred kx_pred_chk #(
     .pq_main_dir   (pq_main_dir),
     .pq_override   (pq_override),
     .pq_landed     (pq_landed),
+    .sub_dir       (sub_dir),
+    .fwd_count_reg (fwd_count_reg),
+    .fwd_next_reg  (fwd_next_reg),
     .p1_valid_reg  (p1_valid_reg),
     .p1_thread_reg (p1_thread_reg),
     .p1_domain_reg (p1_domain_reg),
