@@ -463,7 +463,9 @@ A ``CTRL`` write acts in the cycle after its access phase. When it makes
 both threads active from one, it kills in that cycle every line held outside
 its owner's half and advances both epochs. When it clears the active bit of
 a thread while the other's stays set, it advances that thread's epoch. Other
-changes have no effect on lines or epochs.
+changes have no effect on lines or epochs. The new partitions apply to fill
+beats and install steps from the cycle after the one in which the change
+acts.
 
 9.3 Invalidation and flush
 --------------------------
