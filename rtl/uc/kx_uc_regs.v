@@ -188,7 +188,8 @@ module kx_uc_regs (
   generate
     for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_count
       wire [COUNT_W-1:0] count = count_reg[counter*COUNT_W+:COUNT_W];
-      wire [COUNT_W-1:0] count_next = count + {{(COUNT_W - INC_W) {1'b0}}, inc[counter*INC_W+:INC_W]};
+      wire [  INC_W-1:0] step = inc[counter*INC_W+:INC_W];
+      wire [COUNT_W-1:0] count_next = count + {{(COUNT_W - INC_W) {1'b0}}, step};
 
       always @(posedge clk) begin
         if (!rst_n || clear) begin
