@@ -1,0 +1,1045 @@
+/* ==========================================================================
+ * kx_uc_model.c : Kalix-UC transaction-level reference model
+ * ========================================================================== */
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <string.h>
+
+#include "kx_uc_model.h"
+
+/* --------------------------------------------------------------------------
+ * State
+ * -------------------------------------------------------------------------- */
+
+#define MAX_SETS    32
+#define RSP_MAX     512
+#define IQ_MAX      16
+#define ERR_LEN     512
+
+#define ASM_IDLE     0
+#define ASM_OPEN     1
+#define ASM_DROPPING 2
+
+typedef struct {
+    uint64_t payload;
+    int      offset;
+} uop_t;
+
+typedef struct {
+    int      valid;
+    int      thread;
+    uint64_t tag;
+    int      entry;
+    int      part;
+    int      last;
+    int      first;
+    int      final;
+    int      end;
+    int      count;
+    uop_t    uop[KX_UC_UOPS];
+} line_t;
+
+typedef struct {
+    int      thread;
+    int      set;
+    uint64_t tag;
+    int      entry;
+    int      ticket;
+    int      lines;
+    int      end;
+    int      prev_offset;
+    int      count[KX_UC_PARTS];
+    uop_t    uop[KX_UC_PARTS][KX_UC_UOPS];
+    int      placed;
+    int      target[KX_UC_PARTS];
+    int64_t  place_cycle;
+} run_t;
+
+typedef struct {
+    int      thread;
+    int      ftq;
+    int      hit;
+    int      last;
+    int      count;
+    int      end;
+    int      part;
+    int      set;
+    int      way;
+    uop_t    uop[KX_UC_UOPS];
+    int64_t  accepted;
+} rsp_t;
+
+static struct {
+    int      sets;
+    int      set_w;
+    int      fill_lines;
+    int      fill_runs;
+
+    line_t   line[MAX_SETS][KX_UC_WAYS];
+    int      lru[MAX_SETS];
+
+    /* registers and the mode in use by beats and steps */
+    int      en;
+    int      active;
+    int      fill_wait;
+    int      mode_active;
+    int      mode_change;
+    int      mode_old;
+    int      mode_apply;
+    int      wr_ctrl_valid;
+    uint32_t wr_ctrl;
+    int      wr_wait_valid;
+    uint32_t wr_wait;
+    int      clear_now;
+
+    int      epoch[2];
+    int      epoch_next[2];
+
+    uint32_t req[2];
+    uint32_t hit[2];
+    uint32_t uops[2];
+    uint32_t install[2];
+    uint32_t drop[2][KX_UC_CAUSES];
+    uint32_t inv_count;
+    uint32_t inv_lines;
+    int      hit_due[2];
+    int      hit_new[2];
+
+    /* assembly and fill buffer */
+    int      asm_state[2];
+    run_t    open[2];
+    int      used_lines[2];
+    int      used_headers[2];
+    int      rel_lines[2];
+    int      rel_headers[2];
+    int      last_drops;
+    uop_t    beat_uop[KX_UC_UOPS];
+
+    run_t    iq[IQ_MAX];
+    int      iq_n;
+
+    rsp_t    rq[RSP_MAX];
+    int      rq_n;
+
+    int      prev_acc_valid;
+    int      prev_acc_set;
+    int      cur_acc_valid;
+    int      cur_acc_set;
+
+    int      steps[KX_UC_STEP_KINDS];
+    int64_t  now;
+
+    int      errors;
+    char     error_text[ERR_LEN];
+} m;
+
+/* --------------------------------------------------------------------------
+ * Helpers
+ * -------------------------------------------------------------------------- */
+
+static void fail(const char *fmt, ...)
+{
+    va_list ap;
+    char    text[ERR_LEN - 32];
+
+    va_start(ap, fmt);
+    vsnprintf(text, sizeof text, fmt, ap);
+    va_end(ap);
+    m.errors++;
+    snprintf(m.error_text, ERR_LEN, "cycle %lld: %s", (long long)m.now, text);
+}
+
+static int both_active(int active)
+{
+    return active == 0 || active == 3;
+}
+
+static int set_of(uint64_t window)
+{
+    return (int)(window & (uint64_t)(m.sets - 1));
+}
+
+static uint64_t tag_of(uint64_t window)
+{
+    return window >> m.set_w;
+}
+
+static int same_key(const line_t *l, int thread, uint64_t tag, int entry)
+{
+    return l->valid && l->thread == thread && l->tag == tag &&
+           l->entry == entry;
+}
+
+static int key_mask(int set, int thread, uint64_t tag, int entry)
+{
+    int mask = 0;
+
+    for (int w = 0; w < KX_UC_WAYS; w++)
+        if (same_key(&m.line[set][w], thread, tag, entry))
+            mask |= 1 << w;
+    return mask;
+}
+
+/* Ways of a set held by responses still to be delivered. */
+static int held_mask(int set)
+{
+    int mask = 0;
+
+    for (int i = 0; i < m.rq_n; i++)
+        if (m.rq[i].hit && m.rq[i].set == set)
+            mask |= 1 << m.rq[i].way;
+    return mask;
+}
+
+static int valid_mask(int set)
+{
+    int mask = 0;
+
+    for (int w = 0; w < KX_UC_WAYS; w++)
+        if (m.line[set][w].valid)
+            mask |= 1 << w;
+    return mask;
+}
+
+static int popcount8(int v)
+{
+    int n = 0;
+
+    for (int i = 0; i < 8; i++)
+        n += (v >> i) & 1;
+    return n;
+}
+
+/* --------------------------------------------------------------------------
+ * Pseudo-LRU
+ * -------------------------------------------------------------------------- */
+
+static void lru_touch(int set, int way)
+{
+    int half = way >> 2;
+    int pair = way >> 1;
+    int tree = m.lru[set];
+
+    tree = (tree & ~1) | (half ? 0 : 1);
+    tree = (tree & ~(1 << (1 + half))) | (((way >> 1) & 1) ? 0 : 1) << (1 + half);
+    tree = (tree & ~(1 << (3 + pair))) | ((way & 1) ? 0 : 1) << (3 + pair);
+    m.lru[set] = tree;
+}
+
+static int lru_way(int set, int half)
+{
+    int tree = m.lru[set];
+    int node = (tree >> (1 + half)) & 1;
+    int leaf = (tree >> (3 + 2 * half + node)) & 1;
+
+    return 4 * half + 2 * node + leaf;
+}
+
+/* --------------------------------------------------------------------------
+ * Life cycle
+ * -------------------------------------------------------------------------- */
+
+void kx_uc_model_init(int sets, int fill_lines, int fill_runs)
+{
+    memset(&m, 0, sizeof m);
+    m.sets       = sets;
+    m.fill_lines = fill_lines;
+    m.fill_runs  = fill_runs;
+    m.set_w      = 0;
+    while ((1 << m.set_w) < sets)
+        m.set_w++;
+    kx_uc_model_reset();
+}
+
+void kx_uc_model_reset(void)
+{
+    int sets = m.sets, set_w = m.set_w;
+    int lines = m.fill_lines, runs = m.fill_runs;
+    int errors = m.errors;
+    int64_t now = m.now;
+    char text[ERR_LEN];
+
+    memcpy(text, m.error_text, ERR_LEN);
+    memset(&m, 0, sizeof m);
+    m.sets        = sets;
+    m.set_w       = set_w;
+    m.fill_lines  = lines;
+    m.fill_runs   = runs;
+    m.errors      = errors;
+    m.now         = now;
+    memcpy(m.error_text, text, ERR_LEN);
+
+    m.en          = 1;
+    m.active      = 3;
+    m.mode_active = 3;
+    m.fill_wait   = 4;
+}
+
+/* --------------------------------------------------------------------------
+ * Registers
+ * -------------------------------------------------------------------------- */
+
+static int reg_mapped(int addr)
+{
+    int a = addr & 0xFFC;
+
+    if (a <= KX_UC_REG_INV_LINES)
+        return 1;
+    if (a >= 0x040 && a <= 0x06C)
+        return 1;
+    if (a >= 0x080 && a <= 0x0AC)
+        return 1;
+    return 0;
+}
+
+uint32_t kx_uc_model_reg(int addr)
+{
+    int a = addr & 0xFFC;
+
+    if (!reg_mapped(addr))
+        return 0;
+    switch (a) {
+    case KX_UC_REG_ID:
+        return 0x4B550100u;
+    case KX_UC_REG_CTRL:
+        return (uint32_t)(m.en | (m.active << 1));
+    case KX_UC_REG_FILL_WAIT:
+        return (uint32_t)m.fill_wait;
+    case KX_UC_REG_STATUS:
+        return (uint32_t)((m.iq_n > 0) | ((m.asm_state[0] != ASM_IDLE) << 1) |
+                          ((m.asm_state[1] != ASM_IDLE) << 2) |
+                          (m.epoch[0] << 8) | (m.epoch[1] << 16));
+    case KX_UC_REG_INV_COUNT:
+        return m.inv_count;
+    case KX_UC_REG_INV_LINES:
+        return m.inv_lines;
+    default:
+        break;
+    }
+
+    {
+        int t   = (a >> 6) - 1;
+        int off = a & 0x3F;
+
+        switch (off) {
+        case KX_UC_REG_REQ:
+            return m.req[t];
+        case KX_UC_REG_HIT:
+            return m.hit[t];
+        case KX_UC_REG_UOPS:
+            return m.uops[t];
+        case KX_UC_REG_INSTALL:
+            return m.install[t];
+        default:
+            return m.drop[t][(off - KX_UC_REG_DROP) >> 2];
+        }
+    }
+}
+
+uint32_t kx_uc_model_apb(int write, int addr, uint32_t wdata, int *slverr,
+                         uint32_t *defined)
+{
+    int      a     = addr & 0xFFC;
+    uint32_t value = kx_uc_model_reg(addr);
+
+    *slverr  = !reg_mapped(addr);
+    *defined = 0xFFFFFFFFu;
+    if (a == KX_UC_REG_STATUS && !kx_uc_model_quiet())
+        *defined = 0x00FFFF00u;
+    if (*slverr)
+        return 0;
+
+    if (write) {
+        if (a == KX_UC_REG_CTRL) {
+            m.wr_ctrl_valid = 1;
+            m.wr_ctrl       = wdata;
+            if (wdata & 0x100)
+                m.clear_now = 1;
+        } else if (a == KX_UC_REG_FILL_WAIT) {
+            m.wr_wait_valid = 1;
+            m.wr_wait       = wdata & 0xF;
+        }
+    }
+    return write ? 0 : value;
+}
+
+/* --------------------------------------------------------------------------
+ * Install steps
+ * -------------------------------------------------------------------------- */
+
+/* Targets of a place step on the current state, or 0 when no half has room. */
+static int place_targets(const run_t *r, int mode, int targets[KX_UC_PARTS])
+{
+    int held = held_mask(r->set);
+    int free_ways = ~(valid_mask(r->set) | held) & 0xFF;
+    int lo, hi;
+
+    if (both_active(mode)) {
+        lo = r->thread;
+        hi = r->thread;
+    } else {
+        lo = 0;
+        hi = 1;
+    }
+    for (int half = lo; half <= hi; half++) {
+        int ways = (free_ways >> (4 * half)) & 0xF;
+        if (popcount8(ways) >= r->lines) {
+            int mask = 0, k = 0;
+            for (int w = 0; w < 4 && k < r->lines; w++)
+                if ((ways >> w) & 1) {
+                    targets[k++] = 4 * half + w;
+                    mask |= 1 << (4 * half + w);
+                }
+            return mask;
+        }
+    }
+    return 0;
+}
+
+/* Lines of the eviction candidate, 0 when there is none; *held is set when
+ * one of its lines is held, so the install must wait. */
+static int evict_candidate(const run_t *r, int mode, int *held)
+{
+    int set = r->set;
+    int half, way, mask;
+
+    *held = 0;
+    half = both_active(mode) ? r->thread : (m.lru[set] & 1);
+    way  = lru_way(set, half);
+    if (!m.line[set][way].valid) {
+        way = -1;
+        for (int w = 4 * half; w < 4 * half + 4; w++)
+            if (m.line[set][w].valid) {
+                way = w;
+                break;
+            }
+    }
+    if (way < 0)
+        return 0;
+    mask = key_mask(set, m.line[set][way].thread, m.line[set][way].tag,
+                    m.line[set][way].entry);
+    *held = (mask & held_mask(set)) != 0;
+    return mask;
+}
+
+/* --------------------------------------------------------------------------
+ * Kill phase
+ * -------------------------------------------------------------------------- */
+
+void kx_uc_model_kills(int flush_valid, int flush_all, int flush_thread,
+                       int inv_valid, uint64_t inv_line,
+                       int evict_valid, int evict_set, int evict_ways,
+                       int place_valid, int place_ways,
+                       int end_valid, int end_commit,
+                       int *exp_evict_ways, int *exp_place_ways,
+                       int *exp_end_commit)
+{
+    int    kill[MAX_SETS];
+    int    advance[2] = {0, 0};
+    run_t *head = m.iq_n > 0 ? &m.iq[0] : 0;
+
+    *exp_evict_ways = -1;
+    *exp_place_ways = -1;
+    *exp_end_commit = -1;
+    memset(kill, 0, sizeof kill);
+
+    /* Mode change of a CTRL write of the cycle before */
+    if (m.mode_change) {
+        int old_both = both_active(m.mode_old);
+        int new_both = both_active(m.active);
+
+        if (!old_both && new_both) {
+            for (int s = 0; s < m.sets; s++)
+                for (int w = 0; w < KX_UC_WAYS; w++)
+                    if (m.line[s][w].valid && m.line[s][w].thread != (w >> 2))
+                        kill[s] |= 1 << w;
+            advance[0] = advance[1] = 1;
+        } else if (m.mode_old == 3 && (m.active == 1 || m.active == 2)) {
+            advance[m.active == 1 ? 1 : 0] = 1;
+        }
+        m.mode_apply  = 1;
+        m.mode_change = 0;
+    }
+
+    /* Install steps on the state left by earlier cycles */
+    if ((evict_valid || place_valid) && !head) {
+        fail("install step (evict %d place %d) with no completed run queued",
+             evict_valid, place_valid);
+    } else if (evict_valid && place_valid) {
+        fail("evict and place steps in one cycle");
+    } else if ((evict_valid || place_valid) && head) {
+        if (m.prev_acc_valid && m.prev_acc_set == head->set)
+            fail("install step on set %d in the cycle after a request of that set was accepted",
+                 head->set);
+        if (head->placed)
+            fail("install step after the place step of the run (thread %d set %d)",
+                 head->thread, head->set);
+    }
+
+    if (evict_valid && head) {
+        int present = key_mask(head->set, head->thread, head->tag, head->entry);
+        int expect;
+
+        if (evict_set != head->set)
+            fail("evict step on set %d, the installing run is in set %d", evict_set,
+                 head->set);
+        if (present) {
+            expect = present;
+            m.steps[KX_UC_STEP_REPLACE]++;
+            if (present & held_mask(head->set))
+                m.steps[KX_UC_STEP_REPLACE_HELD]++;
+        } else {
+            int targets[KX_UC_PARTS];
+            int held;
+            if (place_targets(head, m.mode_active, targets))
+                fail("evict step on set %d where %d free ways allow the place step",
+                     head->set, head->lines);
+            expect = evict_candidate(head, m.mode_active, &held);
+            if (!expect)
+                fail("evict step on set %d with no candidate run", head->set);
+            else if (held)
+                fail("evict step frees ways 0x%02x of set %d, which a request holds",
+                     expect, head->set);
+            m.steps[KX_UC_STEP_EVICT]++;
+        }
+        *exp_evict_ways = expect;
+        if (evict_ways != expect)
+            fail("%s step on set %d: expected ways 0x%02x, seen 0x%02x",
+                 present ? "replace" : "evict", head->set, expect, evict_ways);
+        kill[head->set] |= expect;
+    }
+
+    if (place_valid && head && !head->placed) {
+        int targets[KX_UC_PARTS] = {0, 0, 0};
+        int expect;
+
+        if (key_mask(head->set, head->thread, head->tag, head->entry))
+            fail("place step on set %d while a run of the same key is valid", head->set);
+        expect = place_targets(head, m.mode_active, targets);
+        if (!expect)
+            fail("place step on set %d without %d free ways in a half of thread %d",
+                 head->set, head->lines, head->thread);
+        *exp_place_ways = expect;
+        if (place_ways != expect)
+            fail("place step of a %d-line run on set %d: expected ways 0x%02x, seen 0x%02x",
+                 head->lines, head->set, expect, place_ways);
+        head->placed      = 1;
+        head->place_cycle = m.now;
+        for (int p = 0; p < KX_UC_PARTS; p++)
+            head->target[p] = targets[p];
+        m.steps[KX_UC_STEP_PLACE]++;
+    }
+
+    /* Flush */
+    if (flush_valid) {
+        for (int s = 0; s < m.sets; s++)
+            for (int w = 0; w < KX_UC_WAYS; w++)
+                if (m.line[s][w].valid && (flush_all || m.line[s][w].thread == flush_thread))
+                    kill[s] |= 1 << w;
+        if (flush_all)
+            advance[0] = advance[1] = 1;
+        else
+            advance[flush_thread & 1] = 1;
+    }
+
+    /* Invalidation of both windows of the line */
+    if (inv_valid) {
+        uint64_t tag = inv_line >> (m.set_w - 1);
+        int      low = (int)((inv_line << 1) & (uint64_t)(m.sets - 1));
+        int      matched = 0;
+
+        for (int s = low; s <= low + 1; s++)
+            for (int w = 0; w < KX_UC_WAYS; w++)
+                if (m.line[s][w].valid && m.line[s][w].tag == tag) {
+                    kill[s] |= 1 << w;
+                    matched++;
+                }
+        m.inv_count++;
+        m.inv_lines += (uint32_t)matched;
+        advance[0] = advance[1] = 1;
+    }
+
+    for (int s = 0; s < m.sets; s++)
+        for (int w = 0; w < KX_UC_WAYS; w++)
+            if ((kill[s] >> w) & 1)
+                m.line[s][w].valid = 0;
+    for (int t = 0; t < 2; t++)
+        m.epoch_next[t] = (m.epoch[t] + advance[t]) & 0xFF;
+
+    /* Install end */
+    if (end_valid && !head) {
+        fail("install end with no completed run queued");
+    } else if (end_valid) {
+        int t       = head->thread;
+        int current = head->ticket == m.epoch_next[t];
+        int expect  = head->placed && current;
+
+        *exp_end_commit = expect;
+        if (end_commit && !head->placed)
+            fail("install of thread %d set %d commits without a place step", t, head->set);
+        else if (end_commit && !current)
+            fail("install of thread %d set %d commits with ticket %d, epoch %d after this cycle",
+                 t, head->set, head->ticket, m.epoch_next[t]);
+        else if (!end_commit && head->ticket == m.epoch[t] && current)
+            fail("install of thread %d set %d ends as stale with ticket %d equal to the epoch",
+                 t, head->set, head->ticket);
+        if (end_commit && head->placed) {
+            int64_t min_end = head->place_cycle + head->lines + 1;
+            int64_t max_end = head->place_cycle + (int64_t)head->lines * (m.fill_wait + 1) + 1;
+            if (m.now < min_end)
+                fail("install of thread %d set %d ends %lld cycles after its place step, before its %d writes",
+                     t, head->set, (long long)(m.now - head->place_cycle), head->lines);
+            if (m.now > max_end)
+                fail("install of thread %d set %d ends %lld cycles after its place step, past the FILL_WAIT bound of %lld",
+                     t, head->set, (long long)(m.now - head->place_cycle),
+                     (long long)(max_end - head->place_cycle));
+        }
+
+        if (end_commit && head->placed && current) {
+            for (int p = 0; p < head->lines; p++) {
+                line_t *l = &m.line[head->set][head->target[p]];
+                l->valid  = 1;
+                l->thread = t;
+                l->tag    = head->tag;
+                l->entry  = head->entry;
+                l->part   = p;
+                l->last   = p == head->lines - 1;
+                l->count  = head->count[p];
+                l->first  = head->uop[p][0].offset;
+                l->final  = head->uop[p][head->count[p] - 1].offset;
+                l->end    = head->end;
+                memcpy(l->uop, head->uop[p], sizeof l->uop);
+            }
+            for (int p = 0; p < head->lines; p++)
+                lru_touch(head->set, head->target[p]);
+            m.install[t]++;
+            m.steps[KX_UC_STEP_COMMIT]++;
+        } else {
+            m.drop[t][KX_UC_DROP_STALE]++;
+            m.steps[KX_UC_STEP_STALE]++;
+        }
+        m.rel_headers[t] += 1;
+        m.rel_lines[t]   += head->lines;
+        for (int i = 1; i < m.iq_n; i++)
+            m.iq[i - 1] = m.iq[i];
+        m.iq_n--;
+    }
+}
+
+/* --------------------------------------------------------------------------
+ * Lookup
+ * -------------------------------------------------------------------------- */
+
+static rsp_t *rsp_push(void)
+{
+    rsp_t *r;
+
+    if (m.rq_n >= RSP_MAX) {
+        fail("more than %d responses outstanding", RSP_MAX);
+        m.rq_n--;
+    }
+    r = &m.rq[m.rq_n++];
+    memset(r, 0, sizeof *r);
+    r->accepted = m.now;
+    return r;
+}
+
+void kx_uc_model_request(int thread, int ftq, uint64_t addr, int entry,
+                         int exit_off)
+{
+    int      set = set_of(addr);
+    uint64_t tag = tag_of(addr);
+    int      way[KX_UC_PARTS] = {-1, -1, -1};
+    int      needed = 0;
+
+    thread &= 1;
+    m.req[thread]++;
+    m.cur_acc_valid = 1;
+    m.cur_acc_set   = set;
+
+    if (m.en && exit_off >= entry)
+        for (int w = 0; w < KX_UC_WAYS; w++)
+            if (same_key(&m.line[set][w], thread, tag, entry))
+                way[m.line[set][w].part] = w;
+
+    if (way[0] < 0) {
+        rsp_t *r = rsp_push();
+        r->thread = thread;
+        r->ftq    = ftq;
+        r->last   = 1;
+        r->way    = -1;
+        return;
+    }
+
+    /* Needed parts */
+    needed = 1;
+    while (needed < KX_UC_PARTS) {
+        const line_t *prev = &m.line[set][way[needed - 1]];
+        if (prev->last)
+            break;
+        if (way[needed] < 0) {
+            fail("run of thread %d set %d entry %d lacks part %d", thread, set, entry, needed);
+            break;
+        }
+        if (m.line[set][way[needed]].first > exit_off)
+            break;
+        needed++;
+    }
+
+    for (int p = 0; p < needed; p++) {
+        const line_t *l = &m.line[set][way[p]];
+        rsp_t        *r = rsp_push();
+        int           n = 0;
+
+        while (n < l->count && l->uop[n].offset <= exit_off)
+            n++;
+        r->thread = thread;
+        r->ftq    = ftq;
+        r->hit    = 1;
+        r->last   = p == needed - 1;
+        r->count  = n;
+        r->part   = p;
+        r->set    = set;
+        r->way    = way[p];
+        memcpy(r->uop, l->uop, (size_t)n * sizeof(uop_t));
+        if (r->last) {
+            if (n < l->count)
+                r->end = l->uop[n].offset;
+            else if (!l->last)
+                r->end = m.line[set][way[p + 1]].first;
+            else
+                r->end = l->end;
+        }
+    }
+    for (int p = 0; p < needed; p++)
+        lru_touch(set, way[p]);
+    m.hit_new[thread]++;
+}
+
+int kx_uc_model_rsp_head(int *thread, int *ftq, int *hit, int *last,
+                         int *count, int *end, int *part, int64_t *accepted)
+{
+    const rsp_t *r = &m.rq[0];
+
+    if (m.rq_n == 0)
+        return 0;
+    *thread   = r->thread;
+    *ftq      = r->ftq;
+    *hit      = r->hit;
+    *last     = r->last;
+    *count    = r->count;
+    *end      = r->end;
+    *part     = r->part;
+    *accepted = r->accepted;
+    return 1;
+}
+
+void kx_uc_model_rsp_uop(int slot, uint64_t *payload, int *offset)
+{
+    if (m.rq_n == 0 || slot < 0 || slot >= KX_UC_UOPS || slot >= m.rq[0].count) {
+        *payload = 0;
+        *offset  = 0;
+        return;
+    }
+    *payload = m.rq[0].uop[slot].payload;
+    *offset  = m.rq[0].uop[slot].offset;
+}
+
+void kx_uc_model_rsp_pop(void)
+{
+    if (m.rq_n == 0) {
+        fail("response handshake with no response expected");
+        return;
+    }
+    m.uops[m.rq[0].thread] += (uint32_t)m.rq[0].count;
+    memmove(&m.rq[0], &m.rq[1], (size_t)(m.rq_n - 1) * sizeof(rsp_t));
+    m.rq_n--;
+}
+
+void kx_uc_model_redirect(int thread)
+{
+    int k = 0;
+
+    for (int i = 0; i < m.rq_n; i++)
+        if (m.rq[i].thread != (thread & 1))
+            m.rq[k++] = m.rq[i];
+    m.rq_n = k;
+}
+
+/* --------------------------------------------------------------------------
+ * Fill
+ * -------------------------------------------------------------------------- */
+
+void kx_uc_model_fill_uop(int slot, uint64_t payload, int offset)
+{
+    if (slot >= 0 && slot < KX_UC_UOPS) {
+        m.beat_uop[slot].payload = payload;
+        m.beat_uop[slot].offset  = offset & 0x1F;
+    }
+}
+
+static void drop_run(int t, int cause, int last)
+{
+    m.drop[t][cause]++;
+    m.last_drops |= 1 << (8 * t + cause);
+    if (m.asm_state[t] == ASM_OPEN) {
+        m.rel_headers[t] += 1;
+        m.rel_lines[t]   += m.open[t].lines;
+    }
+    m.asm_state[t] = last ? ASM_IDLE : ASM_DROPPING;
+}
+
+static int share_room(int t, int headers, int lines)
+{
+    int both = both_active(m.mode_active);
+    int total_headers = m.used_headers[0] + m.used_headers[1];
+    int total_lines   = m.used_lines[0] + m.used_lines[1];
+
+    if (total_headers + headers > m.fill_runs || total_lines + lines > m.fill_lines)
+        return 0;
+    if (both && (m.used_headers[t] + headers > m.fill_runs / 2 ||
+                 m.used_lines[t] + lines > m.fill_lines / 2))
+        return 0;
+    return 1;
+}
+
+void kx_uc_model_fill(int thread, int first, int last, uint64_t addr,
+                      int entry, int ticket, int count, int end)
+{
+    int    t = thread & 1;
+    run_t *r = &m.open[t];
+    int    prev;
+    int    malformed = 0;
+
+    /* 1 restart, 2 orphan or dropping */
+    if (first) {
+        if (m.asm_state[t] == ASM_OPEN)
+            drop_run(t, KX_UC_DROP_RESTART, 1);
+        m.asm_state[t] = ASM_IDLE;
+    } else if (m.asm_state[t] == ASM_IDLE) {
+        m.drop[t][KX_UC_DROP_ORPHAN]++;
+        m.last_drops |= 1 << (8 * t + KX_UC_DROP_ORPHAN);
+        return;
+    } else if (m.asm_state[t] == ASM_DROPPING) {
+        if (last)
+            m.asm_state[t] = ASM_IDLE;
+        return;
+    }
+
+    if (first) {
+        memset(r, 0, sizeof *r);
+        r->thread      = t;
+        r->set         = set_of(addr);
+        r->tag         = tag_of(addr);
+        r->entry       = entry;
+        r->ticket      = ticket;
+        r->prev_offset = entry;
+    }
+
+    /* 3 off */
+    {
+        int other  = 1 - t;
+        int t_on   = both_active(m.mode_active) || ((m.mode_active >> t) & 1);
+        int oth_on = both_active(m.mode_active) || ((m.mode_active >> other) & 1);
+        if (!m.en || (!t_on && oth_on)) {
+            drop_run(t, KX_UC_DROP_OFF, last);
+            return;
+        }
+    }
+
+    /* 4 malformed */
+    if (count == 0 || count > KX_UC_UOPS) {
+        malformed = 1;
+    } else {
+        prev = r->prev_offset;
+        if (first && m.beat_uop[0].offset != entry)
+            malformed = 1;
+        for (int i = 0; i < count; i++) {
+            if (m.beat_uop[i].offset < prev)
+                malformed = 1;
+            prev = m.beat_uop[i].offset;
+        }
+        if (last && end <= m.beat_uop[count - 1].offset)
+            malformed = 1;
+    }
+    if (malformed) {
+        drop_run(t, KX_UC_DROP_MALFORM, last);
+        return;
+    }
+
+    /* 5 length */
+    if (!first && r->lines >= KX_UC_PARTS) {
+        drop_run(t, KX_UC_DROP_LENGTH, last);
+        return;
+    }
+
+    /* 6 space, seen at the start of the cycle */
+    if (!share_room(t, first ? 1 : 0, 1)) {
+        drop_run(t, KX_UC_DROP_SPACE, last);
+        return;
+    }
+
+    /* The beat takes its line */
+    if (first) {
+        m.used_headers[t]++;
+        m.asm_state[t] = ASM_OPEN;
+    }
+    m.used_lines[t]++;
+    r->count[r->lines] = count;
+    for (int i = 0; i < count; i++)
+        r->uop[r->lines][i] = m.beat_uop[i];
+    r->lines++;
+    r->prev_offset = m.beat_uop[count - 1].offset;
+
+    if (!last)
+        return;
+
+    /* 7 cross, 8 stale, 9 complete */
+    if ((r->set & 1) && end > 32) {
+        drop_run(t, KX_UC_DROP_CROSS, 1);
+        return;
+    }
+    if (r->ticket != m.epoch_next[t]) {
+        drop_run(t, KX_UC_DROP_STALE, 1);
+        return;
+    }
+    r->end = end;
+    if (m.iq_n >= IQ_MAX)
+        fail("install queue of the model overflows");
+    else
+        m.iq[m.iq_n++] = *r;
+    m.asm_state[t] = ASM_IDLE;
+}
+
+/* --------------------------------------------------------------------------
+ * End of cycle
+ * -------------------------------------------------------------------------- */
+
+void kx_uc_model_end_cycle(void)
+{
+    for (int t = 0; t < 2; t++) {
+        m.used_headers[t] -= m.rel_headers[t];
+        m.used_lines[t]   -= m.rel_lines[t];
+        m.rel_headers[t]   = 0;
+        m.rel_lines[t]     = 0;
+        m.epoch[t]         = m.epoch_next[t];
+        m.epoch_next[t]    = m.epoch[t];
+        m.hit[t]          += (uint32_t)m.hit_due[t];
+        m.hit_due[t]       = 0;
+    }
+
+    if (m.clear_now) {
+        memset(m.req, 0, sizeof m.req);
+        memset(m.hit, 0, sizeof m.hit);
+        memset(m.uops, 0, sizeof m.uops);
+        memset(m.install, 0, sizeof m.install);
+        memset(m.drop, 0, sizeof m.drop);
+        m.inv_count = 0;
+        m.inv_lines = 0;
+        m.clear_now = 0;
+    }
+    for (int t = 0; t < 2; t++) {
+        m.hit_due[t] = m.hit_new[t];
+        m.hit_new[t] = 0;
+    }
+
+    /* The partitions of a change apply from the cycle after it acts */
+    if (m.mode_apply) {
+        m.mode_active = m.active;
+        m.mode_apply  = 0;
+    }
+
+    /* A register write acts from the next cycle */
+    if (m.wr_ctrl_valid) {
+        int new_active = (int)((m.wr_ctrl >> 1) & 3);
+        m.mode_old      = m.active;
+        m.mode_change   = 1;
+        m.en            = (int)(m.wr_ctrl & 1);
+        m.active        = new_active;
+        m.wr_ctrl_valid = 0;
+    }
+    if (m.wr_wait_valid) {
+        m.fill_wait     = (int)m.wr_wait;
+        m.wr_wait_valid = 0;
+    }
+
+    m.prev_acc_valid = m.cur_acc_valid;
+    m.prev_acc_set   = m.cur_acc_set;
+    m.cur_acc_valid  = 0;
+    m.last_drops     = 0;
+    m.now++;
+}
+
+/* --------------------------------------------------------------------------
+ * Queries
+ * -------------------------------------------------------------------------- */
+
+int kx_uc_model_epoch(void)
+{
+    return m.epoch[0] | (m.epoch[1] << 8);
+}
+
+int kx_uc_model_quiet(void)
+{
+    return m.rq_n == 0 && m.iq_n == 0 && m.asm_state[0] == ASM_IDLE &&
+           m.asm_state[1] == ASM_IDLE;
+}
+
+int kx_uc_model_pending(void)
+{
+    return m.rq_n;
+}
+
+int kx_uc_model_installs_queued(void)
+{
+    return m.iq_n;
+}
+
+int kx_uc_model_open_state(int thread)
+{
+    return m.asm_state[thread & 1];
+}
+
+int64_t kx_uc_model_cycle(void)
+{
+    return m.now;
+}
+
+int kx_uc_model_line(int set, int way, int *thread, uint64_t *tag,
+                     int *entry, int *part)
+{
+    const line_t *l = &m.line[set & (MAX_SETS - 1)][way & 7];
+
+    *thread = l->thread;
+    *tag    = l->tag;
+    *entry  = l->entry;
+    *part   = l->part;
+    return l->valid;
+}
+
+int kx_uc_model_last_drops(void)
+{
+    return m.last_drops;
+}
+
+int kx_uc_model_step_count(int kind)
+{
+    return (kind >= 0 && kind < KX_UC_STEP_KINDS) ? m.steps[kind] : 0;
+}
+
+int kx_uc_model_errors(void)
+{
+    return m.errors;
+}
+
+const char *kx_uc_model_error_text(void)
+{
+    return m.error_text;
+}
+
+void kx_uc_model_clear_errors(void)
+{
+    m.errors        = 0;
+    m.error_text[0] = 0;
+}
