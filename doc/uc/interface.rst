@@ -545,7 +545,8 @@ that set accepted in the cycle before       the compare
 phase. A write takes effect in the cycle after its access phase. A read
 returns the registers and counters as they were at the start of its access
 phase, so it includes every event of earlier cycles. An access to an
-unmapped address sets ``s_apb_pslverr``, reads zero and changes nothing. A
+unmapped address sets ``s_apb_pslverr``, reads zero and changes nothing.
+Address bits 1:0 are ignored. A
 write to a read-only register is ignored without an error.
 
 11.2 Map
@@ -593,7 +594,9 @@ Register       Bits    Field         Description
 =============  ======  ============  =============================================
 
 A write of ``CTRL.CLEAR`` clears every counter at the end of its access
-phase, so events of that cycle are not counted.
+phase, so events of that cycle are not counted. A counter can advance by
+more than one in a cycle, for example ``DROP[t][7]`` when a last beat and an
+install end of thread ``t`` are both stale.
 
 Every counter has 32 bits and wraps. The events that the counters count and
 the cycle in which each counts are listed below.
