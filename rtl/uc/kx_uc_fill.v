@@ -302,21 +302,20 @@ module kx_uc_fill #(
     release_headers = {FILL_RUNS{1'b0}};
     if (open_release) begin
       release_headers[open_header] = 1'b1;
-      for (release_part = 0; release_part < PARTS; release_part = release_part + 1) begin
-        if (release_part < open_lines) begin
-          release_lines[hdr_line_reg[open_header][release_part*LINE_IDX_W+:LINE_IDX_W]] = 1'b1;
-        end
-      end
     end
     if (queue_release) begin
       release_headers[head_header] = 1'b1;
-      for (release_part = 0; release_part < PARTS; release_part = release_part + 1) begin
-        if (release_part < head_lines) begin
-          release_lines[hdr_line_reg[head_header][release_part*LINE_IDX_W+:LINE_IDX_W]] = 1'b1;
-        end
+    end
+    for (release_part = 0; release_part < PARTS; release_part = release_part + 1) begin
+      if (open_release && (release_part < open_lines)) begin
+        release_lines[hdr_line_reg[open_header][release_part*LINE_IDX_W+:LINE_IDX_W]] = 1'b1;
+      end
+      if (queue_release && (release_part < head_lines)) begin
+        release_lines[hdr_line_reg[head_header][release_part*LINE_IDX_W+:LINE_IDX_W]] = 1'b1;
       end
     end
   end
+
 
   wire [FILL_LINES-1:0] alloc_lines = accept ? ({{(FILL_LINES - 1) {1'b0}}, 1'b1} << free_line) :
                                                {FILL_LINES{1'b0}};

@@ -103,42 +103,46 @@ module kx_uc_install #(
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  reg  [            1:0] state_reg;
-  reg  [      SET_W-1:0] run_set_reg;
-  reg  [     PART_W-1:0] part_reg;
-  reg  [PARTS*WAY_W-1:0] target_way_reg;
-  reg  [     WAIT_W-1:0] wait_reg;
-  reg                    take_reg;
+  reg [1:0] state_reg;
+  reg [SET_W-1:0] run_set_reg;
+  reg [PART_W-1:0] part_reg;
+  reg [PARTS*WAY_W-1:0] target_way_reg;
+  reg [WAIT_W-1:0] wait_reg;
+  reg take_reg;
 
-  wire                   in_step = (state_reg == INS_STEP);
-  wire                   in_write = (state_reg == INS_WRITE);
-  wire                   in_end = (state_reg == INS_END);
+  wire in_step = (state_reg == INS_STEP);
+  wire in_write = (state_reg == INS_WRITE);
+  wire in_end = (state_reg == INS_END);
 
   // --------------------------------------------------------------------------
   // Ticket
   // --------------------------------------------------------------------------
-  wire [    EPOCH_W-1:0] run_epoch = epoch[queue_thread*EPOCH_W+:EPOCH_W];
-  wire [    EPOCH_W-1:0] run_epoch_next = epoch_next[queue_thread*EPOCH_W+:EPOCH_W];
-  wire                   ticket_current = (run_epoch == queue_ticket);
-  wire                   ticket_next = (run_epoch_next == queue_ticket);
+  wire [EPOCH_W-1:0] run_epoch = epoch[queue_thread*EPOCH_W+:EPOCH_W];
+  wire [EPOCH_W-1:0] run_epoch_next = epoch_next[queue_thread*EPOCH_W+:EPOCH_W];
+  wire ticket_current = (run_epoch == queue_ticket);
+  wire ticket_next = (run_epoch_next == queue_ticket);
 
-  // An install whose ticket is already old ends before its next step or write
-  wire                   early_stale = (in_step || in_write) && !ticket_current;
+  // An install whose ticket is already old ends before its next step or write.
+  // A move of the single owner to the other thread leaves the run's thread
+  // without ways and advances no epoch, so such a run also ends as stale
+  // rather than wait for a half that it can never own.
+  wire owns_none = !mode_both && (mode_owner != queue_thread);
+  wire early_stale = (in_step && owns_none) || ((in_step || in_write) && !ticket_current);
 
   // --------------------------------------------------------------------------
   // Steps
   // --------------------------------------------------------------------------
-  wire [       WAYS-1:0] held = lookup_held | rsp_held;
-  wire                   l1_wait = l1_valid && (l1_set == run_set_reg);
-  wire                   step_ok = in_step && !early_stale && !l1_wait;
+  wire [WAYS-1:0] held = lookup_held | rsp_held;
+  wire l1_wait = l1_valid && (l1_set == run_set_reg);
+  wire step_ok = in_step && !early_stale && !l1_wait;
 
-  wire                   replace_valid;
-  wire [       WAYS-1:0] replace_ways;
-  wire                   place_valid;
-  wire [       WAYS-1:0] place_ways;
+  wire replace_valid;
+  wire [WAYS-1:0] replace_ways;
+  wire place_valid;
+  wire [WAYS-1:0] place_ways;
   wire [PARTS*WAY_W-1:0] place_way;
-  wire                   evict_valid;
-  wire [       WAYS-1:0] evict_ways;
+  wire evict_valid;
+  wire [WAYS-1:0] evict_ways;
 
   kx_uc_install_victim #(
       .SETS(SETS)
