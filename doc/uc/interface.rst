@@ -277,8 +277,8 @@ A request accepted in cycle ``c`` is compared in cycle ``c + 1``. Its first
 response is valid at the earliest in cycle ``c + 4``. Each further part of
 a hit takes one more cycle.
 
-``s_req_ready`` is a register output and never depends combinationally on
-an input. It is low in reset and in the first cycle after it, and it is
+``s_req_ready`` is a register output gated by ``rst_n``, and it never
+depends combinationally on another input. It is low in reset and in the first cycle after it, and it is
 low when the lookup pipeline could not take two more requests. With
 ``m_rsp_ready`` high, requests that miss or hit a one-line run can be
 accepted in every cycle and return one response per cycle. Runs of two or
@@ -461,11 +461,12 @@ other thread.
 
 A ``CTRL`` write acts in the cycle after its access phase. When it makes
 both threads active from one, it kills in that cycle every line held outside
-its owner's half and advances both epochs. When it clears the active bit of
-a thread while the other's stays set, it advances that thread's epoch. Other
-changes have no effect on lines or epochs. The new partitions apply to fill
-beats and install steps from the cycle after the one in which the change
-acts.
+its owner's half and advances both epochs. When it leaves a thread without
+ways, from both active to one or from one owner to the other, it advances
+the epoch of the thread that loses its ways. Other changes have no effect on
+lines or epochs. The new partitions apply to fill beats and install steps
+from the cycle after the one in which the change acts, while ``CTRL.EN``
+applies from the cycle after the access phase like every other field.
 
 9.3 Invalidation and flush
 --------------------------
@@ -635,21 +636,27 @@ The drop causes are listed below.
 ==================
 
 The inputs below break the rules of this specification. The outcome of
-each is defined, the block never hangs on one, and the bound checker of
-the top level reports each with a ``KX_UC_PROTOCOL`` warning.
+each is defined and the block never hangs on one. The bound checker of the
+top level reports each, once per offending request or beat, with a warning
+that begins ``KX_UC_PROTOCOL`` and the flag of its row. It follows runs at
+the port, from a first beat to a last beat, whatever the block drops.
 
-===============================================  ==================================
-Error                                            Outcome
-===============================================  ==================================
-Request with an exit offset below its entry      Miss response, counted as a
-offset                                           request and not as a hit
-Fill beat with a count of 0 or above 6           Run dropped as ``MALFORM``
-Micro-op offsets that decrease within a run      Run dropped as ``MALFORM``
-First micro-op offset of a first beat other      Run dropped as ``MALFORM``
-than the entry offset
-End offset not above the last micro-op offset    Run dropped as ``MALFORM``
-Beat that is not first with no open run          Beat discarded, ``ORPHAN``
-===============================================  ==================================
+=========================================  ======================  ==========================
+Error                                      Flag                    Outcome
+=========================================  ======================  ==========================
+Request with an exit offset below its      ``exit_before_entry``   Miss response, counted as
+entry offset                                                       a request, not a hit
+Fill beat with a count of 0 or above 6     ``fill_count``          Run dropped as ``MALFORM``
+Micro-op offsets that decrease within a    ``offset_decrease``     Run dropped as ``MALFORM``
+run
+First micro-op offset of a first beat      ``first_offset``        Run dropped as ``MALFORM``
+other than the entry offset
+End offset not above the last micro-op     ``end_offset``          Run dropped as ``MALFORM``
+offset
+Beat that is not first with no open run    ``orphan_beat``         Beat discarded, ``ORPHAN``
+=========================================  ======================  ==========================
+
+Offsets are checked on beats with a count of 1 to 6 only.
 
 A run of more than 18 micro-ops, a first beat that abandons an open run and
 a run that crosses its line are not errors. They are dropped as ``LENGTH``,
