@@ -134,5 +134,11 @@ include dv/cover/cover.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 
+# ----------------------------------------------------------------------------
+# Kalix-UC, whose lint, elab and test runs join the targets above
+# ----------------------------------------------------------------------------
+include dv/uc/uc.mk
+include syn/uc/synth.mk
+
 clean:
 	rm -rf $(BUILD)

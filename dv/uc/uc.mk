@@ -1,0 +1,103 @@
+# ============================================================================
+# uc.mk : Kalix-UC lint, elaboration and test targets
+# ============================================================================
+
+UC_TOP      := kx_uc_top
+UC_RTL_F    := rtl/uc/kx_uc.f
+UC_CHK_F    := rtl/uc/kx_uc_chk.f
+UC_LINT_VLT := rtl/uc/kx_uc_lint.vlt
+UC_ELAB_TCL := syn/uc/kx_uc_elab.tcl
+
+FLOW_HOME   ?= /opt/orfs/flow
+UC_MACRO_V  := $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_256x256.sv \
+               $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_64x256.sv
+
+UC_VLT_LINT := $(VERILATOR) --lint-only -Wall --top-module $(UC_TOP) $(UC_LINT_VLT)
+
+.PHONY: lint-uc elab-uc test-uc test-uc-model test-uc-unit test-uc-top
+
+lint: lint-uc
+elab: elab-uc
+test: test-uc
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+# Shipped builds: the simulation build with and without checkers, the macro
+# build at full size and at 8 sets (64 words), and the 2-set build of the
+# proofs. Every run goes ahead after a failure.
+lint-uc:
+	@mkdir -p $(BUILD)/uc_lint
+	@status=0; \
+	$(UC_VLT_LINT) --Mdir $(BUILD)/uc_lint/rtl -f $(UC_RTL_F) || status=1; \
+	$(UC_VLT_LINT) --Mdir $(BUILD)/uc_lint/chk --assert -f $(UC_RTL_F) -f $(UC_CHK_F) || status=1; \
+	$(UC_VLT_LINT) --Mdir $(BUILD)/uc_lint/small --assert -GSETS=2 -f $(UC_RTL_F) -f $(UC_CHK_F) || status=1; \
+	$(UC_VLT_LINT) --Mdir $(BUILD)/uc_lint/macro -DKX_UC_RAM_MACRO -f $(UC_RTL_F) $(UC_MACRO_V) || status=1; \
+	$(UC_VLT_LINT) --Mdir $(BUILD)/uc_lint/macro64 -DKX_UC_RAM_MACRO -GSETS=8 -f $(UC_RTL_F) $(UC_MACRO_V) || status=1; \
+	$(SLANG) -Werror --top $(UC_TOP) -f $(UC_RTL_F) || status=1; \
+	$(SLANG) -Werror --top $(UC_TOP) -f $(UC_RTL_F) -f $(UC_CHK_F) || status=1; \
+	$(SLANG) -Werror --top $(UC_TOP) -GSETS=2 -f $(UC_RTL_F) -f $(UC_CHK_F) || status=1; \
+	$(SLANG) -Werror --top $(UC_TOP) -DKX_UC_RAM_MACRO -f $(UC_RTL_F) $(UC_MACRO_V) || status=1; \
+	$(SLANG) -Werror --top $(UC_TOP) -DKX_UC_RAM_MACRO -GSETS=8 -f $(UC_RTL_F) $(UC_MACRO_V) || status=1; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Elaboration
+# ----------------------------------------------------------------------------
+elab-uc:
+	@mkdir -p $(BUILD)/uc_elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/uc_elab/yosys.log -c $(UC_ELAB_TCL)
+	TMPDIR=/tmp FLOW_HOME=$(FLOW_HOME) KX_UC_MACRO=1 $(YOSYS) -q -l $(BUILD)/uc_elab/yosys_macro.log -c $(UC_ELAB_TCL)
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+# Each suite leaves PASS and FAIL lines in its own results file, collected
+# into $(RESULTS)/uc_<suite>.txt. A failing test listed in the block's
+# known-failures list is reported as KNOWN with its reason.
+UC_KNOWN_LIST  := dv/uc/known_failures.txt
+UC_UNIT_MKS    := $(wildcard dv/uc/unit/*/unit.mk)
+UC_TB_MK       := dv/uc/tb/tb.mk
+UC_TB_RESULTS  ?= $(BUILD)/uc_tb/results.txt
+
+define uc_collect
+	@mkdir -p $(RESULTS)
+	@awk 'NR == FNR { if ($$1 !~ /^#/ && NF) { name[$$1] = 1; why[$$1] = $$0 }; next } \
+	     /^FAIL / && ($$2 in name) { print "KNOWN " why[$$2]; next } \
+	     /^(PASS|FAIL) / { print }' $(if $(wildcard $(UC_KNOWN_LIST)),$(UC_KNOWN_LIST),/dev/null) \
+	     $(1) > $(RESULTS)/$(2).txt
+	@cat $(RESULTS)/$(2).txt
+endef
+
+test-uc: test-uc-model test-uc-unit test-uc-top
+
+test-uc-model:
+	@mkdir -p $(BUILD)
+	@rm -f $(BUILD)/uc_model/results.txt
+	-@$(MAKE) --no-print-directory -f dv/uc/model/model.mk test > $(BUILD)/uc_model.log 2>&1
+	@test -s $(BUILD)/uc_model/results.txt || \
+	  { mkdir -p $(BUILD)/uc_model; echo "FAIL uc_model_selftest no results, see $(BUILD)/uc_model.log" > $(BUILD)/uc_model/results.txt; }
+	$(call uc_collect,$(BUILD)/uc_model/results.txt,uc_model)
+
+# A unit testbench dv/uc/unit/<unit>/unit.mk leaves its lines in
+# $(BUILD)/uc_<unit>/results.txt.
+test-uc-unit:
+	@mkdir -p $(BUILD)/uc_unit
+	@rm -f $(BUILD)/uc_unit/results.txt
+	@for mk in $(UC_UNIT_MKS); do \
+	  unit=$$(basename $$(dirname $$mk)); \
+	  rm -f $(BUILD)/uc_$$unit/results.txt; \
+	  $(MAKE) --no-print-directory -f $$mk test > $(BUILD)/uc_unit/$$unit.log 2>&1; \
+	  if [ -s $(BUILD)/uc_$$unit/results.txt ]; then cat $(BUILD)/uc_$$unit/results.txt; \
+	  else echo "FAIL uc_unit_$$unit no results, see $(BUILD)/uc_unit/$$unit.log"; fi; \
+	done >> $(BUILD)/uc_unit/results.txt
+	@touch $(BUILD)/uc_unit/results.txt
+	$(call uc_collect,$(BUILD)/uc_unit/results.txt,uc_unit)
+
+test-uc-top:
+	@mkdir -p $(BUILD)
+	@rm -f $(UC_TB_RESULTS)
+	-@test -f $(UC_TB_MK) && $(MAKE) --no-print-directory -f $(UC_TB_MK) test > $(BUILD)/uc_tb.log 2>&1
+	@test -s $(UC_TB_RESULTS) || \
+	  { mkdir -p $(dir $(UC_TB_RESULTS)); echo "FAIL uc_tb no results, see $(BUILD)/uc_tb.log" > $(UC_TB_RESULTS); }
+	$(call uc_collect,$(UC_TB_RESULTS),uc_tb)
