@@ -1,0 +1,49 @@
+# ============================================================================
+# unit.mk : Tag and invalidation unit testbench
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+TAG_DIR        := dv/uc/unit/tag
+TAG_BUILD      := build/uc_tag
+TAG_SRCS       := rtl/uc/kx_uc_tag.v rtl/uc/kx_uc_inval.v \
+                  rtl/uc/chk/kx_uc_tag_chk.sv rtl/uc/chk/kx_uc_inval_chk.sv \
+                  $(TAG_DIR)/tb_uc_tag.sv
+TAG_SEEDS      := 1 2 3 4
+
+# The bench only drives legal traffic, and the bound checkers compare every
+# output and next state against their own reference. Low C++ optimisation
+# keeps the build short, because the checker loops unroll over every entry.
+TAG_VFLAGS     := --binary --timing --assert --x-initial unique --x-assign unique -Irtl/uc \
+                  --top-module tb_uc_tag -Wno-fatal -Wno-lint -Wno-style -j 2 \
+                  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# Full size and the 2-set size of the formal proofs
+TAG_SIZES      := full small
+TAG_GEN_full   := -GSETS=32
+TAG_GEN_small  := -GSETS=2
+
+# ----------------------------------------------------------------------------
+# Build and run
+# ----------------------------------------------------------------------------
+.PHONY: test
+
+$(TAG_BUILD)/%/Vtb_uc_tag: $(TAG_SRCS)
+	@mkdir -p $(TAG_BUILD)/$*
+	verilator $(TAG_VFLAGS) $(TAG_GEN_$*) --Mdir $(TAG_BUILD)/$* $(TAG_SRCS) \
+	  > $(TAG_BUILD)/$*/build.log 2>&1 || { tail -40 $(TAG_BUILD)/$*/build.log; exit 1; }
+
+# Every run leaves one PASS or FAIL line, and a crash, a failed assertion or
+# a run without a result line is a FAIL.
+test: $(foreach size,$(TAG_SIZES),$(TAG_BUILD)/$(size)/Vtb_uc_tag)
+	@rm -f $(TAG_BUILD)/results.txt
+	@for size in $(TAG_SIZES); do for seed in $(TAG_SEEDS); do \
+	  log=$(TAG_BUILD)/$$size/random.$$seed.log; \
+	  $(TAG_BUILD)/$$size/Vtb_uc_tag +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; \
+	  line=$$(grep -E '^(PASS|FAIL) ' $$log | tail -1); \
+	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed' $$log; then \
+	    line="FAIL random seed $$seed: see $$log"; fi; \
+	  echo "$$size $$line" | tee -a $(TAG_BUILD)/results.txt; \
+	done; done
+	@! grep -q ' FAIL' $(TAG_BUILD)/results.txt
