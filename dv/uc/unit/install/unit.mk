@@ -53,7 +53,7 @@ INSTALL_RESULTS := $(addprefix $(INSTALL_RUN)/,$(addsuffix /result,$(INSTALL_RUN
 $(INSTALL_RESULTS): $(INSTALL_RUN)/%/result: $(INSTALL_BUILD)/full/Vtb_uc_install $(INSTALL_BUILD)/small/Vtb_uc_install
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@size=$(call install_word,$*,1); name=$(call install_word,$*,2); seed=$(call install_word,$*,3); \
-	 label="$$name.$$seed$$( [ $$size = small ] && echo _small)"; log=$(@D)/test.log; \
+	 label="install_$$name.$$seed$$( [ $$size = small ] && echo _small)"; log=$(@D)/test.log; \
 	 ( cd $(@D) && exec timeout -k 10 $(INSTALL_TIMEOUT) $(abspath $(INSTALL_BUILD))/$$size/Vtb_uc_install \
 	   +test=$$name +seed=$$seed +cycles=$(INSTALL_CYCLES) +verilator+seed+$$seed +verilator+rand+reset+2 ) > $$log 2>&1; rc=$$?; \
 	 line=$$(grep -E '^(PASS|FAIL) ' $$log | head -1); \
@@ -65,14 +65,16 @@ $(INSTALL_RESULTS): $(INSTALL_RUN)/%/result: $(INSTALL_BUILD)/full/Vtb_uc_instal
 # ----------------------------------------------------------------------------
 # Regression
 # ----------------------------------------------------------------------------
-.PHONY: unit_install_test unit_install_runs
+.PHONY: test unit_install_test unit_install_runs
+test: unit_install_test
+
 unit_install_test:
 	@rm -rf $(INSTALL_RUN) $(INSTALL_BUILD)/results.txt && mkdir -p $(INSTALL_BUILD)
 	-@$(MAKE) --no-print-directory -f $(INSTALL_MK) -k -j$(INSTALL_JOBS) unit_install_runs
 	@for run in $(INSTALL_RUNS); do \
 	  dir=$(INSTALL_RUN)/$$run; \
 	  line=$$(head -1 $$dir/result 2>/dev/null); \
-	  case "$$line" in "PASS "*|"FAIL "*) ;; *) line="FAIL $$run no result in $$dir";; esac; \
+	  case "$$line" in "PASS "*|"FAIL "*) ;; *) line="FAIL install_$$run no result in $$dir";; esac; \
 	  echo "$$line" | tee -a $(INSTALL_BUILD)/results.txt; \
 	done; \
 	pass=$$(grep -c '^PASS' $(INSTALL_BUILD)/results.txt); \
