@@ -65,12 +65,12 @@ module kx_uc_inval (
   // Mode change
   // --------------------------------------------------------------------------
   // The change acts in the cycle in which the new ACTIVE value first shows,
-  // against the mode of the cycle before. A move of the single owner from
-  // one thread to the other deactivates no thread while the other stays
-  // active, so it advances no epoch.
+  // against the mode of the cycle before. A thread loses its ways when both
+  // were active and the other becomes the owner, or when it was the owner
+  // and the other becomes the owner.
   wire to_both = active_both && !mode_both_reg;
-  wire to_single = !active_both && mode_both_reg;
-  wire [THREADS-1:0] dropped = {to_single && !active_owner, to_single && active_owner};
+  wire new_owner = !active_both && (mode_both_reg || (mode_owner_reg != active_owner));
+  wire [THREADS-1:0] dropped = {new_owner && !active_owner, new_owner && active_owner};
 
   // --------------------------------------------------------------------------
   // Kill decode

@@ -57,7 +57,7 @@ module kx_uc_inval_chk (
 
     ref_to_both = ref_both && !prev_both;
     ref_dropped = '0;
-    if (prev_both && !ref_both) ref_dropped[!ref_owner] = 1'b1;
+    if (!ref_both && (prev_both || (prev_owner != ref_owner))) ref_dropped[!ref_owner] = 1'b1;
 
     ref_advance = ref_flushed | ref_dropped | {2{s_inv_valid || ref_to_both}};
   end
