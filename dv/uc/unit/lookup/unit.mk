@@ -34,16 +34,19 @@ $(LOOKUP_BUILD)/%/Vtb_kx_uc_lookup: $(LOOKUP_SRCS)
 	verilator $(LOOKUP_VFLAGS) $(LOOKUP_GEN_$*) --Mdir $(LOOKUP_BUILD)/$* $(LOOKUP_SRCS) \
 	  > $(LOOKUP_BUILD)/$*/build.log 2>&1 || { tail -40 $(LOOKUP_BUILD)/$*/build.log; exit 1; }
 
-# Every run leaves one PASS or FAIL line, and a crash, a failed assertion or
-# a run without a result line is a FAIL.
+# Every run leaves one line, PASS or FAIL, then lookup_<test>[_small].<seed>.
+# A crash, a failed assertion or a run without a result line is a FAIL.
 test: $(foreach size,$(LOOKUP_SIZES),$(LOOKUP_BUILD)/$(size)/Vtb_kx_uc_lookup)
 	@rm -f $(LOOKUP_BUILD)/results.txt
 	@for size in $(LOOKUP_SIZES); do for name in $(LOOKUP_TESTS); do for seed in $(LOOKUP_SEEDS); do \
 	  log=$(LOOKUP_BUILD)/$$size/$$name.$$seed.log; \
-	  $(LOOKUP_BUILD)/$$size/Vtb_kx_uc_lookup +test=$$name +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; \
+	  label=lookup_$$name$$( [ $$size = small ] && echo _small ).$$seed; \
+	  $(LOOKUP_BUILD)/$$size/Vtb_kx_uc_lookup +test=$$name +seed=$$seed +verilator+rand+reset+2 \
+	    +verilator+seed+$$seed > $$log 2>&1; \
 	  line=$$(grep -E '^(PASS|FAIL) ' $$log | tail -1); \
+	  status=$${line%% *}; \
 	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed' $$log; then \
-	    line="FAIL $$name seed $$seed: see $$log"; fi; \
-	  echo "$$size $$line" | tee -a $(LOOKUP_BUILD)/results.txt; \
+	    status=FAIL; line="see $$log"; else line=$${line#*: }; fi; \
+	  echo "$$status $$label $$line" | tee -a $(LOOKUP_BUILD)/results.txt; \
 	done; done; done
-	@! grep -q ' FAIL' $(LOOKUP_BUILD)/results.txt
+	@! grep -q '^FAIL' $(LOOKUP_BUILD)/results.txt
