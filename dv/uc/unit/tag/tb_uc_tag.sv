@@ -317,8 +317,7 @@ module tb_uc_tag;
       if (inv_lines != 0) kills++;
     end
 
-    $display("PASS random sets %0d seed %0d hits %0d invalidation kills %0d", SETS, seed, hits,
-             kills);
+    $display("PASS sets %0d seed %0d hits %0d invalidation kills %0d", SETS, seed, hits, kills);
     $finish;
   end
 

@@ -34,16 +34,17 @@ $(TAG_BUILD)/%/Vtb_uc_tag: $(TAG_SRCS)
 	verilator $(TAG_VFLAGS) $(TAG_GEN_$*) --Mdir $(TAG_BUILD)/$* $(TAG_SRCS) \
 	  > $(TAG_BUILD)/$*/build.log 2>&1 || { tail -40 $(TAG_BUILD)/$*/build.log; exit 1; }
 
-# Every run leaves one PASS or FAIL line, and a crash, a failed assertion or
-# a run without a result line is a FAIL.
+# Every run leaves one PASS or FAIL line named tag_<size>_random.<seed>, and
+# a crash, a failed assertion or a run without a result line is a FAIL.
 test: $(foreach size,$(TAG_SIZES),$(TAG_BUILD)/$(size)/Vtb_uc_tag)
 	@rm -f $(TAG_BUILD)/results.txt
 	@for size in $(TAG_SIZES); do for seed in $(TAG_SEEDS); do \
+	  name=tag_$${size}_random.$$seed; \
 	  log=$(TAG_BUILD)/$$size/random.$$seed.log; \
 	  $(TAG_BUILD)/$$size/Vtb_uc_tag +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; \
-	  line=$$(grep -E '^(PASS|FAIL) ' $$log | tail -1); \
-	  if [ -z "$$line" ] || grep -q '%Error\|Assertion failed' $$log; then \
-	    line="FAIL random seed $$seed: see $$log"; fi; \
-	  echo "$$size $$line" | tee -a $(TAG_BUILD)/results.txt; \
+	  detail=$$(sed -n 's/^PASS //p' $$log | tail -1); \
+	  if [ -z "$$detail" ] || grep -q '%Error\|Assertion failed' $$log; then \
+	    line="FAIL $$name see $$log"; else line="PASS $$name $$detail"; fi; \
+	  echo "$$line" | tee -a $(TAG_BUILD)/results.txt; \
 	done; done
-	@! grep -q ' FAIL' $(TAG_BUILD)/results.txt
+	@! grep -q '^FAIL' $(TAG_BUILD)/results.txt
