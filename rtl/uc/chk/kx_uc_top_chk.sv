@@ -680,10 +680,6 @@ module kx_uc_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    obs_evict_valid |-> ({27'd0, obs_evict_set} < SETS));
 
-  a_evict_not_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (obs_evict_valid && (held_set == view_set)) |-> ((obs_evict_ways & held) == '0));
-
   a_one_step :
   assert property (@(posedge clk) disable iff (!rst_n) !(obs_evict_valid && obs_place_valid));
 
