@@ -1,0 +1,584 @@
+// ==========================================================================
+// kx_uc_tests.svh : Kalix-UC directed tests of the architecture cases
+// ==========================================================================
+
+  // ------------------------------------------------------------------------
+  // Dispatch
+  // ------------------------------------------------------------------------
+
+  task automatic dispatch_run(string t, output bit found);
+    found = 1'b1;
+    case (t)
+      "smoke":              t_smoke();
+      "regs":               t_regs();
+      "inv_multiline_hit":  t_inv_multiline_hit();
+      "inv_during_install": t_inv_during_install();
+      "inv_commit_cycle":   t_inv_commit_cycle();
+      "replace_held":       t_replace_held();
+      "both_threads_set":   t_both_threads_set();
+      "mode_change_install": t_mode_change_install();
+      "rsp_full_3line":     t_rsp_full_3line();
+      "redirect_stages":    t_redirect_stages();
+      "run_18_19":          t_run_18_19();
+      "drop_causes":        t_drop_causes();
+      "find1_end_offset":   t_find1_end_offset();
+      "find2_stale_ticket": t_find2_stale_ticket();
+      "find3_cross_line":   t_find3_cross_line();
+      "find4_halves":       t_find4_halves();
+      "find5_timing":       t_find5_timing();
+      "err_exit":           t_err_exit();
+      "err_count":          t_err_count();
+      "err_decrease":       t_err_decrease();
+      "err_first_offset":   t_err_first_offset();
+      "err_end_offset":     t_err_end_offset();
+      "err_orphan":         t_err_orphan();
+      "reset_traffic":      t_reset_traffic();
+      "random":             t_random();
+      "random_bp":          t_random_bp();
+      "random_mode":        t_random_mode();
+      "random_small_set":   t_random_small_set();
+      "partition":          t_partition();
+      default:              found = 1'b0;
+    endcase
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Helpers of the directed tests
+  // ------------------------------------------------------------------------
+
+  // Drive one request in the next cycle in which s_req_ready is high and
+  // return its acceptance cycle.
+  task automatic send_now(bit thread, longint unsigned addr, int entry, int exit_off, output longint at);
+    while (bus.s_req_ready !== 1'b1) step();
+    cy.req_valid    = 1'b1;
+    cy.req.thread   = thread;
+    cy.req.ftq      = next_ftq(thread);
+    cy.req.addr     = addr;
+    cy.req.entry    = entry;
+    cy.req.exit_off = exit_off;
+    at = now;
+    step();
+    expect_that(sb.accepted, "request with s_req_ready high not accepted");
+  endtask
+
+  task automatic wait_ready();
+    while (bus.s_req_ready !== 1'b1) step();
+  endtask
+
+  // Log index helpers
+  function int log_mark();
+    return sb.rsp_log.size();
+  endfunction
+
+  function int log_hits(int from, bit thread);
+    int n = 0;
+    for (int i = from; i < sb.rsp_log.size(); i++) if (sb.rsp_log[i].thread == thread && sb.rsp_log[i].hit) n++;
+    return n;
+  endfunction
+
+  function int log_count(int from, bit thread);
+    int n = 0;
+    for (int i = from; i < sb.rsp_log.size(); i++) if (sb.rsp_log[i].thread == thread) n++;
+    return n;
+  endfunction
+
+  // Fill a run and wait until it has installed or dropped
+  task automatic fill_wait(bit thread, longint unsigned addr, int entry, int uops, int per_line = 6);
+    fill(thread, addr, entry, uops, per_line);
+    wait_installed();
+  endtask
+
+  // Step until the next place step of the install, up to limit cycles
+  task automatic wait_place(int limit, output bit seen);
+    seen = 1'b0;
+    for (int n = 0; n < limit && !seen; n++) begin
+      step();
+      seen = sb.step_place;
+    end
+  endtask
+
+  // ------------------------------------------------------------------------
+  // smoke: fill, install, hit and miss
+  // ------------------------------------------------------------------------
+
+  task automatic t_smoke();
+    longint unsigned w = window(64'h15, 3);
+    int mark;
+    fill_wait(0, w, 4, 8);
+    fill_wait(1, w, 4, 3);
+    mark = log_mark();
+    request(0, w, 4, 31);
+    request(0, w, 4, 10);
+    request(1, w, 4, 31);
+    request(1, w, 8, 31);
+    wait_responses();
+    expect_that(log_hits(mark, 0) >= 2 && log_hits(mark, 1) == 1, "smoke hits not seen");
+  endtask
+
+  // ------------------------------------------------------------------------
+  // regs: map, access rules, CLEAR and FILL_WAIT
+  // ------------------------------------------------------------------------
+
+  task automatic t_regs();
+    int unsigned v;
+    longint unsigned w = window(64'h44, 9);
+    read_all();
+    reg_read('h018, v);
+    expect_that(sb.read_slverr, "unmapped 0x018 without PSLVERR");
+    reg_read('h0B0, v);
+    reg_read('h03C, v);
+    reg_read('hFFC, v);
+    reg_read('h005, v);
+    reg_write(REG_ID, 'hFFFF_FFFF);
+    reg_write(REG_STATUS, 'hFFFF_FFFF);
+    reg_write(REG_REQ, 'h1234);
+    reg_write('h200, 'h5);
+    reg_write(REG_FILL_WAIT, 'hFFFF_FFF3);
+    reg_read(REG_FILL_WAIT, v);
+    reg_write(REG_FILL_WAIT, 0);
+    reg_write(REG_CTRL, 'hFFFF_FEFF);
+    reg_read(REG_CTRL, v);
+    ctrl(1, 3);
+    fill_wait(0, w, 0, 4);
+    fill_wait(1, w, 0, 4);
+    request(0, w, 0, 31);
+    request(1, w, 0, 31);
+    wait_responses();
+    read_all();
+    ctrl(1, 3, 1'b1);
+    read_all();
+    reg_write(REG_FILL_WAIT, 4);
+    read_all();
+  endtask
+
+  // ------------------------------------------------------------------------
+  // inv_multiline_hit: invalidation of a line during a multi-line hit
+  // ------------------------------------------------------------------------
+
+  task automatic t_inv_multiline_hit();
+    longint unsigned w = window(64'h21, 6);
+    longint at;
+    for (int d = -1; d <= 7; d++) begin
+      int mark;
+      fill_wait(0, w, 0, 18);
+      hold_ready_low = d >= 3;
+      mark = log_mark();
+      if (d < 0) begin
+        wait_ready();
+        cy.inv_valid = 1'b1;
+        cy.inv_line  = line_of(w);
+        send_now(0, w, 0, 31, at);
+      end else begin
+        send_now(0, w, 0, 31, at);
+        idle(d);
+        invalidate(line_of(w));
+      end
+      send_now(0, w, 0, 31, at);
+      idle(4);
+      hold_ready_low = 1'b0;
+      wait_responses();
+      if (d < 0) expect_that(log_hits(mark, 0) == 0, "request in the invalidation cycle hit");
+      else expect_that(log_hits(mark, 0) == 3 && log_count(mark, 0) == 4,
+                       $sformatf("delay %0d: old run not returned whole, or the later request hit", d));
+    end
+  endtask
+
+  // ------------------------------------------------------------------------
+  // inv_during_install: invalidation while the run is queued or installing
+  // ------------------------------------------------------------------------
+
+  task automatic t_inv_during_install();
+    longint unsigned w = window(64'h33, 7);
+    for (int d = 0; d < 6; d++) begin
+      int  stale = kx_uc_model_step_count(STEP_STALE);
+      int  mark;
+      bit  seen;
+      reg_write(REG_FILL_WAIT, 15);
+      // Lookups of another set keep the RAM port busy, so the install waits
+      fill_wait(0, window(64'h34, 8), 0, 6);
+      for (int k = 0; k < 40; k++) request(0, window(64'h34, 8), 0, 31);
+      fill(0, w, 0, 14);
+      wait_beats();
+      if (d > 0) begin
+        wait_place(200, seen);
+        expect_that(seen, "no place step");
+        idle(d - 1);
+      end
+      invalidate(line_of(w));
+      wait_installed();
+      wait_responses();
+      expect_that(kx_uc_model_step_count(STEP_STALE) == stale + 1,
+                  $sformatf("delay %0d: install did not end as stale", d));
+      mark = log_mark();
+      request(0, w, 0, 31);
+      wait_responses();
+      expect_that(log_hits(mark, 0) == 0, "invalidated run hit");
+    end
+    reg_write(REG_FILL_WAIT, 4);
+  endtask
+
+  // ------------------------------------------------------------------------
+  // inv_commit_cycle: invalidation in the cycle of the install commit
+  // ------------------------------------------------------------------------
+
+  task automatic t_inv_commit_cycle();
+    longint unsigned w = window(64'h51, 2);
+    longint last_beat, end_at, delay;
+    bit hit_cycle = 1'b0;
+
+    // Measure the distance from the last beat to the install end on a run
+    // of another tag, so the aimed runs need no replace step
+    fill(0, window(64'h52, 2), 0, 10);
+    last_beat = run_beats[run_beats.size()-1].not_before;
+    end_at = -1;
+    for (int n = 0; n < 200 && end_at < 0; n++) begin
+      step();
+      if (sb.step_end) end_at = now - 1;
+    end
+    delay = end_at - last_beat;
+    wait_installed();
+
+    // Same run again, with the invalidation aimed at its end
+    for (int attempt = 0; attempt < 4 && !hit_cycle; attempt++) begin
+      int mark;
+      int shift [4] = '{0, 1, -1, 2};
+      fill(0, w, 0, 10);
+      last_beat = run_beats[run_beats.size()-1].not_before;
+      while (now < last_beat + delay + shift[attempt]) step();
+      cy.inv_valid = 1'b1;
+      cy.inv_line  = line_of(w);
+      step();
+      hit_cycle = sb.step_end;
+      wait_installed();
+      mark = log_mark();
+      request(0, w, 0, 31);
+      wait_responses();
+      expect_that(log_hits(mark, 0) == 0, "run installed in the invalidation cycle hit");
+    end
+    expect_that(hit_cycle, "invalidation never met the install end");
+  endtask
+
+  // ------------------------------------------------------------------------
+  // replace_held: a fill replaces a run that a request holds
+  // ------------------------------------------------------------------------
+
+  task automatic t_replace_held();
+    longint unsigned w = window(64'h61, 11);
+    longint at;
+    int held = kx_uc_model_step_count(STEP_REPLACE_HELD);
+    fill_wait(0, w, 0, 6);
+
+    // Refill's last beat swept around the acceptance of a request of the
+    // run. The request hits when it is accepted before the replace step.
+    for (int d = -2; d <= 6; d++) begin
+      hold_ready_low = d >= 4;
+      fill(0, w, 0, 6, 6, d + 2);
+      idle(2);
+      send_now(0, w, 0, 31, at);
+      idle(6);
+      hold_ready_low = 1'b0;
+      wait_installed();
+      wait_responses();
+    end
+    expect_that(kx_uc_model_step_count(STEP_REPLACE_HELD) > held, "no replace step met a held run");
+
+    // Two-line run held by a queued response while a replace frees it
+    fill_wait(1, w, 0, 12);
+    hold_ready_low = 1'b1;
+    request(1, w, 0, 31);
+    idle(6);
+    fill(1, w, 0, 12);
+    idle(30);
+    hold_ready_low = 1'b0;
+    wait_installed();
+    wait_responses();
+    request(1, w, 0, 31);
+    wait_responses();
+  endtask
+
+  // ------------------------------------------------------------------------
+  // both_threads_set: both threads fill runs of one set back to back
+  // ------------------------------------------------------------------------
+
+  task automatic t_both_threads_set();
+    int set = 5;
+    for (int k = 0; k < 6; k++) begin
+      longint unsigned wa = window(64'h100 + k, set);
+      longint unsigned wb = window(64'h200 + k, set);
+      int mark;
+      // Last beats in consecutive cycles, then interleaved beats
+      gen_run(0, wa, 0, epoch_of(0), 8, 6);
+      schedule(0, now + 1, 0);
+      gen_run(1, wb, 0, epoch_of(1), 8, 6);
+      schedule(1, now + 3, 0);
+      wait_installed();
+      gen_run(0, wb, 4, epoch_of(0), 12, 6);
+      beat_q0.push_back(run_beats[0]);
+      beat_q0[$].not_before = now + 1;
+      beat_q0.push_back(run_beats[1]);
+      beat_q0[$].not_before = now + 3;
+      gen_run(1, wb, 4, epoch_of(1), 12, 6);
+      beat_q1.push_back(run_beats[0]);
+      beat_q1[$].not_before = now + 2;
+      beat_q1.push_back(run_beats[1]);
+      beat_q1[$].not_before = now + 4;
+      wait_installed();
+      mark = log_mark();
+      request(0, wa, 0, 31);
+      request(1, wb, 0, 31);
+      request(0, wb, 4, 31);
+      request(1, wb, 4, 31);
+      wait_responses();
+      expect_that(log_hits(mark, 0) >= 2 && log_hits(mark, 1) >= 2, $sformatf("round %0d: runs not all hit", k));
+    end
+  endtask
+
+  // ------------------------------------------------------------------------
+  // mode_change_install: a mode change during an install
+  // ------------------------------------------------------------------------
+
+  task automatic t_mode_change_install();
+    longint unsigned busy = window(64'h71, 12);
+    bit seen;
+    int stale;
+
+    reg_write(REG_FILL_WAIT, 15);
+    fill_wait(0, busy, 0, 6);
+    fill_wait(1, busy, 0, 6);
+
+    // One thread to both: the install of thread 0 ends as stale
+    ctrl(1, 1);
+    for (int k = 0; k < 40; k++) request(0, busy, 0, 31);
+    stale = kx_uc_model_step_count(STEP_STALE);
+    fill(0, window(64'h72, 13), 0, 15);
+    wait_place(200, seen);
+    expect_that(seen, "no place step before the change to both");
+    reg_write(REG_CTRL, 'h7);
+    mode_cur = 3;
+    wait_installed();
+    wait_responses();
+    expect_that(kx_uc_model_step_count(STEP_STALE) == stale + 1, "install over the change to both not stale");
+
+    // Both to one: thread 1 loses its install, thread 0 keeps its own
+    for (int k = 0; k < 40; k++) request(1, busy, 0, 31);
+    stale = kx_uc_model_step_count(STEP_STALE);
+    fill(1, window(64'h73, 14), 0, 15);
+    wait_place(200, seen);
+    expect_that(seen, "no place step before the change to one");
+    reg_write(REG_CTRL, 'h3);
+    mode_cur = 1;
+    fill(0, window(64'h74, 14), 0, 4, 6, 3);
+    wait_installed();
+    wait_responses();
+    expect_that(kx_uc_model_step_count(STEP_STALE) == stale + 1, "install of the deactivated thread not stale");
+    ctrl(1, 3);
+
+    // A change while the run waits in the queue
+    fill(0, window(64'h75, 15), 0, 6);
+    for (int k = 0; k < 40; k++) request(0, busy, 0, 31);
+    fill(1, window(64'h76, 15), 0, 6, 6, 1);
+    idle(3);
+    reg_write(REG_CTRL, 'h5);
+    mode_cur = 2;
+    wait_installed();
+    wait_responses();
+    ctrl(1, 3);
+    reg_write(REG_FILL_WAIT, 4);
+  endtask
+
+  // ------------------------------------------------------------------------
+  // rsp_full_3line: the response queue full with a three-line run in flight
+  // ------------------------------------------------------------------------
+
+  task automatic t_rsp_full_3line();
+    longint unsigned w3 = window(64'h81, 17);
+    longint unsigned w1 = window(64'h82, 18);
+    bit low_seen = 1'b0;
+    fill_wait(0, w3, 0, 18);
+    fill_wait(1, w1, 0, 5);
+    for (int round = 0; round < 4; round++) begin
+      hold_ready_low = 1'b1;
+      request(0, w3, 0, 31);
+      request(1, w1, 0, 31);
+      request(0, w3, 0, 31);
+      request(1, window(64'h83, 18), 0, 31);
+      request(0, w3, 0, 9);
+      request(0, w3, 0, 31);
+      request(1, w1, 0, 31);
+      for (int n = 0; n < 40; n++) begin
+        step();
+        if (smp.req_ready === 1'b0) low_seen = 1'b1;
+      end
+      hold_ready_low = 1'b0;
+      ready_permille = round < 2 ? 1000 : 300;
+      wait_responses();
+    end
+    ready_permille = 1000;
+    expect_that(low_seen, "s_req_ready never fell with the response queue full");
+  endtask
+
+  // ------------------------------------------------------------------------
+  // redirect_stages: a redirect in each lookup stage
+  // ------------------------------------------------------------------------
+
+  task automatic t_redirect_stages();
+    longint unsigned w3 = window(64'h91, 19);
+    longint unsigned w1 = window(64'h92, 19);
+    longint at;
+    fill_wait(0, w3, 0, 18);
+    fill_wait(1, w1, 0, 6);
+    for (int bp = 0; bp < 2; bp++)
+      for (int d = 0; d <= 10; d++) begin
+        int mark = log_mark();
+        ready_permille = bp ? 400 : 1000;
+        send_now(0, w3, 0, 31, at);
+        if (d == 0) begin
+          // Redirect in the acceptance cycle of a second request
+          wait_ready();
+          cy.rdr_valid  = 1'b1;
+          cy.rdr_thread = 1'b0;
+          send_now(0, w3, 0, 31, at);
+        end else begin
+          request(1, w1, 0, 31);
+          while (now < at + d) step();
+          cy.rdr_valid  = 1'b1;
+          cy.rdr_thread = 1'b0;
+          step();
+        end
+        wait_responses();
+        if (d > 0) expect_that(log_hits(mark, 1) == 1, "request of the other thread lost to a redirect");
+        if (d <= 3) expect_that(log_count(mark, 0) == 0, $sformatf("delay %0d: squashed request answered", d));
+      end
+    ready_permille = 1000;
+  endtask
+
+  // ------------------------------------------------------------------------
+  // run_18_19: a run of exactly 18 micro-ops and one of 19
+  // ------------------------------------------------------------------------
+
+  task automatic t_run_18_19();
+    longint unsigned w = window(64'hA1, 20);
+    longint unsigned pay [$];
+    int offs [$];
+    int mark;
+    bit length_seen = 1'b0;
+
+    // Six 4-byte instructions of three micro-ops, lines split inside them
+    for (int i = 0; i < 18; i++) begin
+      pay.push_back(rnd64());
+      offs.push_back(4 * (i / 3));
+    end
+    gen_beats(0, w, 0, epoch_of(0), pay, offs, 24, 6);
+    schedule(0, now, 1);
+    wait_installed();
+    mark = log_mark();
+    request(0, w, 0, 31);
+    request(0, w, 0, 8);
+    request(0, w, 0, 15);
+    wait_responses();
+    expect_that(log_hits(mark, 0) == 3 + 2 + 2, "18 micro-op run not returned in its needed lines");
+
+    // Nineteen: a fourth beat
+    pay.push_back(rnd64());
+    offs.push_back(24);
+    gen_beats(0, window(64'hA2, 20), 0, epoch_of(0), pay, offs, 28, 6);
+    schedule(0, now, 0);
+    while (beats_pending()) begin
+      step();
+      if (sb.drops & (1 << DROP_LENGTH)) length_seen = 1'b1;
+    end
+    wait_installed();
+    expect_that(length_seen, "19 micro-op run not dropped as LENGTH");
+    request(0, window(64'hA2, 20), 0, 31);
+    wait_responses();
+  endtask
+
+  // ------------------------------------------------------------------------
+  // drop_causes: every drop cause, both threads
+  // ------------------------------------------------------------------------
+
+  int drop_seen [2][8];
+
+  task automatic beat_step();
+    step();
+    for (int t = 0; t < 2; t++) for (int k = 0; k < 8; k++) if (sb.drops & (1 << (8 * t + k))) drop_seen[t][k]++;
+  endtask
+
+  task automatic run_beats_now(bit thread);
+    foreach (run_beats[i]) begin
+      cy.fill_valid = 1'b1;
+      cy.beat       = run_beats[i];
+      beat_step();
+    end
+  endtask
+
+  task automatic t_drop_causes();
+    announce_protocol("orphan_beat");
+    announce_protocol("fill_count");
+    for (int t = 0; t < 2; t++) begin
+      longint unsigned lower = window(64'hB0 + t, 22);
+      longint unsigned upper = window(64'hB0 + t, 23);
+
+      // OFF: disabled, then the thread inactive
+      ctrl(0, 3);
+      gen_run(t, lower, 0, epoch_of(t), 8, 6);
+      run_beats_now(t);
+      ctrl(1, t ? 1 : 2);
+      gen_run(t, lower, 0, epoch_of(t), 8, 6);
+      run_beats_now(t);
+      ctrl(1, 3);
+
+      // ORPHAN
+      gen_run(t, lower, 0, epoch_of(t), 8, 6);
+      run_beats[1].first = 1'b0;
+      cy.fill_valid = 1'b1;
+      cy.beat       = run_beats[1];
+      beat_step();
+
+      // MALFORM: a count of 7
+      gen_run(t, lower, 0, epoch_of(t), 4, 6);
+      run_beats[0].count = 7;
+      run_beats_now(t);
+
+      // LENGTH
+      gen_run(t, lower, 0, epoch_of(t), 16, 4);
+      if (run_beats.size() == 4) run_beats_now(t);
+      else begin
+        gen_run(t, lower, 0, epoch_of(t), 4, 1);
+        run_beats_now(t);
+      end
+
+      // RESTART
+      gen_run(t, lower, 0, epoch_of(t), 12, 6);
+      cy.fill_valid = 1'b1;
+      cy.beat       = run_beats[0];
+      beat_step();
+      run_beats_now(t);
+
+      // SPACE: a three-line run then a two-line run back to back
+      gen_run(t, lower, 0, epoch_of(t), 18, 6);
+      run_beats_now(t);
+      gen_run(t, window(64'hB2, 22), 0, epoch_of(t), 12, 6);
+      run_beats_now(t);
+
+      // CROSS: last instruction of an upper window ends in the next line
+      gen_run(t, upper, 0, epoch_of(t), 6, 6);
+      run_beats[$].end_off = 33 + rnd(31);
+      run_beats_now(t);
+
+      // STALE at the last beat
+      gen_run(t, lower, 4, (epoch_of(t) + 255) & 255, 6, 6);
+      run_beats_now(t);
+
+      // STALE at the install end
+      gen_run(t, lower, 8, epoch_of(t), 6, 6);
+      run_beats_now(t);
+      flush(1'b0, 1'(t));
+      wait_installed();
+    end
+    for (int k = 0; k < 8; k++)
+      for (int t = 0; t < 2; t++)
+        if (k != DROP_STALE) expect_that(drop_seen[t][k] > 0, $sformatf("drop cause %0d of thread %0d not seen", k, t));
+    for (int t = 0; t < 2; t++) expect_that(drop_seen[t][DROP_STALE] > 0, "stale beat drop not seen");
+    read_all();
+  endtask

@@ -1,0 +1,176 @@
+// ==========================================================================
+// kx_uc_tests_rand.svh : Kalix-UC random traffic and partition tests
+// ==========================================================================
+
+  task automatic random_body(int cycles);
+    for (int n = 0; n < cycles; n++) step();
+    $display("FIGURE %s responses %0d hits %0d installs %0d/%0d stale %0d replace %0d evict %0d", name,
+             sb.responses, sb.hits, kx_uc_model_step_count(STEP_COMMIT), kx_uc_model_step_count(STEP_PLACE),
+             kx_uc_model_step_count(STEP_STALE), kx_uc_model_step_count(STEP_REPLACE),
+             kx_uc_model_step_count(STEP_EVICT));
+    expect_that(sb.hits > 0 && kx_uc_model_step_count(STEP_COMMIT) > 0, "random traffic made no hit or install");
+  endtask
+
+  // ------------------------------------------------------------------------
+  // random: both threads, fills on misses, kills, redirects, reads
+  // ------------------------------------------------------------------------
+
+  task automatic t_random();
+    traffic_defaults();
+    random_body(20000);
+    traffic = 1'b0;
+    wait_quiet();
+    read_all();
+  endtask
+
+  // ------------------------------------------------------------------------
+  // random_bp: long response stalls
+  // ------------------------------------------------------------------------
+
+  task automatic t_random_bp();
+    traffic_defaults();
+    ready_permille = 250;
+    stall_max      = 24;
+    p_req          = 600;
+    random_body(15000);
+  endtask
+
+  // ------------------------------------------------------------------------
+  // random_mode: mode changes and FILL_WAIT writes under traffic
+  // ------------------------------------------------------------------------
+
+  task automatic t_random_mode();
+    traffic_defaults();
+    p_mode = 4;
+    p_wait = 4;
+    random_body(20000);
+  endtask
+
+  // ------------------------------------------------------------------------
+  // random_small_set: one pair of sets, so installs meet held ways
+  // ------------------------------------------------------------------------
+
+  task automatic t_random_small_set();
+    make_pool(1, 6);
+    traffic_defaults();
+    p_req  = 700;
+    p_fill = 80;
+    p_inv  = 2;
+    random_body(15000);
+    expect_that(kx_uc_model_step_count(STEP_EVICT) > 0, "no eviction in one set");
+  endtask
+
+  // ------------------------------------------------------------------------
+  // partition: thread 0 identical whichever stream thread 1 runs
+  // ------------------------------------------------------------------------
+
+  // Thread 0 runs a fixed plan: phases of fills 120 cycles apart, a wait
+  // of 400 cycles, then requests. No invalidation, no flush of thread 0 and
+  // no redirect of thread 0 are made, so its epoch stays 0 and every run of
+  // thread 0 has installed long before its next request of that window.
+  // With both threads active its ways, its fill buffer share and its
+  // pseudo-LRU nodes are its own, so its responses depend on its own
+  // plan only, while the cycles of its acceptances move with thread 1.
+  typedef struct {
+    longint          at;
+    bit              is_fill;
+    longint unsigned addr;
+    int              entry;
+    int              exit_off;
+  } kx_uc_action_t;
+
+  task automatic t_partition();
+    kx_uc_action_t   plan [$];
+    kx_uc_beat_t     plan_beats [$];
+    longint unsigned t0_pool [$];
+    longint unsigned reference [$];
+    longint          t = 20;
+    int              phases = 5;
+
+    // Thread 0 plan, drawn once
+    for (int g = 0; g < 4; g++)
+      for (int s = 0; s < 2; s++) t0_pool.push_back(window(64'h500 + g, 10 + s));
+    for (int p = 0; p < phases; p++) begin
+      for (int f = 0; f < 4; f++) begin
+        kx_uc_action_t a;
+        a.at      = t;
+        a.is_fill = 1'b1;
+        a.addr    = t0_pool[rnd(t0_pool.size())];
+        a.entry   = 4 * rnd(3);
+        plan.push_back(a);
+        gen_run(0, a.addr, a.entry, 0, rnd_range(1, 18), 6);
+        foreach (run_beats[i]) begin
+          run_beats[i].not_before = t + 2 * i;
+          plan_beats.push_back(run_beats[i]);
+        end
+        t += 120;
+      end
+      t += 400;
+      for (int r = 0; r < 40; r++) begin
+        kx_uc_action_t a;
+        a.at       = t;
+        a.is_fill  = 1'b0;
+        a.addr     = t0_pool[rnd(t0_pool.size())];
+        a.entry    = 4 * rnd(3);
+        a.exit_off = chance(500) ? 31 : rnd_range(a.entry, 31);
+        plan.push_back(a);
+        t += rnd_range(3, 10);
+      end
+      t += 300;
+    end
+
+    for (int pass = 0; pass < 3; pass++) begin
+      longint          start;
+      int              next = 0;
+      int              beat = 0;
+      longint unsigned seen [$];
+
+      reset(3);
+      sb.rsp_log.delete();
+      rng_seed(seed * 1000 + 17 * pass + 1);
+      make_pool(3, 5);
+      traffic_defaults();
+      traffic_thread[0]    = 1'b0;
+      rdr_thread_mask[0]   = 1'b0;
+      flush_thread_mask[0] = 1'b0;
+      p_inv                = 0;
+      p_mode               = 0;
+      p_wait               = 0;
+      p_flush              = pass == 0 ? 0 : 3;
+      p_req                = pass == 0 ? 100 : 500;
+      stall_max            = 4;
+      ready_permille       = pass == 2 ? 600 : 900;
+      start                = now;
+      while (next < plan.size() || beat < plan_beats.size()) begin
+        while (beat < plan_beats.size() && plan_beats[beat].not_before + start <= now) begin
+          kx_uc_beat_t b = plan_beats[beat];
+          b.not_before = now;
+          beat_q0.push_back(b);
+          beat++;
+        end
+        while (next < plan.size() && plan[next].at + start <= now) begin
+          if (!plan[next].is_fill) request(0, plan[next].addr, plan[next].entry, plan[next].exit_off);
+          next++;
+        end
+        step();
+      end
+      traffic = 1'b0;
+      wait_quiet();
+      for (int i = 0; i < sb.rsp_log.size(); i++)
+        if (sb.rsp_log[i].thread == 1'b0)
+          seen.push_back(sb.rsp_log[i].digest ^ (64'(sb.rsp_log[i].hit) << 63) ^ (64'(sb.rsp_log[i].end_off) << 56) ^
+                         (64'(sb.rsp_log[i].last) << 55));
+      for (int k = 0; k < 8; k++)
+        expect_that(model_reg(reg_drop(0, k)) == 0, $sformatf("pass %0d: thread 0 run dropped with cause %0d", pass,
+                                                              k));
+      $display("FIGURE partition pass %0d thread0_responses %0d thread1_responses %0d", pass, seen.size(),
+               sb.rsp_log.size() - seen.size());
+      if (pass == 0) reference = seen;
+      else begin
+        bit same = seen.size() == reference.size();
+        for (int i = 0; same && i < seen.size(); i++) same = seen[i] == reference[i];
+        expect_that(same, $sformatf("pass %0d: thread 0 responses differ from pass 0", pass));
+      end
+      read_all();
+    end
+  endtask

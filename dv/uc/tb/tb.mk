@@ -1,0 +1,133 @@
+# ==========================================================================
+# tb.mk : Kalix-UC top-level testbench build and regression
+# ==========================================================================
+
+UC_TB_ROOT    := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+UC_TB_MK      := $(abspath $(lastword $(MAKEFILE_LIST)))
+UC_TB_JOBS    ?= 2
+UC_TB_TIMEOUT ?= 900
+
+UC_TB_BUILD   := $(UC_TB_ROOT)/build/uc_tb
+UC_TB_OBJ     := $(UC_TB_BUILD)/obj
+UC_TB_BIN     := $(UC_TB_OBJ)/kx_uc_tb
+UC_TB_RUN     := $(UC_TB_BUILD)/run
+
+VERILATOR     ?= verilator
+UC_TB_CC      ?= gcc
+
+UC_TB_DUT_SRCS ?= -f rtl/uc/kx_uc.f -f rtl/uc/kx_uc_chk.f
+
+# --------------------------------------------------------------------------
+# Test list, as name__seed
+# --------------------------------------------------------------------------
+
+UC_TB_TESTS := smoke__1 regs__1 \
+               inv_multiline_hit__1 inv_during_install__1 inv_commit_cycle__1 \
+               replace_held__1 both_threads_set__1 mode_change_install__1 \
+               rsp_full_3line__1 redirect_stages__1 run_18_19__1 drop_causes__1 \
+               find1_end_offset__1 find2_stale_ticket__1 find3_cross_line__1 \
+               find4_halves__1 find5_timing__1 \
+               err_exit__1 err_count__1 err_decrease__1 err_first_offset__1 \
+               err_end_offset__1 err_orphan__1 \
+               reset_traffic__1 reset_traffic__2 \
+               random__1 random__2 random__3 random__4 random__5 \
+               random_bp__1 random_bp__2 random_mode__1 random_mode__2 \
+               random_small_set__1 random_small_set__2 \
+               partition__1 partition__2
+
+UC_TB_RESULTS := $(addprefix $(UC_TB_RUN)/,$(addsuffix .result,$(UC_TB_TESTS)))
+
+# --------------------------------------------------------------------------
+# Build
+# --------------------------------------------------------------------------
+
+# -Wno-fatal keeps width and style warnings of RTL under development from
+# stopping the simulation build, because those are enforced by the lint target.
+UC_TB_VFLAGS := --binary --timing --assert -j $(UC_TB_JOBS) -Wno-fatal \
+                --x-initial unique --x-assign unique \
+                -Irtl/uc -Idv/uc/tb --top-module tb_top
+
+UC_TB_SRCS := $(wildcard $(UC_TB_ROOT)/dv/uc/tb/*.sv $(UC_TB_ROOT)/dv/uc/tb/*.svh)
+UC_TB_RTL  := $(wildcard $(UC_TB_ROOT)/rtl/uc/*.v $(UC_TB_ROOT)/rtl/uc/*.vh $(UC_TB_ROOT)/rtl/uc/chk/*.sv) \
+              $(wildcard $(UC_TB_ROOT)/rtl/uc/*.f)
+
+UC_TB_MODEL_OBJ := $(UC_TB_BUILD)/model/kx_uc_model.o
+
+.PHONY: test uc-tb-build uc-tb-results uc-tb-collect uc-tb-list
+
+test:
+	@rm -rf $(UC_TB_RUN)
+	@mkdir -p $(UC_TB_BUILD)
+	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) uc-tb-build
+	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) -j$(UC_TB_JOBS) uc-tb-results
+	@$(MAKE) --no-print-directory -f $(UC_TB_MK) uc-tb-collect > $(UC_TB_BUILD)/results.txt
+	@cat $(UC_TB_RUN)/*.log 2>/dev/null | grep '^FIGURE ' > $(UC_TB_BUILD)/figures.txt || true
+	@cat $(UC_TB_BUILD)/figures.txt $(UC_TB_BUILD)/results.txt
+	@pass=$$(grep -c '^PASS ' $(UC_TB_BUILD)/results.txt); \
+	 fail=$$(grep -c '^FAIL ' $(UC_TB_BUILD)/results.txt); \
+	 echo "$$pass passed, $$fail failed"; \
+	 test $$fail -eq 0
+
+uc-tb-list:
+	@for run in $(UC_TB_TESTS); do echo $$run; done
+
+uc-tb-build: $(UC_TB_BIN)
+
+uc-tb-results: $(UC_TB_RESULTS)
+
+# A listed run without a result, after a failed build for example, is a failure.
+uc-tb-collect:
+	@for run in $(UC_TB_TESTS); do \
+	   if [ -s $(UC_TB_RUN)/$$run.result ]; then cat $(UC_TB_RUN)/$$run.result; \
+	   else echo "FAIL $$(echo $$run | sed 's/__\([0-9]*\)$$/_s\1/') no result"; fi; \
+	 done
+
+$(UC_TB_MODEL_OBJ): $(UC_TB_ROOT)/dv/uc/model/kx_uc_model.c $(UC_TB_ROOT)/dv/uc/model/kx_uc_model.h
+	@mkdir -p $(dir $@)
+	$(UC_TB_CC) -std=c99 -O2 -Wall -fPIC -I$(UC_TB_ROOT)/dv/uc/model -c $< -o $@
+
+$(UC_TB_BIN): $(UC_TB_SRCS) $(UC_TB_RTL) $(UC_TB_MODEL_OBJ)
+	@mkdir -p $(UC_TB_BUILD)
+	cd $(UC_TB_ROOT) && $(VERILATOR) $(UC_TB_VFLAGS) $(UC_TB_DUT_SRCS) \
+	    dv/uc/tb/kx_uc_tb_pkg.sv dv/uc/tb/tb_top.sv -LDFLAGS $(UC_TB_MODEL_OBJ) \
+	    --Mdir $(UC_TB_OBJ) -o kx_uc_tb > $(UC_TB_BUILD)/build.log 2>&1 || \
+	    { grep -m 20 '%Error' $(UC_TB_BUILD)/build.log; echo "testbench build failed, see $(UC_TB_BUILD)/build.log"; exit 1; }
+
+# --------------------------------------------------------------------------
+# Runs
+# --------------------------------------------------------------------------
+
+# A run counts as passed only with its own PASS line, a zero exit code and no
+# simulator error, so a crash, an assertion stop or a time-out is a failure.
+# A KX_UC_PROTOCOL warning fails the run unless the test printed
+# EXPECT_PROTOCOL with its flag before it, and an announced flag that was
+# never raised fails the run as well. An unknown flag and a KX_UC_PROTOCOL
+# line of another format fail the run.
+UC_TB_FLAGS  := exit_before_entry fill_count offset_decrease first_offset end_offset orphan_beat
+UC_TB_SIMERR := awk -v flags="$(UC_TB_FLAGS)" ' \
+                  BEGIN { n = split(flags, f, " "); for (i = 1; i <= n; i++) known[f[i]] = 1 } \
+                  /^EXPECT_PROTOCOL / { \
+                    if (NF != 2 || !($$2 in known)) { if (bad == "") bad = "unknown protocol flag in: " $$0; next } \
+                    want[$$2] = 1; next } \
+                  /^(\[[0-9]+\] )?%Error/ { if (bad == "") bad = $$0; next } \
+                  /KX_UC_PROTOCOL/ { \
+                    if (!match($$0, /^(\[[0-9]+\] )?%Warning: [^ ]+: [^ ]+: KX_UC_PROTOCOL [a-z_0-9]+:/)) { \
+                      if (bad == "") bad = "unparsed protocol line: " $$0; next } \
+                    flag = substr($$0, RSTART, RLENGTH); sub(/.* KX_UC_PROTOCOL /, "", flag); sub(/:$$/, "", flag); \
+                    seen[flag] = 1; \
+                    if (!(flag in want) && bad == "") bad = "protocol error not announced: " $$0 } \
+                  END { if (bad != "") { print bad; exit } \
+                        for (k in want) if (!(k in seen)) { print "announced protocol flag " k " not raised"; exit } }'
+
+$(UC_TB_RUN)/%.result: $(UC_TB_BIN)
+	@mkdir -p $(UC_TB_RUN)
+	@name=$(word 1,$(subst __, ,$*)); seed=$(word 2,$(subst __, ,$*)); \
+	 log=$(UC_TB_RUN)/$*.log; \
+	 timeout $(UC_TB_TIMEOUT) $(UC_TB_BIN) +test=$$name +seed=$$seed +verilator+seed+$$seed \
+	     +verilator+rand+reset+2 +verilator+error+limit+100 > $$log 2>&1; rc=$$?; \
+	 line=$$(grep -E '^(PASS|FAIL) ' $$log | head -1); \
+	 simerr=$$($(UC_TB_SIMERR) $$log); \
+	 if [ $$rc -eq 124 ]; then line="FAIL $${name}_s$${seed} time-out after $(UC_TB_TIMEOUT) s"; \
+	 elif [ -n "$$simerr" ]; then line="FAIL $${name}_s$${seed} simulator error: $$simerr"; \
+	 elif [ $$rc -ne 0 ] || [ -z "$$line" ]; then line="FAIL $${name}_s$${seed} exit code $$rc without a verdict"; fi; \
+	 echo "$$line" > $@
