@@ -16,9 +16,8 @@ export VERILOG_INCLUDE_DIRS = $(KX_ROOT)/rtl/uc
 export VERILOG_DEFINES      = -D KX_UC_RAM_MACRO
 export SDC_FILE             = $(KX_ROOT)/syn/uc/kx_uc_top.sdc
 
-# The full-size block is past the cell limit of a whole-block layout, so the
-# layout keeps 8 sets, whose 64 lines fit the 64-word macros, and every
-# other size.
+# The layout runs at 8 sets, the smallest size whose 64 lines fill a pair of
+# 64-word macros. Every other size is kept.
 KX_UC_LAYOUT_PARAMS        ?= SETS 8
 export VERILOG_TOP_PARAMS   = $(KX_UC_LAYOUT_PARAMS)
 
