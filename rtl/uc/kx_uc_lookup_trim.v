@@ -72,9 +72,9 @@ module kx_uc_lookup_trim (
   // End offset
   // --------------------------------------------------------------------------
   reg [OFF_W-1:0] drop_offset;
-  integer drop_slot;
 
-  always @* begin
+  always @* begin : drop_select
+    integer drop_slot;
     drop_offset = {OFF_W{1'b0}};
     for (drop_slot = 0; drop_slot < UOPS; drop_slot = drop_slot + 1) begin
       drop_offset = drop_offset |

@@ -124,9 +124,9 @@ module kx_uc_rsp #(
 
   reg [CANDIDATES-1:0] candidate_keep;
   reg [CANDIDATES*ENTRY_W-1:0] candidate_data;
-  integer entry;
 
-  always @* begin
+  always @* begin : gather
+    integer entry;
     for (entry = 0; entry < RSP_DEPTH; entry = entry + 1) begin
       candidate_keep[entry] = entry_valid_reg[entry] &&
           !(s_rdr_valid && (s_rdr_thread == entry_data_reg[entry*ENTRY_W+ENTRY_THREAD_LSB]));
