@@ -166,10 +166,12 @@
 
   // The run is every filled instruction of the block, six micro-ops a line.
   // A run over 18 micro-ops is sent whole, and the cache drops it.
-  function void wl_fill(bit thread, int shape, int ticket, int delay);
+  function bit wl_fill(bit thread, int shape, int ticket, int delay, int guard);
     wl_shape_t       s = wl_shapes[thread][shape];
+    longint unsigned key = {s.window[38:0], s.entry[4:0]};
     longint unsigned pay [$];
     int              offs [$];
+    if (wl_filled[thread].exists(key) && now - wl_filled[thread][key] < guard) return 1'b0;
     for (int i = 0; i < s.insns; i++) begin
       wl_insn_t u = wl_insns[thread][s.first+i];
       if (!u.fill) continue;
@@ -178,9 +180,11 @@
         offs.push_back(u.offset);
       end
     end
-    if (pay.size() == 0) return;
+    if (pay.size() == 0) return 1'b0;
     gen_beats(thread, s.window, s.entry, ticket, pay, offs, s.fill_end, 6);
     schedule(thread, now + delay, 0);
+    wl_filled[thread][key] = now;
+    return 1'b1;
   endfunction
 
   // ------------------------------------------------------------------------
@@ -204,6 +208,9 @@
   } wl_count_t;
 
   wl_count_t wl_cnt [2];
+
+  // Cycle of the last fill of each thread, window and entry
+  longint    wl_filled [2][longint unsigned];
 
   // Every micro-op of a hit must be the next one of the block's own
   // instructions as the kernel executed them, whatever the model says, so
@@ -257,8 +264,10 @@
   endfunction
 
   // Last response of a request: a miss or a hit that ends before the block
-  // does is decoded and filled again in full.
-  function void wl_complete(bit thread, wl_flight_t f, int decode_delay);
+  // does is decoded and filled again in full. A window and entry filled
+  // less than guard cycles before is not filled again, as a front end that
+  // tracks its fills in flight would do.
+  function void wl_complete(bit thread, wl_flight_t f, int decode_delay, int guard);
     wl_shape_t s = wl_shapes[thread][f.shape];
     bit        whole;
 
@@ -266,8 +275,7 @@
       bit mark = 1'b0;
       for (int i = 0; i < s.insns; i++) mark |= wl_insns[thread][s.first+i].mark;
       if (f.fresh && mark) wl_cnt[thread].smc_misses++;
-      wl_cnt[thread].fills += s.fill_end != 0;
-      wl_fill(thread, f.shape, f.ticket, decode_delay);
+      if (wl_fill(thread, f.shape, f.ticket, decode_delay, guard)) wl_cnt[thread].fills++;
       return;
     end
 
@@ -283,10 +291,8 @@
       if (next != sb.delivered.end_off)
         sb.err($sformatf("workload thread %0d window %010x entry %0d exit %0d: hit ends at %0d, next instruction at %0d",
                          thread, s.window, s.entry, s.exit_off, sb.delivered.end_off, next));
-      if (sb.delivered.end_off < s.fill_end) begin
+      if (sb.delivered.end_off < s.fill_end && wl_fill(thread, f.shape, f.ticket, decode_delay, guard))
         wl_cnt[thread].refills++;
-        wl_fill(thread, f.shape, f.ticket, decode_delay);
-      end
     end
   endfunction
 
@@ -297,6 +303,7 @@
   // Each thread fetches its blocks in order with up to inflight requests
   // outstanding. A miss is decoded and filled decode_delay cycles after its
   // response, and the thread fetches nothing until its fill beats are sent.
+  // Cycles per thread run from the first request to its last response.
   // A store to code reaches the cache inv_delay cycles after the thread's
   // earlier requests are accepted, and the thread fetches again from the
   // cycle after the invalidation, as after its fence.i.
@@ -306,13 +313,14 @@
     int     inflight = 8;
     int     decode_delay = 2;
     int     inv_delay = 1;
+    int     guard = 16;
     int     pos [2];
     int     inv_wait [2];
     bit     presenting;
     bit     present_thread;
     bit     turn = 1'b0;
     longint start;
-    longint finish;
+    longint finish [2];
     bit     smc_stream = 1'b0;
 
     if (!$value$plusargs("stream0=%s", path[0]) || !$value$plusargs("stream1=%s", path[1])) begin
@@ -323,6 +331,7 @@
     void'($value$plusargs("inflight=%d", inflight));
     void'($value$plusargs("decode_delay=%d", decode_delay));
     void'($value$plusargs("inv_delay=%d", inv_delay));
+    void'($value$plusargs("fill_guard=%d", guard));
     for (int t = 0; t < 2; t++) begin
       if (!wl_load(1'(t), path[t], limit)) return;
       wl_cnt[t]   = '{default: 0};
@@ -334,6 +343,7 @@
     sb.keep_log = 1'b0;
 
     start      = now;
+    finish     = '{now, now};
     presenting = 1'b0;
     while (pos[0] < wl_trace[0].size() || pos[1] < wl_trace[1].size() || wl_flight[0].size() > 0 ||
            wl_flight[1].size() > 0 || beats_pending()) begin
@@ -406,11 +416,11 @@
           wl_flight[t][0] = f;
           if (sb.delivered.last) begin
             void'(wl_flight[t].pop_front());
-            wl_complete(t, f, decode_delay);
+            wl_complete(t, f, decode_delay, guard);
+            finish[t] = now;
           end
         end
       end
-      finish = now;
     end
 
     // Figures per thread
@@ -419,7 +429,7 @@
       int unsigned drop [8];
       int unsigned installs;
       string       drops = "";
-      longint      cycles = finish - start;
+      longint      cycles = finish[t] - start;
       reg_read(reg_thread(REG_INSTALL, t), installs);
       for (int k = 0; k < 8; k++) begin
         reg_read(reg_drop(t, k), drop[k]);
