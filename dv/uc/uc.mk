@@ -60,12 +60,15 @@ UC_UNIT_MKS    := $(wildcard dv/uc/unit/*/unit.mk)
 UC_TB_MK       := dv/uc/tb/tb.mk
 UC_TB_RESULTS  ?= $(BUILD)/uc_tb/results.txt
 
+UC_KNOWN_FILE   = $(if $(wildcard $(UC_KNOWN_LIST)),$(UC_KNOWN_LIST),/dev/null)
+
+# The list is told apart by name, because it may be empty or absent.
 define uc_collect
 	@mkdir -p $(RESULTS)
-	@awk 'NR == FNR { if ($$1 !~ /^#/ && NF) { name[$$1] = 1; why[$$1] = $$0 }; next } \
+	@awk -v known=$(UC_KNOWN_FILE) \
+	     'FILENAME == known { if ($$1 !~ /^#/ && NF) { name[$$1] = 1; why[$$1] = $$0 }; next } \
 	     /^FAIL / && ($$2 in name) { print "KNOWN " why[$$2]; next } \
-	     /^(PASS|FAIL) / { print }' $(if $(wildcard $(UC_KNOWN_LIST)),$(UC_KNOWN_LIST),/dev/null) \
-	     $(1) > $(RESULTS)/$(2).txt
+	     /^(PASS|FAIL) / { print }' $(UC_KNOWN_FILE) $(1) > $(RESULTS)/$(2).txt
 	@cat $(RESULTS)/$(2).txt
 endef
 

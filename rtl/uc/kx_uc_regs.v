@@ -184,11 +184,28 @@ module kx_uc_regs (
   // A clear wins over the events of its own cycle.
   reg [COUNTERS*COUNT_W-1:0] count_reg;
 
+  // INV_LINES takes its step one cycle late and a read adds the held step,
+  // because the line compare and count of an invalidation leave no time for
+  // the add in their own cycle. The value read is the same.
+  reg [INC_W-1:0] inv_lines_step_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      inv_lines_step_reg <= {INC_W{1'b0}};
+    end else begin
+      inv_lines_step_reg <= inc[INDEX_INV_LINES*INC_W+:INC_W];
+    end
+  end
+
+  wire [COUNT_W-1:0] inv_lines_count = count_reg[INDEX_INV_LINES*COUNT_W+:COUNT_W] +
+                                       {{(COUNT_W - INC_W) {1'b0}}, inv_lines_step_reg};
+
   genvar counter;
   generate
     for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_count
       wire [COUNT_W-1:0] count = count_reg[counter*COUNT_W+:COUNT_W];
-      wire [  INC_W-1:0] step = inc[counter*INC_W+:INC_W];
+      wire [  INC_W-1:0] step = (counter == INDEX_INV_LINES) ? inv_lines_step_reg :
+                                                               inc[counter*INC_W+:INC_W];
       wire [COUNT_W-1:0] count_next = count + {{(COUNT_W - INC_W) {1'b0}}, step};
 
       always @(posedge clk) begin
@@ -235,7 +252,7 @@ module kx_uc_regs (
       sel_fill_wait: read_word = {{(DATA_W - WAIT_W) {1'b0}}, fill_wait_reg};
       sel_status:    read_word = status_word;
       sel_inv_count: read_word = count_reg[INDEX_INV_COUNT*COUNT_W+:COUNT_W];
-      sel_inv_lines: read_word = count_reg[INDEX_INV_LINES*COUNT_W+:COUNT_W];
+      sel_inv_lines: read_word = inv_lines_count;
       sel_thread0:   read_word = thread_count;
       sel_thread1:   read_word = thread_count;
       default:       read_word = {DATA_W{1'b0}};

@@ -40,8 +40,9 @@ module kx_uc_regs_chk #(
     input logic                                    ev_inv_valid,
     input logic [                             4:0] inv_lines,
 
-    // Counter state
-    input logic [COUNTERS*`KX_UC_COUNT_W-1:0] count_reg
+    // Counter state, with the held INV_LINES step
+    input logic [COUNTERS*`KX_UC_COUNT_W-1:0] count_reg,
+    input logic [                        4:0] inv_lines_step_reg
 );
 
   localparam THREADS = `KX_UC_THREADS;
@@ -180,13 +181,22 @@ module kx_uc_regs_chk #(
 
   // Registered history rather than $past, so the step is the one of the
   // cycle before, exactly.
+  // Counter values as reads see them
+  logic [COUNTERS*COUNT_W-1:0] visible;
+
+  always_comb begin
+    visible = count_reg;
+    visible[(COUNTERS-1)*COUNT_W+:COUNT_W] = count_reg[(COUNTERS-1)*COUNT_W+:COUNT_W] +
+                                             COUNT_W'(inv_lines_step_reg);
+  end
+
   logic [COUNTERS*COUNT_W-1:0] count_q;
   logic [         COUNT_W-1:0] step_q    [COUNTERS];
   logic                        clear_q;
   logic                        history_q;
 
   always_ff @(posedge clk) begin
-    count_q   <= count_reg;
+    count_q   <= visible;
     step_q    <= expect_inc;
     clear_q   <= clear;
     history_q <= rst_n;
@@ -195,7 +205,7 @@ module kx_uc_regs_chk #(
   genvar counter;
   generate
     for (counter = 0; counter < COUNTERS; counter++) begin : g_counter
-      wire [COUNT_W-1:0] value = count_reg[counter*COUNT_W+:COUNT_W];
+      wire [COUNT_W-1:0] value = visible[counter*COUNT_W+:COUNT_W];
       wire [COUNT_W-1:0] value_q = count_q[counter*COUNT_W+:COUNT_W];
 
       a_count_step :
@@ -206,6 +216,27 @@ module kx_uc_regs_chk #(
       assert property (@(posedge clk) disable iff (!rst_n) (history_q && clear_q) |-> (value == '0));
     end
   endgenerate
+
+  // Counter reads
+  int read_index;
+
+  always_comb begin
+    read_index = -1;
+    if ((word >= 10'h010) && (word < 10'h010 + THREAD_COUNTERS)) begin
+      read_index = int'(word) - 'h010;
+    end else if ((word >= 10'h020) && (word < 10'h020 + THREAD_COUNTERS)) begin
+      read_index = int'(word) - 'h020 + THREAD_COUNTERS;
+    end else if (word == WORD_INV_LINES - 1) begin
+      read_index = COUNTERS - 2;
+    end else if (word == WORD_INV_LINES) begin
+      read_index = COUNTERS - 1;
+    end
+  end
+
+  a_counter_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (access && !s_apb_pwrite && (read_index >= 0)) |->
+                   (s_apb_prdata == visible[read_index*COUNT_W+:COUNT_W]));
 
   // --------------------------------------------------------------------------
   // Event sources
@@ -236,31 +267,32 @@ endmodule
 bind kx_uc_regs kx_uc_regs_chk #(
     .COUNTERS(COUNTERS)
 ) u_kx_uc_regs_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .s_apb_psel      (s_apb_psel),
-    .s_apb_penable   (s_apb_penable),
-    .s_apb_pwrite    (s_apb_pwrite),
-    .s_apb_paddr     (s_apb_paddr),
-    .s_apb_pwdata    (s_apb_pwdata),
-    .s_apb_pready    (s_apb_pready),
-    .s_apb_prdata    (s_apb_prdata),
-    .s_apb_pslverr   (s_apb_pslverr),
-    .cfg_en          (cfg_en),
-    .cfg_active      (cfg_active),
-    .cfg_fill_wait   (cfg_fill_wait),
-    .ev_req_valid    (ev_req_valid),
-    .ev_req_thread   (ev_req_thread),
-    .ev_hit_valid    (ev_hit_valid),
-    .ev_hit_thread   (ev_hit_thread),
-    .ev_uops_valid   (ev_uops_valid),
-    .ev_uops_thread  (ev_uops_thread),
-    .ev_uops_count   (ev_uops_count),
-    .ev_install_valid(ev_install_valid),
-    .ev_stale_valid  (ev_stale_valid),
-    .ev_end_thread   (ev_end_thread),
-    .ev_drop         (ev_drop),
-    .ev_inv_valid    (ev_inv_valid),
-    .inv_lines       (inv_lines),
-    .count_reg       (count_reg)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_apb_psel        (s_apb_psel),
+    .s_apb_penable     (s_apb_penable),
+    .s_apb_pwrite      (s_apb_pwrite),
+    .s_apb_paddr       (s_apb_paddr),
+    .s_apb_pwdata      (s_apb_pwdata),
+    .s_apb_pready      (s_apb_pready),
+    .s_apb_prdata      (s_apb_prdata),
+    .s_apb_pslverr     (s_apb_pslverr),
+    .cfg_en            (cfg_en),
+    .cfg_active        (cfg_active),
+    .cfg_fill_wait     (cfg_fill_wait),
+    .ev_req_valid      (ev_req_valid),
+    .ev_req_thread     (ev_req_thread),
+    .ev_hit_valid      (ev_hit_valid),
+    .ev_hit_thread     (ev_hit_thread),
+    .ev_uops_valid     (ev_uops_valid),
+    .ev_uops_thread    (ev_uops_thread),
+    .ev_uops_count     (ev_uops_count),
+    .ev_install_valid  (ev_install_valid),
+    .ev_stale_valid    (ev_stale_valid),
+    .ev_end_thread     (ev_end_thread),
+    .ev_drop           (ev_drop),
+    .ev_inv_valid      (ev_inv_valid),
+    .inv_lines         (inv_lines),
+    .count_reg         (count_reg),
+    .inv_lines_step_reg(inv_lines_step_reg)
 );
