@@ -54,6 +54,7 @@ typedef struct {
     int      placed;
     int      target[KX_UC_PARTS];
     int64_t  place_cycle;
+    int      max_wait;
 } run_t;
 
 typedef struct {
@@ -526,6 +527,7 @@ void kx_uc_model_kills(int flush_valid, int flush_all, int flush_thread,
                  head->lines, head->set, expect, place_ways);
         head->placed      = 1;
         head->place_cycle = m.now;
+        head->max_wait    = m.fill_wait;
         for (int p = 0; p < KX_UC_PARTS; p++)
             head->target[p] = targets[p];
         m.steps[KX_UC_STEP_PLACE]++;
@@ -586,7 +588,7 @@ void kx_uc_model_kills(int flush_valid, int flush_all, int flush_thread,
                  t, head->set, head->ticket);
         if (end_commit && head->placed) {
             int64_t min_end = head->place_cycle + head->lines + 1;
-            int64_t max_end = head->place_cycle + (int64_t)head->lines * (m.fill_wait + 1) + 1;
+            int64_t max_end = head->place_cycle + (int64_t)head->lines * (head->max_wait + 1) + 1;
             if (m.now < min_end)
                 fail("install of thread %d set %d ends %lld cycles after its place step, before its %d writes",
                      t, head->set, (long long)(m.now - head->place_cycle), head->lines);
@@ -959,9 +961,13 @@ void kx_uc_model_end_cycle(void)
         m.active        = new_active;
         m.wr_ctrl_valid = 0;
     }
+    /* The write bound of an install uses the largest wait since its place
+     * step, because a write of FILL_WAIT may fall inside the install. */
     if (m.wr_wait_valid) {
         m.fill_wait     = (int)m.wr_wait;
         m.wr_wait_valid = 0;
+        if (m.iq_n > 0 && m.iq[0].placed && m.fill_wait > m.iq[0].max_wait)
+            m.iq[0].max_wait = m.fill_wait;
     }
 
     m.prev_acc_valid = m.cur_acc_valid;

@@ -50,6 +50,7 @@ class kx_uc_bench;
   int               p_mode;
   int               p_wait;
   int               p_bad_ticket;
+  int               p_cross;
   bit               rdr_thread_mask [2];
   bit               flush_thread_mask [2];
   longint unsigned  pool [$];
@@ -463,6 +464,7 @@ class kx_uc_bench;
     p_mode         = 0;
     p_wait         = 1;
     p_bad_ticket   = 10;
+    p_cross        = 20;
     ready_permille = 750;
     if (pool.size() == 0) make_pool(4, 5);
   endfunction
@@ -483,6 +485,8 @@ class kx_uc_bench;
       end
       gen_beats(thread, addr, entry, ticket, pay, offs, run_beats[0].end_off, 6);
     end
+    // Now and then a last instruction that crosses the line
+    if (addr[0] && chance(p_cross)) run_beats[run_beats.size()-1].end_off = rnd_range(33, 36);
     schedule(thread, now + rnd(4), 2);
   endfunction
 

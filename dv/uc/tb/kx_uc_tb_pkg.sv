@@ -508,6 +508,9 @@ package kx_uc_tb_pkg;
           err($sformatf("APB read 0x%03x: expected 0x%08x (mask 0x%08x), seen 0x%08x", c.apb.addr, expect_data,
                         defined, s.prdata));
         if (!c.apb.write && c.apb.addr == REG_STATUS && defined == '1) quiet_reads++;
+        if (trace)
+          $display("[%0d] TRACE apb %s 0x%03x data 0x%08x", now, c.apb.write ? "write" : "read", c.apb.addr,
+                   c.apb.write ? c.apb.data : s.prdata);
       end
 
       if (s.epoch != kx_uc_model_epoch())

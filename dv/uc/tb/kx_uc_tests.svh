@@ -21,6 +21,7 @@
       "redirect_stages":    t_redirect_stages();
       "run_18_19":          t_run_18_19();
       "drop_causes":        t_drop_causes();
+      "fill_wait_bound":    t_fill_wait_bound();
       "find1_end_offset":   t_find1_end_offset();
       "find2_stale_ticket": t_find2_stale_ticket();
       "find3_cross_line":   t_find3_cross_line();
@@ -145,6 +146,21 @@
     request(1, w, 0, 31);
     wait_responses();
     read_all();
+    // HIT counts in the cycle after acceptance: a read whose access phase
+    // is that cycle does not see it, the next read does
+    begin
+      kx_uc_apb_t op;
+      longint at;
+      op.write = 1'b0;
+      op.addr  = REG_HIT;
+      op.data  = 0;
+      wait_ready();
+      apb_q.push_back(op);
+      apb_q.push_back(op);
+      send_now(0, w, 0, 31, at);
+      while (apb_q.size() > 0 || apb_phase != 0) step();
+      wait_responses();
+    end
     ctrl(1, 3, 1'b1);
     read_all();
     reg_write(REG_FILL_WAIT, 4);
@@ -581,4 +597,37 @@
         if (k != DROP_STALE) expect_that(drop_seen[t][k] > 0, $sformatf("drop cause %0d of thread %0d not seen", k, t));
     for (int t = 0; t < 2; t++) expect_that(drop_seen[t][DROP_STALE] > 0, "stale beat drop not seen");
     read_all();
+  endtask
+
+  // ------------------------------------------------------------------------
+  // fill_wait_bound: install writes against lookup reads of the RAM port
+  // ------------------------------------------------------------------------
+
+  // Single-line hits of other sets read the RAM port in every cycle, so each
+  // install line waits FILL_WAIT cycles and then takes the port. The model
+  // checks every end against n * (FILL_WAIT + 1) + 1 cycles after the place
+  // step. The second pass adds requests of the installing set.
+  task automatic t_fill_wait_bound();
+    int waits [5] = '{0, 1, 2, 4, 15};
+    longint unsigned hot [4];
+    for (int k = 0; k < 4; k++) begin
+      hot[k] = window(64'h600 + k, 40 % SETS + k);
+      fill_wait(k % 2, hot[k], 0, 6);
+    end
+    fill_wait(1, window(64'h620, 30), 0, 6);
+    for (int same = 0; same < 2; same++)
+      foreach (waits[i]) begin
+        longint unsigned w = window(64'h610 + i + 8 * same, 30);
+        reg_write(REG_FILL_WAIT, waits[i]);
+        for (int n = 0; n < 80; n++) begin
+          int k = rnd(4);
+          if (same && n % 3 == 0) request(1, window(64'h620, 30), 0, 31);
+          else request(1'(k % 2), hot[k], 0, 31);
+        end
+        idle(4);
+        fill(0, w, 0, 15 + rnd(4));
+        wait_installed();
+        wait_responses();
+      end
+    reg_write(REG_FILL_WAIT, 4);
   endtask

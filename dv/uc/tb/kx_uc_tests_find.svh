@@ -145,6 +145,12 @@
     wait_installed();
     expect_that(int'(model_reg(reg_drop(1, DROP_CROSS))) == crossed + 1, "crossing run not dropped as CROSS");
 
+    // The bound itself: 33 crosses, 32 stays
+    offsets_run(1, upper, epoch_of(1), '{20, 24, 28}, 33);
+    schedule(1, now, 0);
+    wait_installed();
+    expect_that(int'(model_reg(reg_drop(1, DROP_CROSS))) == crossed + 2, "end 33 of an upper window not dropped");
+
     offsets_run(1, upper, epoch_of(1), '{20, 24, 28}, 32);
     schedule(1, now, 0);
     wait_installed();

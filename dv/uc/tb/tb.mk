@@ -25,6 +25,7 @@ UC_TB_TESTS := smoke__1 regs__1 \
                inv_multiline_hit__1 inv_during_install__1 inv_commit_cycle__1 \
                replace_held__1 both_threads_set__1 mode_change_install__1 \
                rsp_full_3line__1 redirect_stages__1 run_18_19__1 drop_causes__1 \
+               fill_wait_bound__1 \
                find1_end_offset__1 find2_stale_ticket__1 find3_cross_line__1 \
                find4_halves__1 find5_timing__1 \
                err_exit__1 err_count__1 err_decrease__1 err_first_offset__1 \
@@ -55,12 +56,17 @@ UC_TB_MODEL_OBJ := $(UC_TB_BUILD)/model/kx_uc_model.o
 
 .PHONY: test uc-tb-build uc-tb-results uc-tb-collect uc-tb-list
 
+# The model self-test leaves one line of its own in the results.
 test:
 	@rm -rf $(UC_TB_RUN)
 	@mkdir -p $(UC_TB_BUILD)
+	-@$(MAKE) --no-print-directory -f $(UC_TB_ROOT)/dv/uc/model/model.mk test > $(UC_TB_BUILD)/model.log 2>&1
 	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) uc-tb-build
 	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) -j$(UC_TB_JOBS) uc-tb-results
-	@$(MAKE) --no-print-directory -f $(UC_TB_MK) uc-tb-collect > $(UC_TB_BUILD)/results.txt
+	@if [ -s $(UC_TB_ROOT)/build/uc_model/results.txt ] && ! grep -q '^FAIL ' $(UC_TB_ROOT)/build/uc_model/results.txt; \
+	 then echo "PASS uc_model_selftest ($$(grep -c '^PASS ' $(UC_TB_ROOT)/build/uc_model/results.txt) cases)"; \
+	 else echo "FAIL uc_model_selftest see $(UC_TB_BUILD)/model.log"; fi > $(UC_TB_BUILD)/results.txt
+	@$(MAKE) --no-print-directory -f $(UC_TB_MK) uc-tb-collect >> $(UC_TB_BUILD)/results.txt
 	@cat $(UC_TB_RUN)/*.log 2>/dev/null | grep '^FIGURE ' > $(UC_TB_BUILD)/figures.txt || true
 	@cat $(UC_TB_BUILD)/figures.txt $(UC_TB_BUILD)/results.txt
 	@pass=$$(grep -c '^PASS ' $(UC_TB_BUILD)/results.txt); \
