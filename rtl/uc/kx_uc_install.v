@@ -108,7 +108,7 @@ module kx_uc_install #(
   reg [PART_W-1:0] part_reg;
   reg [PARTS*WAY_W-1:0] target_way_reg;
   reg [WAIT_W-1:0] wait_reg;
-  reg take_reg;
+  reg armed_reg;
 
   wire in_step = (state_reg == INS_STEP);
   wire in_write = (state_reg == INS_WRITE);
@@ -178,16 +178,19 @@ module kx_uc_install #(
   // --------------------------------------------------------------------------
   // RAM writes
   // --------------------------------------------------------------------------
-  // The take is decided a cycle ahead from this unit's registers, so no path
-  // runs from rd_request into the lookup's own request.
+  // A line is armed a cycle ahead when it will still want the port with a
+  // current ticket, and it takes the port once its wait reaches FILL_WAIT.
+  // The take depends on registers only, so no path runs from rd_request back
+  // to the lookup's own request.
   wire want = in_write && !early_stale;
-  wire write = want && (take_reg || !rd_request);
+  wire take = armed_reg && (wait_reg >= cfg_fill_wait);
+  wire write = want && (take || !rd_request);
   wire [PART_W-1:0] last_part = queue_lines - 1'b1;
   wire last_write = write && (part_reg == last_part);
 
   wire [WAY_W-1:0] write_way = target_way_reg[part_reg*WAY_W+:WAY_W];
 
-  assign rd_grant   = rd_request && !take_reg;
+  assign rd_grant   = rd_request && !take;
   assign ram_ce     = write || rd_grant;
   assign ram_we     = write;
   assign ram_addr   = write ? {run_set_reg, write_way} : rd_addr;
@@ -260,19 +263,19 @@ module kx_uc_install #(
     end
   end
 
-  wire take_next = (state_next == INS_WRITE) && (wait_next >= cfg_fill_wait) && ticket_next;
+  wire armed_next = (state_next == INS_WRITE) && ticket_next;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg   <= INS_IDLE;
       part_reg    <= {PART_W{1'b0}};
       wait_reg    <= {WAIT_W{1'b0}};
-      take_reg    <= 1'b0;
+      armed_reg   <= 1'b0;
       run_set_reg <= {SET_W{1'b0}};
     end else begin
       state_reg <= state_next;
       wait_reg  <= wait_next;
-      take_reg  <= take_next;
+      armed_reg <= armed_next;
       if (do_place) begin
         part_reg <= {PART_W{1'b0}};
       end else if (write) begin

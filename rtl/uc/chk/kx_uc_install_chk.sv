@@ -50,7 +50,7 @@ module kx_uc_install_chk #(
 
     // RAM port
     input logic                                 want,
-    input logic                                 take_reg,
+    input logic                                 take,
     input logic [       `KX_UC_FILL_WAIT_W-1:0] cfg_fill_wait,
     input logic                                 rd_request,
     input logic                                 rd_grant,
@@ -234,11 +234,10 @@ module kx_uc_install_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rd_request && !ram_we |-> rd_grant);
 
   // A waiting line writes by the cycle after FILL_WAIT cycles of finding the
-  // port in use, with the FILL_WAIT value of the cycle before.
+  // port in use.
   a_fill_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) want && !ram_we |-> wait_count < $past(
-      cfg_fill_wait
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      want && !ram_we |-> wait_count < cfg_fill_wait);
 
   // --------------------------------------------------------------------------
   // Covers
@@ -259,7 +258,7 @@ module kx_uc_install_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) free_valid && !replace_valid);
 
   c_forced_take :
-  cover property (@(posedge clk) disable iff (!rst_n) take_reg && rd_request);
+  cover property (@(posedge clk) disable iff (!rst_n) take && rd_request);
 
   c_three_lines :
   cover property (@(posedge clk) disable iff (!rst_n) commit_valid && queue_lines == 2'd3);
@@ -312,7 +311,7 @@ bind kx_uc_install kx_uc_install_chk #(
     .place_valid    (place_valid),
     .evict_valid    (evict_valid),
     .want           (want),
-    .take_reg       (take_reg),
+    .take           (take),
     .cfg_fill_wait  (cfg_fill_wait),
     .rd_request     (rd_request),
     .rd_grant       (rd_grant),

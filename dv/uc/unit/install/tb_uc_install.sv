@@ -340,29 +340,28 @@ module tb_uc_install;
   endfunction
 
   // Coverage tallies
-  int       drop_seen      [2] [8];
-  int       n_complete;
-  int       n_commit;
-  int       n_stale_end;
-  int       n_early_stale;
-  int       n_replace;
-  int       n_replace_held;
-  int       n_place;
-  int       n_evict;
-  int       n_evict_wait;
-  int       n_take;
-  int       n_restart_drop;
+  int drop_seen      [2] [8];
+  int n_complete;
+  int n_commit;
+  int n_stale_end;
+  int n_early_stale;
+  int n_replace;
+  int n_replace_held;
+  int n_place;
+  int n_evict;
+  int n_evict_wait;
+  int n_take;
+  int n_restart_drop;
 
   // ==========================================================================
   // Install model
   // ==========================================================================
-  bit       placed;
-  int       target         [3];
-  int       writes;
-  bit       wrote_last;
-  int       line_wait;
-  int       since_end;
-  bit [3:0] cfg_prev;
+  bit placed;
+  int target         [3];
+  int writes;
+  bit wrote_last;
+  int line_wait;
+  int since_end;
 
   // ==========================================================================
   // Beat scripts
@@ -499,7 +498,6 @@ module tb_uc_install;
     // Control
     if (chance(p_en_off)) cfg_en = !cfg_en;
     else if (!cfg_en && chance(20)) cfg_en = 1'b1;
-    cfg_prev = cfg_fill_wait;
     if (chance(p_wait_change)) cfg_fill_wait = $urandom_range(0, 6);
 
     // Lookup stand-in
@@ -866,7 +864,7 @@ module tb_uc_install;
       end
       if (has_head && placed && writes < head.lines && !ram_we && !obs_end_valid) begin
         if (rd_request) line_wait++;
-        if (line_wait > ((cfg_fill_wait > cfg_prev) ? cfg_fill_wait : cfg_prev))
+        if (line_wait > cfg_fill_wait)
           fail($sformatf("line waited %0d cycles at FILL_WAIT %0d", line_wait, cfg_fill_wait));
       end
 
@@ -1098,7 +1096,6 @@ module tb_uc_install;
     kill_flush[1] = 1'b0;
     kill_inv = 1'b0;
     mode_change = 1'b0;
-    cfg_prev = cfg_fill_wait;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     for (int c = 0; c < cycles && errors < 20; c++) begin
