@@ -36,7 +36,6 @@
     bit              fresh;
     int              ticket;
     int              delivered;
-    int              parts;
   } wl_flight_t;
 
   wl_shape_t  wl_shapes [2][$];
@@ -216,10 +215,8 @@
   // instructions as the kernel executed them, whatever the model says, so
   // an old encoding after a rewrite fails here even when the model agrees.
   function void wl_check_response(bit thread, inout wl_flight_t f);
-    wl_shape_t s = wl_shapes[thread][f.shape];
-    int        index = 0;
-    int        seen  = 0;
-    bit        smc   = 1'b0;
+    wl_shape_t s   = wl_shapes[thread][f.shape];
+    bit        smc = 1'b0;
 
     for (int slot = 0; slot < smp.rsp_count; slot++) begin
       longint unsigned got_pay = smp.rsp_uop[64*slot+:64];
@@ -321,7 +318,6 @@
     bit     turn = 1'b0;
     longint start;
     longint finish [2];
-    bit     smc_stream = 1'b0;
 
     if (!$value$plusargs("stream0=%s", path[0]) || !$value$plusargs("stream1=%s", path[1])) begin
       sb.err("workload needs +stream0= and +stream1=");
@@ -337,7 +333,6 @@
       wl_cnt[t]   = '{default: 0};
       pos[t]      = 0;
       inv_wait[t] = -1;
-      foreach (wl_trace[t][i]) if (wl_trace[t][i].inval) smc_stream = 1'b1;
     end
     cycle_limit = now + 64 * longint'(wl_trace[0].size() + wl_trace[1].size()) + 20000;
     sb.keep_log = 1'b0;
@@ -397,7 +392,6 @@
         f.fresh     = it.fresh;
         f.ticket    = (smp.epoch >> (8 * t)) & 'hFF;
         f.delivered = 0;
-        f.parts     = 0;
         wl_flight[t].push_back(f);
         wl_cnt[t].requests++;
         wl_cnt[t].uops_needed += wl_shapes[t][it.arg].uops;
@@ -412,7 +406,6 @@
         else begin
           wl_flight_t f = wl_flight[t][0];
           if (sb.delivered.hit) wl_check_response(t, f);
-          f.parts++;
           wl_flight[t][0] = f;
           if (sb.delivered.last) begin
             void'(wl_flight[t].pop_front());
