@@ -374,10 +374,12 @@ idle. Completed runs are installed one at a time, in completion order.
 ---------
 
 The run at the head of the install queue, of thread ``t``, set ``S``, ``n``
-lines and key ``K``, takes at most one step per cycle. Each step is
-evaluated on the state that every transaction of the earlier cycles left
-(line valid bits, pseudo-LRU trees, held ways, the mode), and its effect
-takes place in its own cycle together with that cycle's kills.
+lines and key ``K``, takes at most one step per cycle. A step in cycle
+``x`` is evaluated on the state at the start of ``x``: the line valid bits
+and the mode that the transactions of earlier cycles left, and the trees and
+held ways without the hit of the request accepted in cycle ``x - 1``, whose
+compare in cycle ``x`` touches and holds only from the end of ``x``. Its
+effect takes place in its own cycle together with that cycle's kills.
 
 1. Replace. When a valid line of key ``K`` is in ``S``, every line of that
    run is freed.
@@ -393,10 +395,11 @@ takes place in its own cycle together with that cycle's kills.
    When there is a candidate and none of its lines is held, all its lines
    are freed. Otherwise the install waits.
 
-Freed lines are invalid from the next cycle on. The install takes no step
-in a cycle in which a request accepted in the cycle before compares set
-``S``. Every line of a run therefore lies in one half of its set, also when
-one thread owns all 8 ways.
+Freed lines are invalid from the next cycle on. Every line of a run lies in
+one half of its set, also when one thread owns all 8 ways. A request
+accepted in cycle ``x - 1`` does not see a step of cycle ``x`` (section 10),
+so it can hit a run that the step frees and still returns that run, whose
+ways it holds from cycle ``x + 1`` on.
 
 8.2 RAM writes
 --------------
@@ -410,8 +413,8 @@ waits.
 8.3 Held ways
 -------------
 
-A way is held by a request from the cycle after its acceptance, when it is
-a needed part of the request's hit, up to and including the cycle in which
+A way is held by a request from the second cycle after its acceptance, when
+it is a needed part of the request's hit, up to and including the cycle in which
 the response of that part completes its handshake, or up to the cycle of the
 redirect that squashes the request. A held way is never a target, so a line
 is never rewritten while a request still has to return it.
@@ -429,8 +432,8 @@ threads are active.
 
 Trees are touched by hits (section 5.3) and by install commits, which touch
 the run's ways in part order. A hit of a request accepted in cycle ``c``
-touches after the install commit of cycle ``c`` and before that of cycle
-``c + 1``.
+touches at the end of cycle ``c + 1``, before the commit of that cycle
+touches, so an install step of cycle ``c + 1`` does not see it.
 
 8.5 Commit
 ----------
@@ -532,8 +535,9 @@ cycle
 Flush or invalidation and a fill beat in    The beat compares its ticket with the
 one cycle                                   advanced epoch
 Two kills of one line in one cycle          One kill, one epoch advance per thread
-Install step on a set and a request of      The step waits for the cycle after
-that set accepted in the cycle before       the compare
+Replace or evict step of a run and a        The request hits and returns the
+request of that run accepted in the cycle   freed run, and the ways stay held
+before                                      until its responses complete
 ==========================================  =======================================
 
 11 Registers
