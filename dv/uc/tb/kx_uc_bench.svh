@@ -55,6 +55,8 @@ class kx_uc_bench;
   bit               flush_thread_mask [2];
   longint unsigned  pool [$];
   int               entries [$];
+  kx_uc_req_t       recent [$];
+  int               p_recent;
   int               mode_cur;
   longint           last_ctrl_write;
 
@@ -465,6 +467,7 @@ class kx_uc_bench;
     p_wait         = 1;
     p_bad_ticket   = 10;
     p_cross        = 20;
+    p_recent       = 500;
     ready_permille = 750;
     if (pool.size() == 0) make_pool(4, 5);
   endfunction
@@ -488,6 +491,16 @@ class kx_uc_bench;
     // Now and then a last instruction that crosses the line
     if (addr[0] && chance(p_cross)) run_beats[run_beats.size()-1].end_off = rnd_range(33, 36);
     schedule(thread, now + rnd(4), 2);
+    begin
+      kx_uc_req_t r;
+      r.thread   = thread;
+      r.addr     = addr;
+      r.entry    = entry;
+      r.ftq      = 0;
+      r.exit_off = 31;
+      recent.push_back(r);
+      if (recent.size() > 12) void'(recent.pop_front());
+    end
   endfunction
 
   function bit thread_beats_empty(bit thread);
@@ -499,7 +512,12 @@ class kx_uc_bench;
 
     if (req_q.size() < 2 && chance(p_req)) begin
       t = 1'(rnd(2));
-      if (traffic_thread[t]) begin
+      if (recent.size() > 0 && chance(p_recent)) begin
+        // A key filled a short while ago, so that hits meet kills and fills
+        kx_uc_req_t r = recent[rnd(recent.size())];
+        if (traffic_thread[r.thread])
+          request(r.thread, r.addr, r.entry, chance(500) ? 31 : rnd_range(r.entry, 31));
+      end else if (traffic_thread[t]) begin
         longint unsigned a = pool[rnd(pool.size())];
         int e = entries[rnd(entries.size())];
         request(t, a, e, chance(500) ? 31 : rnd_range(e, 31));

@@ -397,6 +397,9 @@ package kx_uc_tb_pkg;
     int               responses;
     int               hits;
     int               quiet_reads;
+    int               squashed;
+    int               inv_in_flight;
+    int               drop_causes [2][8];
 
     function void err(string text);
       errors++;
@@ -516,6 +519,8 @@ package kx_uc_tb_pkg;
       if (s.epoch != kx_uc_model_epoch())
         err($sformatf("m_epoch: expected 0x%04x, seen 0x%04x", kx_uc_model_epoch(), s.epoch));
 
+      if (c.inv_valid && kx_uc_model_pending() > 0) inv_in_flight++;
+
       // Kills and install steps, then the commit
       replace_held = kx_uc_model_step_count(STEP_REPLACE_HELD);
       kx_uc_model_kills(int'(c.flush_valid), int'(c.flush_all), int'(c.flush_thread), int'(c.inv_valid),
@@ -546,13 +551,18 @@ package kx_uc_tb_pkg;
       if (s.rsp_valid) check_response(s, c.rsp_ready);
       if (trace && c.rdr_valid) $display("[%0d] TRACE redirect thread %0d", now, c.rdr_thread);
 
-      if (c.rdr_valid) kx_uc_model_redirect(int'(c.rdr_thread));
+      if (c.rdr_valid) begin
+        int pending = kx_uc_model_pending();
+        kx_uc_model_redirect(int'(c.rdr_thread));
+        squashed += pending - kx_uc_model_pending();
+      end
 
       if (c.fill_valid) begin
         for (int i = 0; i < 6; i++) kx_uc_model_fill_uop(i, c.beat.uop[i], c.beat.off[i]);
         kx_uc_model_fill(int'(c.beat.thread), int'(c.beat.first), int'(c.beat.last), c.beat.addr, c.beat.entry,
                          c.beat.ticket, c.beat.count, c.beat.end_off);
         drops = kx_uc_model_last_drops();
+        for (int t = 0; t < 2; t++) for (int k = 0; k < 8; k++) if (drops & (1 << (8 * t + k))) drop_causes[t][k]++;
         check_model("fill beat");
       end
 

@@ -8,6 +8,10 @@
              sb.responses, sb.hits, kx_uc_model_step_count(STEP_COMMIT), kx_uc_model_step_count(STEP_PLACE),
              kx_uc_model_step_count(STEP_STALE), kx_uc_model_step_count(STEP_REPLACE),
              kx_uc_model_step_count(STEP_EVICT));
+    $display("FIGURE %s squashed %0d inv_in_flight %0d replace_held %0d drops t0 %0d %0d %0d %0d %0d %0d %0d %0d",
+             name, sb.squashed, sb.inv_in_flight, kx_uc_model_step_count(STEP_REPLACE_HELD),
+             sb.drop_causes[0][0], sb.drop_causes[0][1], sb.drop_causes[0][2], sb.drop_causes[0][3],
+             sb.drop_causes[0][4], sb.drop_causes[0][5], sb.drop_causes[0][6], sb.drop_causes[0][7]);
     expect_that(sb.hits > 0 && kx_uc_model_step_count(STEP_COMMIT) > 0, "random traffic made no hit or install");
   endtask
 
@@ -108,10 +112,16 @@
       t += 400;
       for (int r = 0; r < 40; r++) begin
         kx_uc_action_t a;
+        int pick = plan.size() - 1 - r - rnd(4);
         a.at       = t;
         a.is_fill  = 1'b0;
         a.addr     = t0_pool[rnd(t0_pool.size())];
         a.entry    = 4 * rnd(3);
+        // Mostly the windows of this phase's fills
+        if (chance(700)) begin
+          a.addr  = plan[pick].addr;
+          a.entry = plan[pick].entry;
+        end
         a.exit_off = chance(500) ? 31 : rnd_range(a.entry, 31);
         plan.push_back(a);
         t += rnd_range(3, 10);
@@ -130,6 +140,7 @@
       rng_seed(seed * 1000 + 17 * pass + 1);
       make_pool(3, 5);
       traffic_defaults();
+      recent.delete();
       traffic_thread[0]    = 1'b0;
       rdr_thread_mask[0]   = 1'b0;
       flush_thread_mask[0] = 1'b0;
@@ -163,8 +174,8 @@
       for (int k = 0; k < 8; k++)
         expect_that(model_reg(reg_drop(0, k)) == 0, $sformatf("pass %0d: thread 0 run dropped with cause %0d", pass,
                                                               k));
-      $display("FIGURE partition pass %0d thread0_responses %0d thread1_responses %0d", pass, seen.size(),
-               sb.rsp_log.size() - seen.size());
+      $display("FIGURE partition pass %0d thread0_responses %0d thread0_hits %0d thread1_responses %0d", pass,
+               seen.size(), log_hits(0, 0), sb.rsp_log.size() - seen.size());
       if (pass == 0) reference = seen;
       else begin
         bit same = seen.size() == reference.size();

@@ -423,7 +423,17 @@
       int unsigned installs;
       string       drops = "";
       longint      cycles = finish[t] - start;
+      int unsigned requests, hits, uops;
       reg_read(reg_thread(REG_INSTALL, t), installs);
+
+      // The counters must agree with the responses seen here
+      reg_read(reg_thread(REG_REQ, t), requests);
+      reg_read(reg_thread(REG_HIT, t), hits);
+      reg_read(reg_thread(REG_UOPS, t), uops);
+      if (longint'(requests) != wl_cnt[t].requests || longint'(hits) != wl_cnt[t].hits ||
+          longint'(uops) != wl_cnt[t].uops_hit)
+        sb.err($sformatf("thread %0d: REQ %0d HIT %0d UOPS %0d, the replay saw %0d requests, %0d hits, %0d micro-ops",
+                         t, requests, hits, uops, wl_cnt[t].requests, wl_cnt[t].hits, wl_cnt[t].uops_hit));
       for (int k = 0; k < 8; k++) begin
         reg_read(reg_drop(t, k), drop[k]);
         drops = {drops, $sformatf(" drop_%s=%0d", key[k], drop[k])};

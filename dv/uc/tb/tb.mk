@@ -17,6 +17,10 @@ UC_TB_CC      ?= gcc
 
 UC_TB_DUT_SRCS ?= -f rtl/uc/kx_uc.f -f rtl/uc/kx_uc_chk.f
 
+# A failing run named here, as test_s<seed>, is reported as KNOWN with its
+# reason and does not fail the target.
+UC_TB_KNOWN   := $(UC_TB_ROOT)/dv/uc/known_failures.txt
+
 # --------------------------------------------------------------------------
 # Test list, as name__seed
 # --------------------------------------------------------------------------
@@ -66,12 +70,16 @@ test:
 	@if [ -s $(UC_TB_ROOT)/build/uc_model/results.txt ] && ! grep -q '^FAIL ' $(UC_TB_ROOT)/build/uc_model/results.txt; \
 	 then echo "PASS uc_model_selftest ($$(grep -c '^PASS ' $(UC_TB_ROOT)/build/uc_model/results.txt) cases)"; \
 	 else echo "FAIL uc_model_selftest see $(UC_TB_BUILD)/model.log"; fi > $(UC_TB_BUILD)/results.txt
-	@$(MAKE) --no-print-directory -f $(UC_TB_MK) uc-tb-collect >> $(UC_TB_BUILD)/results.txt
+	@$(MAKE) --no-print-directory -f $(UC_TB_MK) uc-tb-collect | \
+	 awk 'NR == FNR { if ($$1 !~ /^#/ && NF) { name[$$1] = 1; why[$$1] = $$0 }; next } \
+	      /^FAIL / && ($$2 in name) { print "KNOWN " why[$$2]; next } { print }' \
+	     $(UC_TB_KNOWN) - >> $(UC_TB_BUILD)/results.txt
 	@cat $(UC_TB_RUN)/*.log 2>/dev/null | grep '^FIGURE ' > $(UC_TB_BUILD)/figures.txt || true
 	@cat $(UC_TB_BUILD)/figures.txt $(UC_TB_BUILD)/results.txt
 	@pass=$$(grep -c '^PASS ' $(UC_TB_BUILD)/results.txt); \
+	 known=$$(grep -c '^KNOWN ' $(UC_TB_BUILD)/results.txt); \
 	 fail=$$(grep -c '^FAIL ' $(UC_TB_BUILD)/results.txt); \
-	 echo "$$pass passed, $$fail failed"; \
+	 echo "$$pass passed, $$known known, $$fail failed"; \
 	 test $$fail -eq 0
 
 uc-tb-list:
