@@ -229,34 +229,26 @@ module kx_uc_regs (
     busy
   };
 
-  // Thread counter select
-  reg [COUNT_W-1:0] thread_count;
+  // Read select
+  // The selects are one-hot, so the word is an OR of masked values rather
+  // than a priority chain.
+  reg [DATA_W-1:0] read_word;
   integer index;
 
   always @(*) begin
-    thread_count = {COUNT_W{1'b0}};
+    read_word = ({DATA_W{sel_id}} & ID_VALUE) |
+                ({DATA_W{sel_ctrl}} & {{(DATA_W - CTRL_W) {1'b0}}, ctrl_reg}) |
+                ({DATA_W{sel_fill_wait}} & {{(DATA_W - WAIT_W) {1'b0}}, fill_wait_reg}) |
+                ({DATA_W{sel_status}} & status_word) |
+                ({DATA_W{sel_inv_count}} & count_reg[INDEX_INV_COUNT*COUNT_W+:COUNT_W]) |
+                ({DATA_W{sel_inv_lines}} & inv_lines_count);
     for (index = 0; index < THREAD_COUNTERS; index = index + 1) begin
-      if (slot == index[SLOT_W-1:0]) begin
-        thread_count = sel_thread1 ? count_reg[(THREAD_COUNTERS+index)*COUNT_W+:COUNT_W] :
-                                     count_reg[index*COUNT_W+:COUNT_W];
-      end
+      read_word = read_word |
+                  ({DATA_W{sel_thread0 && (slot == index[SLOT_W-1:0])}} &
+                   count_reg[index*COUNT_W+:COUNT_W]) |
+                  ({DATA_W{sel_thread1 && (slot == index[SLOT_W-1:0])}} &
+                   count_reg[(THREAD_COUNTERS+index)*COUNT_W+:COUNT_W]);
     end
-  end
-
-  reg [DATA_W-1:0] read_word;
-
-  always @(*) begin
-    case (1'b1)
-      sel_id:        read_word = ID_VALUE;
-      sel_ctrl:      read_word = {{(DATA_W - CTRL_W) {1'b0}}, ctrl_reg};
-      sel_fill_wait: read_word = {{(DATA_W - WAIT_W) {1'b0}}, fill_wait_reg};
-      sel_status:    read_word = status_word;
-      sel_inv_count: read_word = count_reg[INDEX_INV_COUNT*COUNT_W+:COUNT_W];
-      sel_inv_lines: read_word = inv_lines_count;
-      sel_thread0:   read_word = thread_count;
-      sel_thread1:   read_word = thread_count;
-      default:       read_word = {DATA_W{1'b0}};
-    endcase
   end
 
   assign s_apb_pready  = 1'b1;
