@@ -298,7 +298,8 @@
   // ------------------------------------------------------------------------
 
   // Each thread fetches its blocks in order with up to inflight requests
-  // outstanding. A miss is decoded and filled decode_delay cycles after its
+  // outstanding. The response port is ready in rsp_ready per mille of the
+  // cycles (always by default). A miss is decoded and filled decode_delay cycles after its
   // response, and the thread fetches nothing until its fill beats are sent.
   // Cycles per thread run from the first request to its last response.
   // A store to code reaches the cache inv_delay cycles after the thread's
@@ -328,6 +329,7 @@
     void'($value$plusargs("decode_delay=%d", decode_delay));
     void'($value$plusargs("inv_delay=%d", inv_delay));
     void'($value$plusargs("fill_guard=%d", guard));
+    void'($value$plusargs("rsp_ready=%d", ready_permille));
     for (int t = 0; t < 2; t++) begin
       if (!wl_load(1'(t), path[t], limit)) return;
       wl_cnt[t]   = '{default: 0};

@@ -25,9 +25,11 @@ UCW_LP_CASES := $(UCW_ROOT)/dv/tests/cases
 UCW_CASES    := $(UCW_ROOT)/dv/uc/tests/cases
 UCW_KERNELS  := loop_limit loop_long loop_break loop_trips loop_nest smc_rewrite
 
-# Runs as thread0__thread1
+# Runs as thread0__thread1, or thread0__thread1__bp with the response port
+# ready in 70% of the cycles
 UCW_PAIRS    := smc_rewrite__loop_nest loop_nest__smc_rewrite smc_rewrite__smc_rewrite \
-                loop_break__loop_trips loop_long__loop_limit loop_nest__loop_nest
+                loop_break__loop_trips loop_long__loop_limit loop_nest__loop_nest \
+                smc_rewrite__loop_break__bp
 
 # -fno-tree-loop-distribute-patterns keeps gcc from turning a kernel loop into
 # a call to memset or memcpy, which the image does not link.
@@ -143,8 +145,9 @@ $(UCW_RUN)/%.result: $(UCW_TB_BIN) $(UCW_STREAMS)
 	@mkdir -p $(UCW_RUN)
 	@first=$(word 1,$(call ucw_pair,$*)); second=$(word 2,$(call ucw_pair,$*)); \
 	 name=uc_workload_$*_s$(UCW_SEED); log=$(UCW_RUN)/$*.log; \
+	 ready=$(if $(word 3,$(call ucw_pair,$*)),700,1000); \
 	 timeout $(UCW_TIMEOUT) $(UCW_TB_BIN) +test=workload +seed=$(UCW_SEED) +verilator+seed+$(UCW_SEED) \
-	     +verilator+rand+reset+2 +verilator+error+limit+100 +blocks=$(UCW_BLOCKS) \
+	     +verilator+rand+reset+2 +verilator+error+limit+100 +blocks=$(UCW_BLOCKS) +rsp_ready=$$ready \
 	     +stream0=$(UCW_BUILD)/$$first.stream +stream1=$(UCW_BUILD)/$$second.stream > $$log.raw 2>&1; rc=$$?; \
 	 sed "s/^\(PASS\|FAIL\|FIGURE\) workload_s$(UCW_SEED)\b/\1 $$name/" $$log.raw > $$log; rm -f $$log.raw; \
 	 line=$$(grep -E '^(PASS|FAIL) ' $$log | head -1); \
