@@ -104,3 +104,9 @@ test-uc-top:
 	@test -s $(UC_TB_RESULTS) || \
 	  { mkdir -p $(dir $(UC_TB_RESULTS)); echo "FAIL uc_tb no results, see $(BUILD)/uc_tb.log" > $(UC_TB_RESULTS); }
 	$(call uc_collect,$(UC_TB_RESULTS),uc_tb)
+
+# Workload replay, which reuses the bench of the top-level tests
+include dv/uc/workload/workload.mk
+
+test-uc: test-uc-workload
+test-uc-workload: test-uc-top
