@@ -60,11 +60,9 @@ module kx_uc_lookup #(
     output wire [            `KX_UC_WAY_W-1:0] push_way,
     input  wire [     $clog2(RSP_DEPTH)+1-1:0] rsp_free,
 
-    // Held ways and the set in L1
+    // Held ways
     input  wire [$clog2(SETS)-1:0] held_set,
     output wire [ `KX_UC_WAYS-1:0] lookup_held,
-    output wire                    l1_valid,
-    output wire [$clog2(SETS)-1:0] l1_set,
 
     // Counter events
     output wire ev_req_valid,
@@ -158,9 +156,6 @@ module kx_uc_lookup #(
   assign cmp_tag       = l1_tag_reg;
   assign cmp_entry     = l1_entry_reg;
   assign cmp_exit      = l1_exit_reg;
-
-  assign l1_valid      = l1_valid_reg;
-  assign l1_set        = l1_set_reg;
 
   assign ev_hit_valid  = l1_valid_reg && cmp_hit;
   assign ev_hit_thread = l1_thread_reg;

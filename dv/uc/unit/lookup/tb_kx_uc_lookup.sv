@@ -86,8 +86,6 @@ module tb_kx_uc_lookup;
   logic [SET_W-1:0] held_set;
   logic [WAYS-1:0] lookup_held;
   logic [WAYS-1:0] rsp_held;
-  logic l1_valid;
-  logic [SET_W-1:0] l1_set;
 
   logic m_rsp_valid;
   logic m_rsp_ready;
@@ -153,8 +151,6 @@ module tb_kx_uc_lookup;
       .rsp_free     (rsp_free),
       .held_set     (held_set),
       .lookup_held  (lookup_held),
-      .l1_valid     (l1_valid),
-      .l1_set       (l1_set),
       .ev_req_valid (ev_req_valid),
       .ev_req_thread(ev_req_thread),
       .ev_hit_valid (ev_hit_valid),
