@@ -46,12 +46,10 @@ module kx_uc_install #(
     output wire [`KX_UC_PARTS*`KX_UC_OFF_W-1:0] commit_first,
     output wire [`KX_UC_PARTS*`KX_UC_OFF_W-1:0] commit_final,
 
-    // Held ways and the request in L1
+    // Held ways
     output wire [$clog2(SETS)-1:0] held_set,
     input  wire [ `KX_UC_WAYS-1:0] lookup_held,
     input  wire [ `KX_UC_WAYS-1:0] rsp_held,
-    input  wire                    l1_valid,
-    input  wire [$clog2(SETS)-1:0] l1_set,
 
     // Mode and epochs
     input wire                                     mode_both,
@@ -133,8 +131,7 @@ module kx_uc_install #(
   // Steps
   // --------------------------------------------------------------------------
   wire [WAYS-1:0] held = lookup_held | rsp_held;
-  wire l1_wait = l1_valid && (l1_set == run_set_reg);
-  wire step_ok = in_step && !early_stale && !l1_wait;
+  wire step_ok = in_step && !early_stale;
 
   wire replace_valid;
   wire [WAYS-1:0] replace_ways;

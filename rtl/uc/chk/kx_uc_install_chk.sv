@@ -27,8 +27,6 @@ module kx_uc_install_chk #(
     input logic [               `KX_UC_WAYS*`KX_UC_OFF_W-1:0] view_entry,
     input logic                                               view_root,
     input logic [                            `KX_UC_WAYS-1:0] held,
-    input logic                                               l1_valid,
-    input logic [                           $clog2(SETS)-1:0] l1_set,
 
     // Mode and epochs
     input logic                                     mode_both,
@@ -151,10 +149,6 @@ module kx_uc_install_chk #(
   a_one_step :
   assert property (@(posedge clk) disable iff (!rst_n) !(free_valid && obs_place_valid));
 
-  a_step_l1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid || obs_place_valid |-> !(l1_valid && (l1_set == view_set)));
-
   a_step_ticket :
   assert property (@(posedge clk) disable iff (!rst_n)
       free_valid || obs_place_valid |-> queue_valid && (run_epoch == queue_ticket));
@@ -269,10 +263,6 @@ module kx_uc_install_chk #(
   c_end_stale :
   cover property (@(posedge clk) disable iff (!rst_n) obs_end_valid && !obs_end_commit && wrote_last);
 
-  c_l1_wait :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      queue_valid && l1_valid && (l1_set == view_set) && !obs_end_valid);
-
 endmodule
 
 bind kx_uc_install kx_uc_install_chk #(
@@ -294,8 +284,6 @@ bind kx_uc_install kx_uc_install_chk #(
     .view_entry     (view_entry),
     .view_root      (view_lru[0]),
     .held           (held),
-    .l1_valid       (l1_valid),
-    .l1_set         (l1_set),
     .mode_both      (mode_both),
     .mode_owner     (mode_owner),
     .epoch          (epoch),

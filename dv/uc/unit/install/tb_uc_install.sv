@@ -186,8 +186,6 @@ module tb_uc_install;
       .held_set        (held_set),
       .lookup_held     (lookup_held),
       .rsp_held        (rsp_held),
-      .l1_valid        (l1_valid),
-      .l1_set          (l1_set),
       .mode_both       (mode_both),
       .mode_owner      (mode_owner),
       .epoch           (epoch),
@@ -815,7 +813,6 @@ module tb_uc_install;
       if (step_seen) begin
         if (!has_head) fail("step without a run");
         if (placed) fail("step after the place step");
-        if (l1_valid && l1_set == set) fail("step while L1 compares the set");
         if (obs_evict_valid && obs_evict_set != 5'(set)) fail("evict set differs");
         case (exp_kind)
           0: begin
@@ -835,7 +832,7 @@ module tb_uc_install;
           end
           default: fail("step taken where the install must wait");
         endcase
-      end else if (exp_kind == 3 && !(l1_valid && l1_set == set)) begin
+      end else if (exp_kind == 3) begin
         n_evict_wait++;
       end
 
