@@ -178,8 +178,6 @@ module kx_uc_top #(
   wire [                   SET_W-1:0] held_set;
   wire [                    WAYS-1:0] lookup_held;
   wire [                    WAYS-1:0] rsp_held;
-  wire                                l1_valid;
-  wire [                   SET_W-1:0] l1_set;
 
   // --------------------------------------------------------------------------
   // Install queue
@@ -322,8 +320,6 @@ module kx_uc_top #(
       .rsp_free     (rsp_free),
       .held_set     (held_set),
       .lookup_held  (lookup_held),
-      .l1_valid     (l1_valid),
-      .l1_set       (l1_set),
       .ev_req_valid (ev_req_valid),
       .ev_req_thread(ev_req_thread),
       .ev_hit_valid (ev_hit_valid),
@@ -453,8 +449,6 @@ module kx_uc_top #(
       .held_set        (held_set),
       .lookup_held     (lookup_held),
       .rsp_held        (rsp_held),
-      .l1_valid        (l1_valid),
-      .l1_set          (l1_set),
       .mode_both       (mode_both),
       .mode_owner      (mode_owner),
       .epoch           (epoch),
