@@ -123,10 +123,12 @@ static struct {
     rsp_t    rq[RSP_MAX];
     int      rq_n;
 
-    int      prev_acc_valid;
-    int      prev_acc_set;
-    int      cur_acc_valid;
-    int      cur_acc_set;
+    int      touch_set;
+    int      touch_n;
+    int      touch_way[KX_UC_PARTS];
+    int      next_touch_set;
+    int      next_touch_n;
+    int      next_touch_way[KX_UC_PARTS];
 
     int      steps[KX_UC_STEP_KINDS];
     int64_t  now;
@@ -182,13 +184,15 @@ static int key_mask(int set, int thread, uint64_t tag, int entry)
     return mask;
 }
 
-/* Ways of a set held by responses still to be delivered. */
+/* Ways of a set held at the start of the current cycle by responses still
+ * to be delivered. A request holds from the second cycle after its
+ * acceptance. */
 static int held_mask(int set)
 {
     int mask = 0;
 
     for (int i = 0; i < m.rq_n; i++)
-        if (m.rq[i].hit && m.rq[i].set == set)
+        if (m.rq[i].hit && m.rq[i].set == set && m.rq[i].accepted <= m.now - 2)
             mask |= 1 << m.rq[i].way;
     return mask;
 }
@@ -456,7 +460,9 @@ void kx_uc_model_kills(int flush_valid, int flush_all, int flush_thread,
                     if (m.line[s][w].valid && m.line[s][w].thread != (w >> 2))
                         kill[s] |= 1 << w;
             advance[0] = advance[1] = 1;
-        } else if (m.mode_old == 3 && (m.active == 1 || m.active == 2)) {
+        } else if (!new_both && (old_both || m.mode_old != m.active)) {
+            /* The thread that loses its ways: the one not named by the new
+             * single owner */
             advance[m.active == 1 ? 1 : 0] = 1;
         }
         m.mode_apply  = 1;
@@ -470,9 +476,6 @@ void kx_uc_model_kills(int flush_valid, int flush_all, int flush_thread,
     } else if (evict_valid && place_valid) {
         fail("evict and place steps in one cycle");
     } else if ((evict_valid || place_valid) && head) {
-        if (m.prev_acc_valid && m.prev_acc_set == head->set)
-            fail("install step on set %d in the cycle after a request of that set was accepted",
-                 head->set);
         if (head->placed)
             fail("install step after the place step of the run (thread %d set %d)",
                  head->thread, head->set);
@@ -569,6 +572,11 @@ void kx_uc_model_kills(int flush_valid, int flush_all, int flush_thread,
     for (int t = 0; t < 2; t++)
         m.epoch_next[t] = (m.epoch[t] + advance[t]) & 0xFF;
 
+    /* Touch of the hit accepted in the cycle before */
+    for (int p = 0; p < m.touch_n; p++)
+        lru_touch(m.touch_set, m.touch_way[p]);
+    m.touch_n = 0;
+
     /* Install end */
     if (end_valid && !head) {
         fail("install end with no completed run queued");
@@ -657,8 +665,6 @@ void kx_uc_model_request(int thread, int ftq, uint64_t addr, int entry,
 
     thread &= 1;
     m.req[thread]++;
-    m.cur_acc_valid = 1;
-    m.cur_acc_set   = set;
 
     if (m.en && exit_off >= entry)
         for (int w = 0; w < KX_UC_WAYS; w++)
@@ -714,8 +720,11 @@ void kx_uc_model_request(int thread, int ftq, uint64_t addr, int entry,
                 r->end = l->end;
         }
     }
+    /* The compare of the next cycle touches the tree */
+    m.next_touch_set = set;
+    m.next_touch_n   = needed;
     for (int p = 0; p < needed; p++)
-        lru_touch(set, way[p]);
+        m.next_touch_way[p] = way[p];
     m.hit_new[thread]++;
 }
 
@@ -970,9 +979,11 @@ void kx_uc_model_end_cycle(void)
             m.iq[0].max_wait = m.fill_wait;
     }
 
-    m.prev_acc_valid = m.cur_acc_valid;
-    m.prev_acc_set   = m.cur_acc_set;
-    m.cur_acc_valid  = 0;
+    m.touch_set = m.next_touch_set;
+    m.touch_n   = m.next_touch_n;
+    for (int p = 0; p < KX_UC_PARTS; p++)
+        m.touch_way[p] = m.next_touch_way[p];
+    m.next_touch_n = 0;
     m.last_drops     = 0;
     m.now++;
 }

@@ -430,7 +430,6 @@ static void case_replace_held(void)
     rsp_view_t r;
     uint64_t   w = WIN(3, 6);
     static const int one[6] = {0};
-    cycle_t c;
 
     beat(0, 1, 1, w, 0, 0, 1, one, 4);
     install(0x01);
@@ -451,14 +450,49 @@ static void case_replace_held(void)
     EXPECT(response(&r), 1);
     EXPECT(r.end, 8);
 
-    /* Step in the cycle after a request of the set is flagged */
-    beat(0, 1, 1, WIN(4, 6), 0, 0, 1, one, 4);
-    request(0, 3, WIN(1, 6), 0, 31);
-    memset(&c, 0, sizeof c);
-    c.place      = 1;
-    c.place_ways = 0x01;
-    cycle(&c);
-    FLAGS(1);
+    kx_uc_model_reset();
+}
+
+/* A step in the cycle after the acceptance of a hit sees neither its touch
+ * nor its hold. Runs A to D fill ways 0 to 3 of set 6 (tree 0x01, way 0
+ * next). A request hits A in cycle x - 1 and the evict of cycle x frees A.
+ * From x + 1 the request holds way 0 and the tree has its touch (0x0B, way
+ * 2 next), so the next step evicts C and the place step takes way 2. */
+static void case_step_after_hit(void)
+{
+    rsp_view_t r;
+    static const int one[6] = {0};
+
+    for (int k = 0; k < 4; k++) {
+        beat(0, 1, 1, WIN(k + 1, 6), 0, 0, 1, one, 4 + k);
+        install(1 << k);
+    }
+    beat(0, 1, 1, WIN(9, 6), 0, 0, 1, one, 12);
+    request(0, 1, WIN(1, 6), 0, 31);
+    evict(6, 0x01);
+    FLAGS(0);
+    /* Way 0 is held and the half full: no place step is possible */
+    place(0x01);
+    FLAGS(2);
+    EXPECT(exp_place, 0);
+    kx_uc_model_reset();
+
+    for (int k = 0; k < 4; k++) {
+        beat(0, 1, 1, WIN(k + 1, 6), 0, 0, 1, one, 4 + k);
+        install(1 << k);
+    }
+    beat(0, 1, 1, WIN(9, 6), 0, 0, 1, one, 12);
+    request(0, 1, WIN(1, 6), 0, 31);
+    evict(6, 0x01);
+    evict(6, 0x04);
+    place(0x04);
+    FLAGS(0);
+    EXPECT(response(&r), 1);
+    EXPECT(r.hit, 1);
+    EXPECT(r.end, 4);
+    idle(2);
+    end_install(1);
+    FLAGS(0);
     kx_uc_model_reset();
 }
 
@@ -704,6 +738,7 @@ static const case_t cases[] = {
     {"counter_cycles",  case_counter_cycles},
     {"lru_evict",       case_lru_evict},
     {"replace_held",    case_replace_held},
+    {"step_after_hit",  case_step_after_hit},
     {"invalidation",    case_invalidation},
     {"drops",           case_drops},
     {"space",           case_space},

@@ -57,6 +57,7 @@ class kx_uc_bench;
   int               entries [$];
   kx_uc_req_t       recent [$];
   int               p_recent;
+  int               p_clear;
   int               mode_cur;
   longint           last_ctrl_write;
 
@@ -468,6 +469,7 @@ class kx_uc_bench;
     p_bad_ticket   = 10;
     p_cross        = 20;
     p_recent       = 500;
+    p_clear        = 1;
     ready_permille = 750;
     if (pool.size() == 0) make_pool(4, 5);
   endfunction
@@ -558,11 +560,16 @@ class kx_uc_bench;
         op.addr  = REG_FILL_WAIT;
         op.data  = rnd(16);
         apb_q.push_back(op);
+      end else if (chance(p_clear)) begin
+        kx_uc_apb_t op;
+        op.write = 1'b1;
+        op.addr  = REG_CTRL;
+        op.data  = 'h101 | (mode_cur << 1);
+        apb_q.push_back(op);
       end else if (chance(p_mode)) begin
         kx_uc_apb_t op;
-        // Only the changes that the specification states: one to both and
-        // both to one
-        int next = mode_cur == 3 ? (chance(500) ? 1 : 2) : 3;
+        // Any other ACTIVE value, 00 acting as both
+        int next = (mode_cur + 1 + rnd(3)) & 3;
         op.write = 1'b1;
         op.addr  = REG_CTRL;
         op.data  = (next << 1) | 1;

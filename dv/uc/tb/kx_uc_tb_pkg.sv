@@ -145,8 +145,9 @@ package kx_uc_tb_pkg;
   // Addresses
   // ------------------------------------------------------------------------
 
+  // Set numbers of the directed tests fold into the sets of a small build
   function automatic longint unsigned window(longint unsigned tag, int set);
-    return (tag << SET_W) | longint'(set);
+    return (tag << SET_W) | longint'(set % SETS);
   endfunction
 
   function automatic int set_of(longint unsigned addr);

@@ -22,6 +22,12 @@
       "run_18_19":          t_run_18_19();
       "drop_causes":        t_drop_causes();
       "fill_wait_bound":    t_fill_wait_bound();
+      "enable_off":         t_enable_off();
+      "kill_same_cycle":    t_kill_same_cycle();
+      "redirect_release":   t_redirect_release();
+      "flush_install":      t_flush_install();
+      "commit_request":     t_commit_request();
+      "epoch_wrap":         t_epoch_wrap();
       "find1_end_offset":   t_find1_end_offset();
       "find2_stale_ticket": t_find2_stale_ticket();
       "find3_cross_line":   t_find3_cross_line();
@@ -398,7 +404,27 @@
     mode_cur = 2;
     wait_installed();
     wait_responses();
+
+    // One owner to the other during an install of the owner that loses
+    // its ways, then 01 to 00 (both) and 00 to 11 (no effect)
     ctrl(1, 3);
+    fill_wait(1, busy, 0, 6);
+    ctrl(1, 1);
+    for (int k = 0; k < 40; k++) request(1, busy, 0, 31);
+    stale = kx_uc_model_step_count(STEP_STALE);
+    fill(0, window(64'h77, 15), 0, 15);
+    wait_place(200, seen);
+    expect_that(seen, "no place step before the owner change");
+    reg_write(REG_CTRL, 'h5);
+    wait_installed();
+    wait_responses();
+    expect_that(kx_uc_model_step_count(STEP_STALE) == stale + 1, "install of the old owner not stale");
+    ctrl(1, 1);
+    ctrl(1, 0);
+    fill_wait(0, window(64'h78, 15), 0, 6);
+    fill_wait(1, window(64'h78, 15), 0, 6);
+    ctrl(1, 3);
+    read_all();
     reg_write(REG_FILL_WAIT, 4);
   endtask
 
@@ -630,4 +656,240 @@
         wait_responses();
       end
     reg_write(REG_FILL_WAIT, 4);
+  endtask
+
+  // ------------------------------------------------------------------------
+  // enable_off: CTRL.EN clear and one thread active, lines kept
+  // ------------------------------------------------------------------------
+
+  task automatic t_enable_off();
+    longint unsigned w0 = window(64'h701, 14);
+    longint unsigned w1 = window(64'h702, 14);
+    longint at;
+    int mark;
+    fill_wait(0, w0, 0, 12);
+    fill_wait(1, w1, 0, 6);
+
+    // Disabled: requests miss and count, fills drop, lines stay
+    ctrl(0, 3);
+    mark = log_mark();
+    request(0, w0, 0, 31);
+    request(1, w1, 0, 31);
+    fill(0, window(64'h703, 14), 0, 6);
+    wait_installed();
+    wait_responses();
+    expect_that(log_hits(mark, 0) + log_hits(mark, 1) == 0, "request hit with CTRL.EN clear");
+    read_all();
+
+    // A request in the cycle in which the write acts sees the new value
+    wait_ready();
+    reg_write(REG_CTRL, 'h7);
+    mark = log_mark();
+    send_now(0, w0, 0, 31, at);
+    wait_responses();
+    expect_that(log_hits(mark, 0) == 2, "request after CTRL.EN set did not hit the kept run");
+
+    // Thread 1 inactive: its requests still hit its own lines
+    ctrl(1, 1);
+    mark = log_mark();
+    request(1, w1, 0, 31);
+    fill(1, window(64'h704, 14), 0, 6);
+    wait_installed();
+    wait_responses();
+    expect_that(log_hits(mark, 1) == 1, "inactive thread lost its lines");
+
+    // Thread 0 owning all ways evicts thread 1's run in time
+    for (int k = 0; k < 8; k++) fill_wait(0, window(64'h710 + k, 14), 0, 6);
+    mark = log_mark();
+    request(1, w1, 0, 31);
+    wait_responses();
+    ctrl(1, 3);
+    read_all();
+  endtask
+
+  // ------------------------------------------------------------------------
+  // kill_same_cycle: kills and beats that meet in one cycle
+  // ------------------------------------------------------------------------
+
+  task automatic t_kill_same_cycle();
+    longint unsigned w = window(64'h721, 16);
+    for (int k = 0; k < 6; k++) begin
+      fill_wait(0, w, 0, 6);
+      fill_wait(1, w, 0, 6);
+      // Flush and invalidation of the same line in one cycle: one advance
+      cy.flush_valid  = 1'b1;
+      cy.flush_all    = k[0];
+      cy.flush_thread = k[1];
+      cy.inv_valid    = 1'b1;
+      cy.inv_line     = line_of(w);
+      step();
+      idle(2);
+      read_all();
+    end
+
+    // Mode change kill in the cycle of a flush and an invalidation
+    ctrl(1, 1);
+    fill_wait(0, window(64'h722, 16), 0, 6);
+    for (int k = 0; k < 5; k++) fill_wait(0, window(64'h730 + k, 16), 0, 6);
+    begin
+      kx_uc_apb_t op;
+      op.write = 1'b1;
+      op.addr  = REG_CTRL;
+      op.data  = 'h7;
+      apb_q.push_back(op);
+      // Setup, access, then the cycle in which the change acts
+      step();
+      step();
+      cy.flush_valid  = 1'b1;
+      cy.flush_all    = 1'b0;
+      cy.flush_thread = 1'b1;
+      cy.inv_valid    = 1'b1;
+      cy.inv_line     = line_of(window(64'h730, 16));
+      step();
+      mode_cur = 3;
+    end
+    idle(2);
+    read_all();
+
+    // A last beat in the cycle of a kill compares the advanced epoch
+    for (int k = 0; k < 4; k++) begin
+      int stale = int'(model_reg(reg_drop(0, DROP_STALE)));
+      gen_run(0, w, 0, epoch_of(0), 6, 6);
+      cy.fill_valid = 1'b1;
+      cy.beat       = run_beats[0];
+      case (k)
+        0: begin cy.flush_valid = 1'b1; cy.flush_thread = 1'b0; end
+        1: begin cy.flush_valid = 1'b1; cy.flush_thread = 1'b1; end
+        2: begin cy.inv_valid = 1'b1; cy.inv_line = line_of(window(64'h7FF, 3)); end
+        default: begin cy.flush_valid = 1'b1; cy.flush_all = 1'b1; end
+      endcase
+      step();
+      wait_installed();
+      expect_that(int'(model_reg(reg_drop(0, DROP_STALE))) == stale + (k == 1 ? 0 : 1),
+                  $sformatf("case %0d: last beat did not see the epoch of its cycle", k));
+    end
+  endtask
+
+  // ------------------------------------------------------------------------
+  // redirect_release: a squashed request frees the ways it held
+  // ------------------------------------------------------------------------
+
+  task automatic t_redirect_release();
+    int set = 21;
+    for (int round = 0; round < 4; round++) begin
+      longint unsigned held = window(64'h740, set);
+      int evicts = kx_uc_model_step_count(STEP_EVICT);
+      for (int k = 0; k < 4; k++) fill_wait(0, window(64'h740 + k, set), 0, 6);
+      // Hold all four ways of thread 0 with stalled hits
+      hold_ready_low = 1'b1;
+      for (int k = 0; k < 4; k++) request(0, window(64'h740 + k, set), 0, 31);
+      idle(12);
+      fill(0, window(64'h750 + round, set), 0, 6);
+      idle(20 + round);
+      expect_that(kx_uc_model_step_count(STEP_EVICT) == evicts, "evict while every way is held");
+      // The redirect releases them; the evict follows from the next cycle
+      if (round < 2) redirect(1'b0);
+      else begin
+        flush(1'b0, 1'b1);
+        redirect(1'b0);
+      end
+      hold_ready_low = 1'b0;
+      wait_installed();
+      wait_responses();
+      expect_that(kx_uc_model_step_count(STEP_EVICT) == evicts + 1, "no evict after the redirect");
+      flush(1'b0, 1'b0);
+    end
+  endtask
+
+  // ------------------------------------------------------------------------
+  // flush_install: flushes of either thread during an install
+  // ------------------------------------------------------------------------
+
+  task automatic t_flush_install();
+    longint unsigned busy = window(64'h761, 12);
+    reg_write(REG_FILL_WAIT, 15);
+    fill_wait(1, busy, 0, 6);
+    for (int k = 0; k < 4; k++) begin
+      int stale = kx_uc_model_step_count(STEP_STALE);
+      int done = kx_uc_model_step_count(STEP_COMMIT);
+      bit seen;
+      for (int n = 0; n < 60; n++) request(1, busy, 0, 31);
+      fill(0, window(64'h762 + k, 13), 0, 15);
+      wait_place(200, seen);
+      expect_that(seen, "no place step");
+      // k 0: other thread, 1: own thread, 2: all, 3: other thread twice
+      cy.flush_valid  = 1'b1;
+      cy.flush_all    = k == 2;
+      cy.flush_thread = k != 1;
+      step();
+      if (k == 3) flush(1'b0, 1'b1);
+      wait_installed();
+      wait_responses();
+      if (k == 0 || k == 3) expect_that(kx_uc_model_step_count(STEP_COMMIT) == done + 1,
+                                        "install lost to a flush of the other thread");
+      else expect_that(kx_uc_model_step_count(STEP_STALE) == stale + 1, "install not stale after its flush");
+      fill_wait(1, busy, 0, 6);
+    end
+    reg_write(REG_FILL_WAIT, 4);
+  endtask
+
+  // ------------------------------------------------------------------------
+  // commit_request: requests of a run around its install commit
+  // ------------------------------------------------------------------------
+
+  task automatic t_commit_request();
+    bit before_seen = 1'b0;
+    bit after_seen = 1'b0;
+    for (int round = 0; round < 6; round++) begin
+      longint unsigned w = window(64'h781 + round, 17);
+      bit seen;
+      int mark = log_mark();
+      fill(round % 2, w, 0, 4 + 2 * round);
+      wait_place(100, seen);
+      expect_that(seen, "no place step");
+      // One request of the run in each cycle from the step on
+      for (int n = 0; n < 10; n++) begin
+        cy.req_valid    = 1'b1;
+        cy.req.thread   = 1'(round % 2);
+        cy.req.ftq      = next_ftq(1'(round % 2));
+        cy.req.addr     = w;
+        cy.req.entry    = 0;
+        cy.req.exit_off = 31;
+        step();
+      end
+      wait_installed();
+      wait_responses();
+      for (int i = mark; i < sb.rsp_log.size(); i++) begin
+        if (!sb.rsp_log[i].hit) before_seen = 1'b1;
+        else after_seen = 1'b1;
+      end
+    end
+    expect_that(before_seen && after_seen, "requests did not straddle the commit");
+  endtask
+
+  // ------------------------------------------------------------------------
+  // epoch_wrap: more than 256 advances, fills across the wrap
+  // ------------------------------------------------------------------------
+
+  task automatic t_epoch_wrap();
+    longint unsigned w = window(64'h791, 18);
+    longint unsigned other = window(64'h792, 20);
+    int mark;
+    for (int k = 0; k < 300; k++) begin
+      cy.inv_valid = 1'b1;
+      cy.inv_line  = line_of(other);
+      if (k % 3 == 0) begin
+        cy.flush_valid  = 1'b1;
+        cy.flush_thread = 1'(k % 2);
+      end
+      step();
+      if (k % 37 == 0) begin
+        fill_wait(k % 2, w, 0, 6);
+        mark = log_mark();
+        request(1'(k % 2), w, 0, 31);
+        wait_responses();
+        expect_that(log_hits(mark, 1'(k % 2)) == 1, $sformatf("fill at advance %0d did not install", k));
+      end
+    end
+    read_all();
   endtask

@@ -7,7 +7,17 @@ UC_TB_MK      := $(abspath $(lastword $(MAKEFILE_LIST)))
 UC_TB_JOBS    ?= 2
 UC_TB_TIMEOUT ?= 900
 
+# UC_TB_SIZE=small builds the bench, the model and the design at 2 sets, the
+# size of the formal proofs, in a folder of its own.
+UC_TB_SIZE    ?= full
+
+ifeq ($(UC_TB_SIZE),small)
+UC_TB_BUILD   := $(UC_TB_ROOT)/build/uc_tb/small
+UC_TB_DEFINES := +define+KX_UC_TB_SETS=2
+else
 UC_TB_BUILD   := $(UC_TB_ROOT)/build/uc_tb
+UC_TB_DEFINES :=
+endif
 UC_TB_OBJ     := $(UC_TB_BUILD)/obj
 UC_TB_BIN     := $(UC_TB_OBJ)/kx_uc_tb
 UC_TB_RUN     := $(UC_TB_BUILD)/run
@@ -25,20 +35,31 @@ UC_TB_KNOWN   := $(UC_TB_ROOT)/dv/uc/known_failures.txt
 # Test list, as name__seed
 # --------------------------------------------------------------------------
 
-UC_TB_TESTS := smoke__1 regs__1 \
+UC_TB_TESTS_FULL := smoke__1 regs__1 \
                inv_multiline_hit__1 inv_during_install__1 inv_commit_cycle__1 \
                replace_held__1 both_threads_set__1 mode_change_install__1 \
                rsp_full_3line__1 redirect_stages__1 run_18_19__1 drop_causes__1 \
-               fill_wait_bound__1 \
+               fill_wait_bound__1 enable_off__1 kill_same_cycle__1 redirect_release__1 \
+               flush_install__1 commit_request__1 epoch_wrap__1 \
                find1_end_offset__1 find2_stale_ticket__1 find3_cross_line__1 \
                find4_halves__1 find5_timing__1 \
                err_exit__1 err_count__1 err_decrease__1 err_first_offset__1 \
                err_end_offset__1 err_orphan__1 \
                reset_traffic__1 reset_traffic__2 \
-               random__1 random__2 random__3 random__4 random__5 \
-               random_bp__1 random_bp__2 random_mode__1 random_mode__2 \
-               random_small_set__1 random_small_set__2 \
+               random__1 random__2 random__3 random__4 random__5 random__6 random__7 random__8 \
+               random_bp__1 random_bp__2 random_bp__3 random_mode__1 random_mode__2 random_mode__3 \
+               random_small_set__1 random_small_set__2 random_small_set__3 \
                partition__1 partition__2
+
+# At 2 sets the directed tests fold their set numbers into the two sets, so
+# more of their windows share a set than at full size.
+UC_TB_TESTS_SMALL := $(UC_TB_TESTS_FULL)
+
+ifeq ($(UC_TB_SIZE),small)
+UC_TB_TESTS := $(UC_TB_TESTS_SMALL)
+else
+UC_TB_TESTS := $(UC_TB_TESTS_FULL)
+endif
 
 UC_TB_RESULTS := $(addprefix $(UC_TB_RUN)/,$(addsuffix .result,$(UC_TB_TESTS)))
 
@@ -50,7 +71,7 @@ UC_TB_RESULTS := $(addprefix $(UC_TB_RUN)/,$(addsuffix .result,$(UC_TB_TESTS)))
 # stopping the simulation build, because those are enforced by the lint target.
 UC_TB_VFLAGS := --binary --timing --assert -j $(UC_TB_JOBS) -Wno-fatal \
                 --x-initial unique --x-assign unique \
-                -Irtl/uc -Idv/uc/tb --top-module tb_top
+                -Irtl/uc -Idv/uc/tb --top-module tb_top $(UC_TB_DEFINES)
 
 UC_TB_SRCS := $(wildcard $(UC_TB_ROOT)/dv/uc/tb/*.sv $(UC_TB_ROOT)/dv/uc/tb/*.svh)
 UC_TB_RTL  := $(wildcard $(UC_TB_ROOT)/rtl/uc/*.v $(UC_TB_ROOT)/rtl/uc/*.vh $(UC_TB_ROOT)/rtl/uc/chk/*.sv) \
@@ -58,19 +79,19 @@ UC_TB_RTL  := $(wildcard $(UC_TB_ROOT)/rtl/uc/*.v $(UC_TB_ROOT)/rtl/uc/*.vh $(UC
 
 UC_TB_MODEL_OBJ := $(UC_TB_BUILD)/model/kx_uc_model.o
 
-.PHONY: test uc-tb-build uc-tb-results uc-tb-collect uc-tb-list
+.PHONY: test test-small uc-tb-build uc-tb-results uc-tb-collect uc-tb-list
 
 # The model self-test leaves one line of its own in the results.
 test:
 	@rm -rf $(UC_TB_RUN)
 	@mkdir -p $(UC_TB_BUILD)
 	-@$(MAKE) --no-print-directory -f $(UC_TB_ROOT)/dv/uc/model/model.mk test > $(UC_TB_BUILD)/model.log 2>&1
-	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) uc-tb-build
-	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) -j$(UC_TB_JOBS) uc-tb-results
+	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) uc-tb-build UC_TB_SIZE=$(UC_TB_SIZE)
+	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) -j$(UC_TB_JOBS) uc-tb-results UC_TB_SIZE=$(UC_TB_SIZE)
 	@if [ -s $(UC_TB_ROOT)/build/uc_model/results.txt ] && ! grep -q '^FAIL ' $(UC_TB_ROOT)/build/uc_model/results.txt; \
 	 then echo "PASS uc_model_selftest ($$(grep -c '^PASS ' $(UC_TB_ROOT)/build/uc_model/results.txt) cases)"; \
 	 else echo "FAIL uc_model_selftest see $(UC_TB_BUILD)/model.log"; fi > $(UC_TB_BUILD)/results.txt
-	@$(MAKE) --no-print-directory -f $(UC_TB_MK) uc-tb-collect | \
+	@$(MAKE) --no-print-directory -f $(UC_TB_MK) uc-tb-collect UC_TB_SIZE=$(UC_TB_SIZE) | \
 	 awk 'NR == FNR { if ($$1 !~ /^#/ && NF) { name[$$1] = 1; why[$$1] = $$0 }; next } \
 	      /^FAIL / && ($$2 in name) { print "KNOWN " why[$$2]; next } { print }' \
 	     $(UC_TB_KNOWN) - >> $(UC_TB_BUILD)/results.txt
@@ -81,6 +102,9 @@ test:
 	 fail=$$(grep -c '^FAIL ' $(UC_TB_BUILD)/results.txt); \
 	 echo "$$pass passed, $$known known, $$fail failed"; \
 	 test $$fail -eq 0
+
+test-small:
+	@$(MAKE) --no-print-directory -f $(UC_TB_MK) test UC_TB_SIZE=small
 
 uc-tb-list:
 	@for run in $(UC_TB_TESTS); do echo $$run; done
