@@ -508,6 +508,12 @@ void kx_uc_model_kills(int flush_valid, int flush_all, int flush_thread,
             m.steps[KX_UC_STEP_EVICT]++;
         }
         *exp_evict_ways = expect;
+        for (int i = 0; i < m.rq_n; i++)
+            if (m.rq[i].hit && m.rq[i].set == head->set && m.rq[i].accepted == m.now - 1 &&
+                ((expect >> m.rq[i].way) & 1)) {
+                m.steps[KX_UC_STEP_FREE_NEW_HIT]++;
+                break;
+            }
         if (evict_ways != expect)
             fail("%s step on set %d: expected ways 0x%02x, seen 0x%02x",
                  present ? "replace" : "evict", head->set, expect, evict_ways);

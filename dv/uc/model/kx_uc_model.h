@@ -134,7 +134,8 @@ int kx_uc_model_step_count(int kind);
 #define KX_UC_STEP_COMMIT       3
 #define KX_UC_STEP_STALE        4
 #define KX_UC_STEP_REPLACE_HELD 5
-#define KX_UC_STEP_KINDS        6
+#define KX_UC_STEP_FREE_NEW_HIT 6
+#define KX_UC_STEP_KINDS        7
 
 /* Checks of the model itself that the design broke, with their text. */
 int kx_uc_model_errors(void);

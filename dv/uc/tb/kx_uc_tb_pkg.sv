@@ -78,6 +78,7 @@ package kx_uc_tb_pkg;
   localparam int STEP_COMMIT       = 3;
   localparam int STEP_STALE        = 4;
   localparam int STEP_REPLACE_HELD = 5;
+  localparam int STEP_FREE_NEW_HIT = 6;
 
   localparam int REG_ID        = 'h000;
   localparam int REG_CTRL      = 'h004;

@@ -28,6 +28,7 @@
       "flush_install":      t_flush_install();
       "commit_request":     t_commit_request();
       "epoch_wrap":         t_epoch_wrap();
+      "evict_after_hit":    t_evict_after_hit();
       "find1_end_offset":   t_find1_end_offset();
       "find2_stale_ticket": t_find2_stale_ticket();
       "find3_cross_line":   t_find3_cross_line();
@@ -892,4 +893,34 @@
       end
     end
     read_all();
+  endtask
+
+  // ------------------------------------------------------------------------
+  // evict_after_hit: a step frees a run hit in the cycle before
+  // ------------------------------------------------------------------------
+
+  // A request of the candidate run is swept from 3 cycles before to 6
+  // cycles after the last beat of the run that evicts it, on evicts and on
+  // replaces. A step in the cycle after the acceptance sees neither its hold
+  // nor its touch, so it frees the run, and the request returns it.
+  task automatic t_evict_after_hit();
+    int set = 26;
+    int met = kx_uc_model_step_count(STEP_FREE_NEW_HIT);
+    longint at;
+    for (int replace = 0; replace < 2; replace++)
+      for (int d = -3; d <= 6; d++) begin
+        longint unsigned base = window(64'h7A0 + 16 * replace + d + 3, set);
+        flush(1'b0, 1'b0);
+        for (int k = 0; k < 4; k++) fill_wait(0, window(64'h7C0 + k, set), 0, 6);
+        // Way 0 holds the pseudo-LRU way's run after four installs in order
+        gen_run(0, replace ? window(64'h7C0, set) : base, 0, epoch_of(0), 6, 6);
+        schedule(0, now + 4, 0);
+        while (now < run_beats[0].not_before + d) step();
+        send_now(0, window(64'h7C0, set), 0, 31, at);
+        wait_installed();
+        wait_responses();
+      end
+    $display("FIGURE evict_after_hit steps freeing the run of the last cycle's hit %0d",
+             kx_uc_model_step_count(STEP_FREE_NEW_HIT) - met);
+    expect_that(kx_uc_model_step_count(STEP_FREE_NEW_HIT) > met, "no step met the hit of the cycle before");
   endtask

@@ -3,6 +3,8 @@
 // ==========================================================================
 
   task automatic random_body(int cycles);
+    // +cycles=N sets another length for longer runs by hand
+    void'($value$plusargs("cycles=%d", cycles));
     for (int n = 0; n < cycles; n++) step();
     $display("FIGURE %s responses %0d hits %0d installs %0d/%0d stale %0d replace %0d evict %0d", name,
              sb.responses, sb.hits, kx_uc_model_step_count(STEP_COMMIT), kx_uc_model_step_count(STEP_PLACE),
