@@ -129,8 +129,6 @@ Port                   Width                Dir  Peer                  Meaning
 ``held_set``           SET_W                in   install               Set queried for held ways
 ``lookup_held``        8                    out  install               Ways of ``held_set`` held in L1's
                                                                        result, the issue queue, L2 and L3
-``l1_valid``           1                    out  install               A request is in L1 (squashed or not)
-``l1_set``             SET_W                out  install               Its set
 ``ev_req_valid``       1                    out  regs                  A request is accepted
 ``ev_req_thread``      1                    out  regs                  Its thread
 ``ev_hit_valid``       1                    out  regs                  The request in L1 hits
@@ -205,8 +203,6 @@ Port                   Width                Dir  Peer                  Meaning
 ``held_set``           SET_W                out  lookup, rsp           Same value as ``view_set``
 ``lookup_held``        8                    in   lookup                Held ways
 ``rsp_held``           8                    in   rsp                   Held ways
-``l1_valid``           1                    in   lookup                Request in L1
-``l1_set``             SET_W                in   lookup                Its set
 ``mode_both``          1                    in   inval                 Both threads active
 ``mode_owner``         1                    in   inval                 Active thread when not both
 ``epoch``              16                   in   inval                 Epochs (registers)
