@@ -70,7 +70,8 @@ its own (``make test``, ``dv/uc/tb/tb.mk``).
      - Serious, clock missed
      - L1 only compares and registers its result into a 2-entry issue queue,
        L2 drives the RAM address from flops, ``s_req_ready`` comes from a
-       register, and the victim exclusion uses registered held masks with a
-       wait while the install's set is in L1. The first response comes 4
+       register, and the victim exclusion uses registered held masks. A step
+       does not see the request in L1, which holds its ways from the next
+       cycle, so the install never waits for a compare. The first response comes 4
        cycles after acceptance (interface section 5.4).
      - ``find5_timing``, ``make synth-uc``
