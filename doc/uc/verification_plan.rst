@@ -41,18 +41,18 @@ or an unintended protocol error is therefore a failure.
 
 The parts of the testbench are listed below.
 
-==============================  ============================================================
-File                            Content
-==============================  ============================================================
-``dv/uc/tb/tb_top.sv``          Bus interface, ``kx_uc_top`` instance, observation taps,
-                                port assertions, cycle watchdog, test selection
-``dv/uc/tb/kx_uc_tb_pkg.sv``    DPI-C imports, driver, monitor and scoreboard classes
-``dv/uc/tb/kx_uc_bench.svh``    Cycle runner, request, beat and APB queues, run generator,
-                                random traffic, reset, verdict
-``dv/uc/tb/kx_uc_tests*.svh``   Directed, review-finding, error and random tests
-``dv/uc/model/kx_uc_model.c``   Reference model
-``dv/uc/model/test_uc_model.c`` Hand-worked cases run on the model alone
-==============================  ============================================================
+===============================  ============================================================
+File                             Content
+                                 ===============================  ============================================================
+``dv/uc/tb/tb_top.sv``           Bus interface, ``kx_uc_top`` instance, observation taps,
+                                 port assertions, cycle watchdog, test selection
+``dv/uc/tb/kx_uc_tb_pkg.sv``     DPI-C imports, driver, monitor and scoreboard classes
+``dv/uc/tb/kx_uc_bench.svh``     Cycle runner, request, beat and APB queues, run generator,
+                                 random traffic, reset, verdict
+``dv/uc/tb/kx_uc_tests*.svh``    Directed, review-finding, error and random tests
+``dv/uc/model/kx_uc_model.c``    Reference model
+``dv/uc/model/test_uc_model.c``  Hand-worked cases run on the model alone
+===============================  ============================================================
 
 Inputs are driven 1 ns after the rising edge and every output is sampled
 8 ns after it, so the scoreboard sees the settled values of the cycle. A
@@ -191,25 +191,25 @@ Test                       Checks                                               
                            cycle after acceptance, ``CTRL.CLEAR``
 ``inv_multiline_hit``      Invalidation of a 3-line run 0 to 7 cycles after the acceptance
                            of its hit, with and without a stalled response queue: the old
-                           run is returned whole, a later request misses; an invalidation
-                           in the acceptance cycle makes the request miss
+                           run is returned whole, a later request misses; an invalidation in
+                           the acceptance cycle makes the request miss
 ``inv_during_install``     Invalidation while the run waits in the queue and 0 to 4 cycles
                            after its place step, with the RAM port kept busy and
                            ``FILL_WAIT`` 15: the install ends as stale
 ``inv_commit_cycle``       Invalidation aimed at the cycle of the install end (the distance
                            is measured on a run of another tag first): the commit sees the
                            advance, the run is absent
-``replace_held``           Refill of a held run, its last beat swept from 2 cycles before
-                           to 6 cycles after the acceptance of a hit, also with the
-                           response stalled: the replace frees the held way, the old run
-                           is returned, the new run is placed in other ways
+``replace_held``           Refill of a held run, its last beat swept from 2 cycles before to
+                           6 cycles after the acceptance of a hit, also with the response
+                           stalled: the replace frees the held way, the old run is returned,
+                           the new run is placed in other ways
 ``both_threads_set``       Both threads complete runs of one set in consecutive cycles and
                            interleaved, six rounds with evictions: each in its own half, in
                            completion order
-``mode_change_install``    Change from one thread to both during a placed install, from
-                           both to one during the other thread's install, from one owner
-                           to the other, and a change while the run waits in the queue:
-                           the install ends as stale; then 01 to 00 and 00 to 11
+``mode_change_install``    Change from one thread to both during a placed install, from both
+                           to one during the other thread's install, from one owner to the
+                           other, and a change while the run waits in the queue: the install
+                           ends as stale; then 01 to 00 and 00 to 11
 ``rsp_full_3line``         Response queue held full with 3-line runs in flight, then
                            released with and without backpressure: ``s_req_ready`` falls,
                            nothing is lost
@@ -229,12 +229,12 @@ Test                       Checks                                               
                            within its bound
 ``enable_off``             ``CTRL.EN`` clear: requests miss and count, fills drop, lines
                            stay and hit again from the cycle in which the write acts; an
-                           inactive thread still hits its own lines until the owner
-                           evicts them
+                           inactive thread still hits its own lines until the owner evicts
+                           them
 ``kill_same_cycle``        Flush and invalidation of one line in one cycle, a mode change
-                           kill in the cycle of both, a last beat in the cycle of a flush
-                           of its thread, of the other thread, of both and of an
-                           invalidation: one epoch advance, the beat sees it
+                           kill in the cycle of both, a last beat in the cycle of a flush of
+                           its thread, of the other thread, of both and of an invalidation:
+                           one epoch advance, the beat sees it
 ``redirect_release``       Every way of a half held by stalled hits: the evict waits, the
                            redirect releases the ways and the evict follows
 ``flush_install``          Flush of the other thread, of the installing thread and of both
@@ -244,43 +244,42 @@ Test                       Checks                                               
 ``epoch_wrap``             300 invalidations and 100 flushes, epochs past 255, fills across
                            the wrap install and hit
 ``evict_after_hit``        A request of the candidate run swept from 3 cycles before to 6
-                           cycles after the last beat of the run that evicts or replaces
-                           it: a step in the cycle after the acceptance frees the run and
-                           the request returns it
-``find1_end_offset``       Run with a 4-byte branch at 20 returns end 24 at exits 31 and
-                           20, and 20, 12 and 2 at exits inside it; a 2-byte branch at 20      1
+                           cycles after the last beat of the run that evicts or replaces it:
+                           a step in the cycle after the acceptance frees the run and the
+                           request returns it
+``find1_end_offset``       Run with a 4-byte branch at 20 returns end 24 at exits 31 and 20,  1
+                           and 20, 12 and 2 at exits inside it; a 2-byte branch at 20
                            returns 22; an upper window ending at 32 and a lower one at 34
-``find2_stale_ticket``     Tickets sampled at the instruction-cache read, invalidation lags
-                           of 0 to 4 cycles, reads 1 to 7 cycles before and fill latencies  2
+``find2_stale_ticket``     Tickets sampled at the instruction-cache read, invalidation lags   2
+                           of 0 to 4 cycles, reads 1 to 7 cycles before and fill latencies
                            of 1 to 10 cycles: no request from the invalidation on returns
                            the old run; a read after an unrelated invalidation installs
-``find3_cross_line``       Upper window ending at 34 and at 33 drops as ``CROSS``, at 32 it
-                           is kept; a lower window ending at 34 is kept; the next line's      3
+``find3_cross_line``       Upper window ending at 34 and at 33 drops as ``CROSS``, at 32 it   3
+                           is kept; a lower window ending at 34 is kept; the next line's
                            invalidation keeps both, the line's own removes both
-``find4_halves``           One thread owning 8 ways: 3-line runs go whole into one half,
-                           never across; after the change to both the kill leaves whole     4
-                           runs
-``find5_timing``           96 one-line hits and misses in consecutive cycles with ready
+``find4_halves``           One thread owning 8 ways: 3-line runs go whole into one half,      4
+                           never across; after the change to both the kill leaves whole runs
+``find5_timing``           96 one-line hits and misses in consecutive cycles with ready       5
                            high: ``s_req_ready`` never falls, one response per cycle, first
-                           response 4 cycles after acceptance; inputs toggled inside every  5
+                           response 4 cycles after acceptance; inputs toggled inside every
                            cycle never move ``s_req_ready``; 3-line hits returned whole
 ``err_exit``               Exit below entry misses, counts as a request and not a hit
 ``err_count``              Counts 0 and 7 on first and later beats drop as ``MALFORM``
 ``err_decrease``           Offsets decreasing within a beat and across beats
 ``err_first_offset``       First micro-op offset other than the entry offset
 ``err_end_offset``         End offset equal to and below the last offset
-``err_orphan``             Middle and last beats without an open run, counted as
-                           ``ORPHAN``, no run opened
+``err_orphan``             Middle and last beats without an open run, counted as ``ORPHAN``,
+                           no run opened
 ``reset_traffic``          Six resets of 1 to 6 cycles under random traffic with random
                            inputs during reset, registers read after each
 ``random``                 Both threads, requests biased to recently filled keys, fills on
                            misses, stale tickets, crossing ends, invalidations, flushes,
                            redirects, register reads, ``FILL_WAIT`` writes, backpressure
-``random_bp``              As ``random`` with ``m_rsp_ready`` high 25 % of cycles and
-                           stalls up to 24 cycles
+``random_bp``              As ``random`` with ``m_rsp_ready`` high 25 % of cycles and stalls
+                           up to 24 cycles
 ``random_mode``            As ``random`` with every change of ``CTRL.ACTIVE``, 00 included
-``random_small_set``       As ``random`` on one pair of sets, so installs meet held ways
-                           and evictions
+``random_small_set``       As ``random`` on one pair of sets, so installs meet held ways and
+                           evictions
 ``partition``              Thread 0 partition check (section 3.3)
 =========================  =================================================================  =======
 
