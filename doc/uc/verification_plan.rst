@@ -43,7 +43,7 @@ The parts of the testbench are listed below.
 
 ===============================  ============================================================
 File                             Content
-                                 ===============================  ============================================================
+===============================  ============================================================
 ``dv/uc/tb/tb_top.sv``           Bus interface, ``kx_uc_top`` instance, observation taps,
                                  port assertions, cycle watchdog, test selection
 ``dv/uc/tb/kx_uc_tb_pkg.sv``     DPI-C imports, driver, monitor and scoreboard classes
