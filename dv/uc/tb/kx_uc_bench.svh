@@ -490,8 +490,11 @@ class kx_uc_bench;
       end
       gen_beats(thread, addr, entry, ticket, pay, offs, run_beats[0].end_off, 6);
     end
-    // Now and then a last instruction that crosses the line
+    // Now and then a last instruction that crosses the line,
     if (addr[0] && chance(p_cross)) run_beats[run_beats.size()-1].end_off = rnd_range(33, 36);
+    // and an end far into the upper window, which a lower window may have
+    if (!addr[0] && chance(p_cross))
+      run_beats[run_beats.size()-1].end_off = rnd_range(run_beats[run_beats.size()-1].end_off, 63);
     schedule(thread, now + rnd(4), 2);
     begin
       kx_uc_req_t r;

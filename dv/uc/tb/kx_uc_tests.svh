@@ -46,6 +46,7 @@
       "random_mode":        t_random_mode();
       "random_small_set":   t_random_small_set();
       "partition":          t_partition();
+      "partition_t1":       t_partition();
       default:              found = 1'b0;
     endcase
   endtask

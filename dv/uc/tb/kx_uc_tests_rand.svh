@@ -92,6 +92,7 @@
     longint unsigned reference [$];
     longint          t = 20;
     int              phases = 5;
+    bit              fixed = test_name == "partition_t1";
 
     // Thread 0 plan, drawn once
     for (int g = 0; g < 4; g++)
@@ -104,7 +105,7 @@
         a.addr    = t0_pool[rnd(t0_pool.size())];
         a.entry   = 4 * rnd(3);
         plan.push_back(a);
-        gen_run(0, a.addr, a.entry, 0, rnd_range(1, 18), 6);
+        gen_run(fixed, a.addr, a.entry, 0, rnd_range(1, 18), 6);
         foreach (run_beats[i]) begin
           run_beats[i].not_before = t + 2 * i;
           plan_beats.push_back(run_beats[i]);
@@ -143,9 +144,9 @@
       make_pool(3, 5);
       traffic_defaults();
       recent.delete();
-      traffic_thread[0]    = 1'b0;
-      rdr_thread_mask[0]   = 1'b0;
-      flush_thread_mask[0] = 1'b0;
+      traffic_thread[fixed]    = 1'b0;
+      rdr_thread_mask[fixed]   = 1'b0;
+      flush_thread_mask[fixed] = 1'b0;
       p_inv                = 0;
       p_mode               = 0;
       p_wait               = 0;
@@ -158,11 +159,12 @@
         while (beat < plan_beats.size() && plan_beats[beat].not_before + start <= now) begin
           kx_uc_beat_t b = plan_beats[beat];
           b.not_before = now;
-          beat_q0.push_back(b);
+          if (fixed) beat_q1.push_back(b);
+          else beat_q0.push_back(b);
           beat++;
         end
         while (next < plan.size() && plan[next].at + start <= now) begin
-          if (!plan[next].is_fill) request(0, plan[next].addr, plan[next].entry, plan[next].exit_off);
+          if (!plan[next].is_fill) request(fixed, plan[next].addr, plan[next].entry, plan[next].exit_off);
           next++;
         end
         step();
@@ -170,19 +172,19 @@
       traffic = 1'b0;
       wait_quiet();
       for (int i = 0; i < sb.rsp_log.size(); i++)
-        if (sb.rsp_log[i].thread == 1'b0)
+        if (sb.rsp_log[i].thread == fixed)
           seen.push_back(sb.rsp_log[i].digest ^ (64'(sb.rsp_log[i].hit) << 63) ^ (64'(sb.rsp_log[i].end_off) << 56) ^
                          (64'(sb.rsp_log[i].last) << 55));
       for (int k = 0; k < 8; k++)
-        expect_that(model_reg(reg_drop(0, k)) == 0, $sformatf("pass %0d: thread 0 run dropped with cause %0d", pass,
-                                                              k));
-      $display("FIGURE partition pass %0d thread0_responses %0d thread0_hits %0d thread1_responses %0d", pass,
-               seen.size(), log_hits(0, 0), sb.rsp_log.size() - seen.size());
+        expect_that(model_reg(reg_drop(fixed, k)) == 0,
+                    $sformatf("pass %0d: thread %0d run dropped with cause %0d", pass, fixed, k));
+      $display("FIGURE %s pass %0d fixed_thread %0d responses %0d hits %0d other_responses %0d", name, pass, fixed,
+               seen.size(), log_hits(0, fixed), sb.rsp_log.size() - seen.size());
       if (pass == 0) reference = seen;
       else begin
         bit same = seen.size() == reference.size();
         for (int i = 0; same && i < seen.size(); i++) same = seen[i] == reference[i];
-        expect_that(same, $sformatf("pass %0d: thread 0 responses differ from pass 0", pass));
+        expect_that(same, $sformatf("pass %0d: thread %0d responses differ from pass 0", pass, fixed));
       end
       read_all();
     end
