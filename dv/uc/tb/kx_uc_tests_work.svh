@@ -302,9 +302,9 @@
   // cycles (always by default). A miss is decoded and filled decode_delay cycles after its
   // response, and the thread fetches nothing until its fill beats are sent.
   // Cycles per thread run from the first request to its last response.
-  // A store to code reaches the cache inv_delay cycles after the thread's
-  // earlier requests are accepted, and the thread fetches again from the
-  // cycle after the invalidation, as after its fence.i.
+  // A store to code reaches the cache inv_delay + 1 cycles after the
+  // acceptance of the thread's last earlier request, and the thread fetches
+  // again from the cycle after the invalidation, as after its fence.i.
   task automatic t_workload();
     string  path [2];
     int     limit = 0;
