@@ -58,6 +58,8 @@ class kx_uc_bench;
   kx_uc_req_t       recent [$];
   int               p_recent;
   int               p_clear;
+  int               p_err;
+  int               p_truncate;
   int               mode_cur;
   longint           last_ctrl_write;
 
@@ -470,6 +472,8 @@ class kx_uc_bench;
     p_cross        = 20;
     p_recent       = 500;
     p_clear        = 1;
+    p_err          = 0;
+    p_truncate     = 0;
     ready_permille = 750;
     if (pool.size() == 0) make_pool(4, 5);
   endfunction
@@ -495,6 +499,9 @@ class kx_uc_bench;
     // and an end far into the upper window, which a lower window may have
     if (!addr[0] && chance(p_cross))
       run_beats[run_beats.size()-1].end_off = rnd_range(run_beats[run_beats.size()-1].end_off, 63);
+    if (chance(p_err)) break_run();
+    // A run without its last beat is left open for the next first beat
+    if (run_beats.size() > 1 && chance(p_truncate)) void'(run_beats.pop_back());
     schedule(thread, now + rnd(4), 2);
     begin
       kx_uc_req_t r;
@@ -506,6 +513,22 @@ class kx_uc_bench;
       recent.push_back(r);
       if (recent.size() > 12) void'(recent.pop_front());
     end
+  endfunction
+
+  // One protocol error of interface section 12 in run_beats
+  function void break_run();
+    int b = rnd(run_beats.size());
+    case (rnd(5))
+      0: run_beats[b].count = chance(500) ? 0 : 7;
+      1: if (run_beats[b].count > 1) begin
+           run_beats[b].off[run_beats[b].count-1] = 0;
+           run_beats[b].off[0] = 31;
+         end else run_beats[b].count = 0;
+      2: run_beats[0].entry = (run_beats[0].entry + 1 + rnd(30)) % 32;
+      3: run_beats[run_beats.size()-1].end_off = run_beats[run_beats.size()-1].off[
+             run_beats[run_beats.size()-1].count - 1] - rnd(2);
+      default: void'(run_beats.pop_front());
+    endcase
   endfunction
 
   function bit thread_beats_empty(bit thread);

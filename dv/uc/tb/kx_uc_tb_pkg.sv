@@ -526,7 +526,7 @@ package kx_uc_tb_pkg;
       // Kills and install steps, then the commit
       replace_held = kx_uc_model_step_count(STEP_REPLACE_HELD);
       kx_uc_model_kills(int'(c.flush_valid), int'(c.flush_all), int'(c.flush_thread), int'(c.inv_valid),
-                        c.inv_line, int'(s.evict_valid), s.evict_set, s.evict_ways, int'(s.place_valid),
+                        c.inv_line & 38'h3F_FFFF_FFFF, int'(s.evict_valid), s.evict_set, s.evict_ways, int'(s.place_valid),
                         s.place_ways, int'(s.end_valid), int'(s.end_commit), exp_evict, exp_place, exp_commit);
       replace_held = kx_uc_model_step_count(STEP_REPLACE_HELD) - replace_held;
       if (trace && replace_held != 0) $display("[%0d] TRACE replace step frees a run that a request holds", now);
@@ -538,7 +538,8 @@ package kx_uc_tb_pkg;
 
       // Request accepted in this cycle
       if (c.req_valid && s.req_ready) begin
-        kx_uc_model_request(int'(c.req.thread), c.req.ftq, c.req.addr, c.req.entry, c.req.exit_off);
+        kx_uc_model_request(int'(c.req.thread), c.req.ftq & 63, c.req.addr & 39'h7F_FFFF_FFFF, c.req.entry & 31,
+                            c.req.exit_off & 31);
         accepted     = 1'b1;
         accepted_req = c.req;
         check_model("request");
@@ -559,11 +560,17 @@ package kx_uc_tb_pkg;
         squashed += pending - kx_uc_model_pending();
       end
 
+      // The model gets the field values as wide as the ports carry them
       if (c.fill_valid) begin
-        for (int i = 0; i < 6; i++) kx_uc_model_fill_uop(i, c.beat.uop[i], c.beat.off[i]);
-        kx_uc_model_fill(int'(c.beat.thread), int'(c.beat.first), int'(c.beat.last), c.beat.addr, c.beat.entry,
-                         c.beat.ticket, c.beat.count, c.beat.end_off);
+        for (int i = 0; i < 6; i++) kx_uc_model_fill_uop(i, c.beat.uop[i], c.beat.off[i] & 31);
+        kx_uc_model_fill(int'(c.beat.thread), int'(c.beat.first), int'(c.beat.last), c.beat.addr & 39'h7F_FFFF_FFFF,
+                         c.beat.entry & 31, c.beat.ticket & 255, c.beat.count & 7, c.beat.end_off & 63);
         drops = kx_uc_model_last_drops();
+        if (trace)
+          $display("[%0d] TRACE beat thread %0d first %0d last %0d addr %010x entry %0d ticket %0d count %0d end %0d offsets %0d %0d %0d %0d %0d %0d drops %04x",
+                   now, c.beat.thread, c.beat.first, c.beat.last, c.beat.addr, c.beat.entry, c.beat.ticket,
+                   c.beat.count, c.beat.end_off, c.beat.off[0], c.beat.off[1], c.beat.off[2], c.beat.off[3],
+                   c.beat.off[4], c.beat.off[5], drops);
         for (int t = 0; t < 2; t++) for (int k = 0; k < 8; k++) if (drops & (1 << (8 * t + k))) drop_causes[t][k]++;
         check_model("fill beat");
       end

@@ -47,6 +47,7 @@
       "random_small_set":   t_random_small_set();
       "partition":          t_partition();
       "partition_t1":       t_partition();
+      "random_err":         t_random_err();
       default:              found = 1'b0;
     endcase
   endtask

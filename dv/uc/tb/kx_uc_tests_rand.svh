@@ -6,6 +6,10 @@
     // +cycles=N sets another length for longer runs by hand
     void'($value$plusargs("cycles=%d", cycles));
     for (int n = 0; n < cycles; n++) step();
+    random_summary();
+  endtask
+
+  task automatic random_summary();
     $display("FIGURE %s responses %0d hits %0d installs %0d/%0d stale %0d replace %0d evict %0d", name,
              sb.responses, sb.hits, kx_uc_model_step_count(STEP_COMMIT), kx_uc_model_step_count(STEP_PLACE),
              kx_uc_model_step_count(STEP_STALE), kx_uc_model_step_count(STEP_REPLACE),
@@ -188,4 +192,31 @@
       end
       read_all();
     end
+  endtask
+
+  // ------------------------------------------------------------------------
+  // random_err: protocol errors and abandoned runs inside random traffic
+  // ------------------------------------------------------------------------
+
+  task automatic t_random_err();
+    string flags [6] = '{"exit_before_entry", "fill_count", "offset_decrease", "first_offset", "end_offset",
+                         "orphan_beat"};
+    foreach (flags[i]) announce_protocol(flags[i]);
+    traffic_defaults();
+    p_err      = 80;
+    p_truncate = 30;
+    for (int n = 0; n < 20000; n++) begin
+      // Now and then a request with its exit below its entry
+      if (chance(3) && req_q.size() < 2) request(1'(rnd(2)), pool[rnd(pool.size())], 20, rnd(20));
+      step();
+    end
+    random_summary();
+    // Close any run left open so the block can drain
+    traffic = 1'b0;
+    wait_beats();
+    for (int t = 0; t < 2; t++) begin
+      gen_run(1'(t), pool[0], 0, epoch_of(1'(t)), 3, 6);
+      schedule(1'(t), now, 0);
+    end
+    wait_installed();
   endtask
