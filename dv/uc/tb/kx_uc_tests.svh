@@ -29,6 +29,7 @@
       "commit_request":     t_commit_request();
       "epoch_wrap":         t_epoch_wrap();
       "evict_after_hit":    t_evict_after_hit();
+      "space_release":      t_space_release();
       "find1_end_offset":   t_find1_end_offset();
       "find2_stale_ticket": t_find2_stale_ticket();
       "find3_cross_line":   t_find3_cross_line();
@@ -925,4 +926,39 @@
     $display("FIGURE evict_after_hit steps freeing the run of the last cycle's hit %0d",
              kx_uc_model_step_count(STEP_FREE_NEW_HIT) - met);
     expect_that(kx_uc_model_step_count(STEP_FREE_NEW_HIT) > met, "no step met the hit of the cycle before");
+  endtask
+
+  // ------------------------------------------------------------------------
+  // space_release: a first beat in the cycle of an install end
+  // ------------------------------------------------------------------------
+
+  // Thread 0 holds both headers of its share with two completed runs. A
+  // first beat of a third run is swept over the cycles around the end of
+  // the first install: in the end cycle it still sees the header taken, so
+  // it drops as SPACE, and from the next cycle it is taken.
+  task automatic t_space_release();
+    bit met = 1'b0;
+    bit taken_after = 1'b0;
+    for (int d = 1; d <= 10; d++) begin
+      longint unsigned a = window(64'h7E0, 27);
+      longint unsigned b = window(64'h7E1, 27);
+      longint unsigned c = window(64'h7E2 + d, 27);
+      bit end_now;
+      flush(1'b0, 1'b0);
+      gen_run(0, a, 0, epoch_of(0), 6, 6);
+      schedule(0, now, 0);
+      gen_run(0, b, 0, epoch_of(0), 6, 6);
+      schedule(0, now + 1, 0);
+      idle(1 + d);
+      gen_run(0, c, 0, epoch_of(0), 6, 6);
+      cy.fill_valid = 1'b1;
+      cy.beat       = run_beats[0];
+      step();
+      end_now = sb.step_end;
+      if (end_now && (sb.drops & (1 << DROP_SPACE))) met = 1'b1;
+      if (!(sb.drops & (1 << DROP_SPACE)) && !end_now) taken_after = 1'b1;
+      wait_installed();
+    end
+    expect_that(met, "no first beat met the install end that frees its header");
+    expect_that(taken_after, "no first beat was taken after a release");
   endtask
