@@ -247,6 +247,9 @@ Test                       Checks                                               
                            cycles after the last beat of the run that evicts or replaces it:
                            a step in the cycle after the acceptance frees the run and the
                            request returns it
+``space_release``          Both headers of a thread's share held by completed runs, a first
+                           beat swept over the cycles around the first install end: in the
+                           end cycle it drops as SPACE, from the next cycle it is taken
 ``find1_end_offset``       Run with a 4-byte branch at 20 returns end 24 at exits 31 and 20,  1
                            and 20, 12 and 2 at exits inside it; a 2-byte branch at 20
                            returns 22; an upper window ending at 32 and a lower one at 34
@@ -280,31 +283,39 @@ Test                       Checks                                               
 ``random_mode``            As ``random`` with every change of ``CTRL.ACTIVE``, 00 included
 ``random_small_set``       As ``random`` on one pair of sets, so installs meet held ways and
                            evictions
-``partition``              Thread 0 partition check (section 3.3)
+``random_err``             As random with one protocol error of every kind of section 2.4 in
+                           8 % of fills, runs left without their last beat, so that the next
+                           first beat abandons them, and requests with the exit below the
+                           entry; every flag announced and raised
+``partition``              Partition check with thread 0 fixed (section 3.3)
+``partition_t1``           The same check with thread 1 fixed and thread 0 varied
 =========================  =================================================================  =======
 
 3.3 Partition check
 -------------------
 
-With both threads active, thread 0 runs one fixed program three times from
-reset, while thread 1 runs a different random stream each time: requests at
-three rates, fills on misses, stale tickets, flushes of thread 1 and
-redirects of thread 1, with random backpressure. The responses of thread 0
-(hit, last, count, micro-ops, offsets and end offset) must be identical in
-all three passes. They are also checked against the model in every pass.
+With both threads active, the fixed thread (thread 0 in ``partition``,
+thread 1 in ``partition_t1``) runs one fixed program three times from reset,
+while the other thread runs a different random stream each time: requests
+at three rates, fills on misses, stale tickets, flushes and redirects of the
+other thread only, with random backpressure. The responses of the fixed
+thread (hit, last, count, micro-ops, offsets and end offset) must be
+identical in all three passes. They are also checked against the model in
+every pass.
 
-The program is built so that the check holds by the specification. Thread 0
-fills in phases, 120 cycles apart, waits 400 cycles, and only then requests
-windows, mostly those of the phase just filled. No invalidation, flush of
-thread 0, redirect of thread 0 or mode change is made, so the epoch of thread
-0 stays 0 and every ticket is current. Its ways, its half of the fill buffer
-and its nodes of the pseudo-LRU trees are its own, so the content of each of
-its responses depends on its own program only, while the cycles at which its
-requests are accepted move with thread 1. The only shared resources that
-remain are the install queue and the lookup pipeline, which change timing
-alone, and the spacing leaves every thread 0 install complete before its
-next request of that window. The test checks that no thread 0 run is
-dropped, which would show that the spacing was too short.
+The program is built so that the check holds by the specification. The
+fixed thread fills in phases, 120 cycles apart, waits 400 cycles, and only
+then requests windows, mostly those of the phase just filled. No
+invalidation, mode change, or flush or redirect of the fixed thread is made,
+so its epoch stays 0 and every ticket is current. Its ways, its half of the
+fill buffer and its nodes of the pseudo-LRU trees are its own, so the
+content of each of its responses depends on its own program only, while the
+cycles at which its requests are accepted move with the other thread. The
+only shared resources that remain are the install queue and the lookup
+pipeline, which change timing alone, and the spacing leaves every install of
+the fixed thread complete before its next request of that window. The test
+checks that no run of the fixed thread is dropped, which would show that the
+spacing was too short.
 
 3.4 Model self-test
 -------------------
@@ -420,12 +431,9 @@ The limits of the testbench that are known are listed below.
 * ``STATUS.BUSY`` and the open bits are compared at quiet points only, as
   the specification defines them, and quiet points occur only at the end of
   tests and between directed steps.
-* The random tests make no protocol error, so the outcomes of section 12 are
-  checked in the directed error tests only, one error kind per test.
-* Beats of a run are always sent in order. A run abandoned by a first beat
-  is made by ``drop_causes`` only, never by the random tests.
-* The partition check compares thread 0 with thread 1 varied. The mirror
-  check with thread 0 varied is not run.
+* The protocol errors of the random tests are drawn from five kinds of
+  broken beats and one kind of request. Beats of one run are never
+  reordered or duplicated.
 * At 2 sets the directed tests fold their set numbers into the two sets, so
   more of their windows share a set and some scenarios differ from the
   32-set runs. Their scenario checks still hold.
