@@ -179,8 +179,6 @@ module kx_uc_regs_chk #(
     expect_inc[COUNTERS-1] = ev_inv_valid ? COUNT_W'(inv_lines) : '0;
   end
 
-  // Registered history rather than $past, so the step is the one of the
-  // cycle before, exactly.
   // Counter values as reads see them
   logic [COUNTERS*COUNT_W-1:0] visible;
 
@@ -190,6 +188,8 @@ module kx_uc_regs_chk #(
                                              COUNT_W'(inv_lines_step_reg);
   end
 
+  // Registered history stands in for $past, which Verilator 5.052 gets
+  // wrong for nets declared inside a generate block.
   logic [COUNTERS*COUNT_W-1:0] count_q;
   logic [         COUNT_W-1:0] step_q    [COUNTERS];
   logic                        clear_q;

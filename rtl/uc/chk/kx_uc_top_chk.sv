@@ -288,8 +288,8 @@ module kx_uc_top_chk #(
   // --------------------------------------------------------------------------
   // Response hold
   // --------------------------------------------------------------------------
-  // Registered history is used rather than $past, so the first cycle after
-  // reset compares against a known cycle.
+  // Registered history stands in for $past, so the first cycle after reset
+  // compares against a cycle of known values.
   localparam RSP_FIELDS_W = 1 + `KX_UC_FTQ_W + 1 + 1 + `KX_UC_CNT_W + UOPS * UOP_W +
                             UOPS * OFF_W + END_W;
 
