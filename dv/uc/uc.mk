@@ -110,3 +110,8 @@ include dv/uc/workload/workload.mk
 
 test-uc: test-uc-workload
 test-uc-workload: test-uc-top
+
+# Coverage and mutants, which join the repository's coverage and mutants
+# targets
+include dv/uc/cover/cover.mk
+include dv/uc/mutants/mutants.mk

@@ -30,6 +30,7 @@
       "epoch_wrap":         t_epoch_wrap();
       "evict_after_hit":    t_evict_after_hit();
       "space_release":      t_space_release();
+      "inv_sixteen":        t_inv_sixteen();
       "find1_end_offset":   t_find1_end_offset();
       "find2_stale_ticket": t_find2_stale_ticket();
       "find3_cross_line":   t_find3_cross_line();
@@ -961,4 +962,31 @@
     end
     expect_that(met, "no first beat met the install end that frees its header");
     expect_that(taken_after, "no first beat was taken after a release");
+  endtask
+
+  // ------------------------------------------------------------------------
+  // inv_sixteen: one invalidation kills all 16 lines of its two sets
+  // ------------------------------------------------------------------------
+
+  task automatic t_inv_sixteen();
+    longint unsigned tag = 64'h7F1;
+    int lines_before;
+    int mark;
+    for (int round = 0; round < 2; round++) begin
+      for (int half = 0; half < 2; half++)
+        for (int t = 0; t < 2; t++)
+          for (int e = 0; e < 4; e++) fill_wait(1'(t), window(tag, 2 * 3 + half), 4 * e, 6);
+      lines_before = int'(model_reg(REG_INV_LINES));
+      expect_that(kx_uc_model_installs_queued() == 0, "installs left");
+      invalidate(line_of(window(tag, 6)));
+      idle(1);
+      expect_that(int'(model_reg(REG_INV_LINES)) == lines_before + 16, "invalidation did not meet 16 lines");
+      read_all();
+      mark = log_mark();
+      for (int half = 0; half < 2; half++)
+        for (int t = 0; t < 2; t++)
+          for (int e = 0; e < 4; e++) request(1'(t), window(tag, 2 * 3 + half), 4 * e, 31);
+      wait_responses();
+      expect_that(log_hits(mark, 0) + log_hits(mark, 1) == 0, "a killed line hit");
+    end
   endtask

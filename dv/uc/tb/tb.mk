@@ -41,7 +41,7 @@ UC_TB_TESTS_FULL := smoke__1 regs__1 \
                rsp_full_3line__1 redirect_stages__1 run_18_19__1 drop_causes__1 \
                fill_wait_bound__1 enable_off__1 kill_same_cycle__1 redirect_release__1 \
                flush_install__1 commit_request__1 epoch_wrap__1 evict_after_hit__1 \
-               space_release__1 \
+               space_release__1 inv_sixteen__1 \
                find1_end_offset__1 find2_stale_ticket__1 find3_cross_line__1 \
                find4_halves__1 find5_timing__1 \
                err_exit__1 err_count__1 err_decrease__1 err_first_offset__1 \
