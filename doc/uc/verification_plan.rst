@@ -359,48 +359,52 @@ The last runs of ``make -f dv/uc/tb/tb.mk test`` and ``test-small`` on the
 RTL of this tree gave the results below. Every run passed, and no run is
 listed in ``dv/uc/known_failures.txt``.
 
-=======================  =================  =========  =========
-Test                     Seeds              32 sets    2 sets
-=======================  =================  =========  =========
-``uc_model_selftest``    -                  PASS       PASS
-``smoke``                1                  PASS       PASS
-``regs``                 1                  PASS       PASS
-``inv_multiline_hit``    1                  PASS       PASS
-``inv_during_install``   1                  PASS       PASS
-``inv_commit_cycle``     1                  PASS       PASS
-``replace_held``         1                  PASS       PASS
-``both_threads_set``     1                  PASS       PASS
-``mode_change_install``  1                  PASS       PASS
-``rsp_full_3line``       1                  PASS       PASS
-``redirect_stages``      1                  PASS       PASS
-``run_18_19``            1                  PASS       PASS
-``drop_causes``          1                  PASS       PASS
-``fill_wait_bound``      1                  PASS       PASS
-``enable_off``           1                  PASS       PASS
-``kill_same_cycle``      1                  PASS       PASS
-``redirect_release``     1                  PASS       PASS
-``flush_install``        1                  PASS       PASS
-``commit_request``       1                  PASS       PASS
-``epoch_wrap``           1                  PASS       PASS
-``evict_after_hit``      1                  PASS       PASS
-``find1_end_offset``     1                  PASS       PASS
-``find2_stale_ticket``   1                  PASS       PASS
-``find3_cross_line``     1                  PASS       PASS
-``find4_halves``         1                  PASS       PASS
-``find5_timing``         1                  PASS       PASS
-``err_exit``             1                  PASS       PASS
-``err_count``            1                  PASS       PASS
-``err_decrease``         1                  PASS       PASS
-``err_first_offset``     1                  PASS       PASS
-``err_end_offset``       1                  PASS       PASS
-``err_orphan``           1                  PASS       PASS
-``reset_traffic``        1,2                PASS       PASS
-``random``               1,2,3,4,5,6,7,8    PASS       PASS
-``random_bp``            1,2,3              PASS       PASS
-``random_mode``          1,2,3              PASS       PASS
-``random_small_set``     1,2,3              PASS       PASS
-``partition``            1,2                PASS       PASS
-=======================  =================  =========  =========
+=======================  ===============  =========  =========
+Test                     Seeds            32 sets    2 sets
+=======================  ===============  =========  =========
+``uc_model_selftest``    -                PASS       PASS
+``smoke``                1                PASS       PASS
+``regs``                 1                PASS       PASS
+``inv_multiline_hit``    1                PASS       PASS
+``inv_during_install``   1                PASS       PASS
+``inv_commit_cycle``     1                PASS       PASS
+``replace_held``         1                PASS       PASS
+``both_threads_set``     1                PASS       PASS
+``mode_change_install``  1                PASS       PASS
+``rsp_full_3line``       1                PASS       PASS
+``redirect_stages``      1                PASS       PASS
+``run_18_19``            1                PASS       PASS
+``drop_causes``          1                PASS       PASS
+``fill_wait_bound``      1                PASS       PASS
+``enable_off``           1                PASS       PASS
+``kill_same_cycle``      1                PASS       PASS
+``redirect_release``     1                PASS       PASS
+``flush_install``        1                PASS       PASS
+``commit_request``       1                PASS       PASS
+``epoch_wrap``           1                PASS       PASS
+``evict_after_hit``      1                PASS       PASS
+``space_release``        1                PASS       PASS
+``inv_sixteen``          1                PASS       PASS
+``find1_end_offset``     1                PASS       PASS
+``find2_stale_ticket``   1                PASS       PASS
+``find3_cross_line``     1                PASS       PASS
+``find4_halves``         1                PASS       PASS
+``find5_timing``         1                PASS       PASS
+``err_exit``             1                PASS       PASS
+``err_count``            1                PASS       PASS
+``err_decrease``         1                PASS       PASS
+``err_first_offset``     1                PASS       PASS
+``err_end_offset``       1                PASS       PASS
+``err_orphan``           1                PASS       PASS
+``reset_traffic``        1,2              PASS       PASS
+``random``               1,2,3,4,5,6,7,8  PASS       PASS
+``random_bp``            1,2,3            PASS       PASS
+``random_mode``          1,2,3            PASS       PASS
+``random_small_set``     1,2,3            PASS       PASS
+``random_err``           1,2              PASS       PASS
+``partition``            1,2              PASS       PASS
+``partition_t1``         1                PASS       PASS
+=======================  ===============  =========  =========
 
 The figures below were measured by ``make -f dv/uc/tb/tb.mk test``
 (``build/uc_tb/figures.txt``).
