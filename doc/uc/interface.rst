@@ -199,7 +199,6 @@ entry         5      Entry offset of the run
 part          2      Position of the line in its run, 0 to 2
 last          1      The line is the last of its run
 first         5      Offset of the line's first micro-op
-final         5      Offset of the line's last micro-op
 end           6      End offset of the run
 ============  =====  ======================================================
 
