@@ -60,6 +60,7 @@ class kx_uc_bench;
   int               p_clear;
   int               p_err;
   int               p_truncate;
+  int               p_length;
   int               mode_cur;
   longint           last_ctrl_write;
 
@@ -474,6 +475,7 @@ class kx_uc_bench;
     p_clear        = 1;
     p_err          = 0;
     p_truncate     = 0;
+    p_length       = 5;
     ready_permille = 750;
     if (pool.size() == 0) make_pool(4, 5);
   endfunction
@@ -483,8 +485,10 @@ class kx_uc_bench;
     int uops   = chance(200) ? rnd_range(13, 18) : rnd_range(1, 12);
     int per    = chance(700) ? 6 : rnd_range(3, 6);
     if (chance(p_bad_ticket)) ticket = (ticket + 255) & 255;
+    // Now and then more than 18 micro-ops, dropped at the fourth beat
+    if (chance(p_length)) uops = rnd_range(19, 24);
     gen_run(thread, addr, entry, ticket, uops, per);
-    if (run_beats.size() > 3) begin
+    if (run_beats.size() > 3 && uops <= 18) begin
       // Re-split at six per line to stay within three lines
       longint unsigned pay [$];
       int offs [$];

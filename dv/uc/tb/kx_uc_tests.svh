@@ -50,6 +50,7 @@
       "partition":          t_partition();
       "partition_t1":       t_partition();
       "random_err":         t_random_err();
+      "random_storm":       t_random_storm();
       default:              found = 1'b0;
     endcase
   endtask

@@ -220,3 +220,40 @@
     end
     wait_installed();
   endtask
+
+  // ------------------------------------------------------------------------
+  // random_storm: every kind of traffic at high rates on few sets
+  // ------------------------------------------------------------------------
+
+  task automatic t_random_storm();
+    string flags [6] = '{"exit_before_entry", "fill_count", "offset_decrease", "first_offset", "end_offset",
+                         "orphan_beat"};
+    foreach (flags[i]) announce_protocol(flags[i]);
+    make_pool(2, 4);
+    traffic_defaults();
+    p_req          = 800;
+    p_fill         = 150;
+    p_inv          = 30;
+    p_flush        = 8;
+    p_rdr          = 40;
+    p_read         = 40;
+    p_mode         = 6;
+    p_wait         = 6;
+    p_clear        = 4;
+    p_err          = 40;
+    p_truncate     = 20;
+    ready_permille = 500;
+    stall_max      = 10;
+    for (int n = 0; n < 20000; n++) begin
+      if (chance(2) && req_q.size() < 2) request(1'(rnd(2)), pool[rnd(pool.size())], 20, rnd(20));
+      step();
+    end
+    random_summary();
+    traffic = 1'b0;
+    wait_beats();
+    for (int t = 0; t < 2; t++) begin
+      gen_run(1'(t), pool[0], 0, epoch_of(1'(t)), 3, 6);
+      schedule(1'(t), now, 0);
+    end
+    wait_installed();
+  endtask

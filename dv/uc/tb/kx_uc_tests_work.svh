@@ -19,7 +19,7 @@
   typedef struct {
     int              offset;
     bit              fill;
-    bit              mark;
+    int              mark;
     int              count;
     longint unsigned pay [3];
   } wl_insn_t;
@@ -43,6 +43,7 @@
   wl_item_t   wl_trace  [2][$];
   wl_flight_t wl_flight [2][$];
   string      wl_kernel [2];
+  bit         wl_has_edge [2];
 
   // Thread 1 runs from its own physical image 4 GiB above thread 0, so the
   // two kernels never share a line and an invalidation of one thread's
@@ -108,14 +109,15 @@
       end else if (tag == "u") begin
         wl_insn_t u;
         items = $sscanf(line, "u %d %d %d %d %h %h %h", a, b, c, d, p0, p1, p2);
-        if (items != 7 || open_insns == 0 || a > 31 || b > 1 || c > 1 || d < 1 || d > 3) begin
+        if (items != 7 || open_insns == 0 || a > 31 || b > 1 || c > 2 || d < 1 || d > 3) begin
           sb.err($sformatf("%s line %0d: bad instruction \"%s\"", path, line_no, line.substr(0, line.len() - 2)));
           $fclose(fd);
           return 1'b0;
         end
         u.offset = a;
         u.fill   = 1'(b);
-        u.mark   = 1'(c);
+        u.mark   = c;
+        if (c == 2) wl_has_edge[thread] = 1'b1;
         u.count  = d;
         u.pay[0] = p0;
         u.pay[1] = p1;
@@ -202,6 +204,7 @@
     longint smc_blocks;
     longint smc_responses;
     longint smc_uops;
+    longint smc_edge_uops;
     longint smc_misses;
     longint invals;
   } wl_count_t;
@@ -223,7 +226,7 @@
       int              got_off = int'(smp.rsp_off[5*slot+:5]);
       longint unsigned want_pay = 0;
       int              want_off = -1;
-      bit              mark = 1'b0;
+      int              mark = 0;
       int              k = f.delivered;
       for (int i = 0; i < s.insns; i++) begin
         wl_insn_t u = wl_insns[thread][s.first+i];
@@ -238,9 +241,10 @@
       if (want_off < 0 || got_pay != want_pay || got_off != want_off)
         sb.err($sformatf("workload thread %0d window %010x entry %0d exit %0d: micro-op %0d is %016x at offset %0d, the kernel ran %016x at offset %0d",
                          thread, s.window, s.entry, s.exit_off, f.delivered, got_pay, got_off, want_pay, want_off));
-      if (mark && f.fresh) begin
+      if (mark != 0 && f.fresh) begin
         smc = 1'b1;
         wl_cnt[thread].smc_uops++;
+        if (mark == 2) wl_cnt[thread].smc_edge_uops++;
       end
       f.delivered++;
       wl_cnt[thread].checked_uops++;
@@ -270,7 +274,7 @@
 
     if (!sb.delivered.hit) begin
       bit mark = 1'b0;
-      for (int i = 0; i < s.insns; i++) mark |= wl_insns[thread][s.first+i].mark;
+      for (int i = 0; i < s.insns; i++) mark |= wl_insns[thread][s.first+i].mark != 0;
       if (f.fresh && mark) wl_cnt[thread].smc_misses++;
       if (wl_fill(thread, f.shape, f.ticket, decode_delay, guard)) wl_cnt[thread].fills++;
       return;
@@ -450,15 +454,18 @@
                name, t, wl_kernel[t], wl_cnt[t].fills, wl_cnt[t].refills, wl_cnt[t].partial, installs, drops,
                wl_cnt[t].invals, wl_cnt[t].checked_uops);
       if (wl_cnt[t].invals > 0)
-        $display("FIGURE %s thread=%0d kernel=%s rewritten_blocks=%0d rewritten_misses=%0d rewritten_responses=%0d rewritten_uops=%0d",
+        $display("FIGURE %s thread=%0d kernel=%s rewritten_blocks=%0d rewritten_misses=%0d rewritten_responses=%0d rewritten_uops=%0d rewritten_uops_past_window=%0d",
                  name, t, wl_kernel[t], wl_cnt[t].smc_blocks, wl_cnt[t].smc_misses, wl_cnt[t].smc_responses,
-                 wl_cnt[t].smc_uops);
+                 wl_cnt[t].smc_uops, wl_cnt[t].smc_edge_uops);
     end
 
     // A rewriting kernel must have hit its new micro-ops, or its check did not run
     for (int t = 0; t < 2; t++)
       if (wl_cnt[t].invals > 0 && wl_cnt[t].smc_responses == 0)
         sb.err($sformatf("thread %0d: no hit returned a rewritten instruction, so its check did not run", t));
+    for (int t = 0; t < 2; t++)
+      if (wl_cnt[t].invals > 0 && wl_has_edge[t] && wl_cnt[t].smc_edge_uops == 0)
+        sb.err($sformatf("thread %0d: no hit returned a rewritten instruction that ends past its window", t));
     for (int t = 0; t < 2; t++)
       if (wl_cnt[t].hits == 0) sb.err($sformatf("thread %0d: no request hit", t));
   endtask

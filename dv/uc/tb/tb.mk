@@ -50,7 +50,7 @@ UC_TB_TESTS_FULL := smoke__1 regs__1 \
                random__1 random__2 random__3 random__4 random__5 random__6 random__7 random__8 \
                random_bp__1 random_bp__2 random_bp__3 random_mode__1 random_mode__2 random_mode__3 \
                random_small_set__1 random_small_set__2 random_small_set__3 \
-               random_err__1 random_err__2 \
+               random_err__1 random_err__2 random_storm__1 random_storm__2 \
                partition__1 partition__2 partition_t1__1
 
 # At 2 sets the directed tests fold their set numbers into the two sets, so

@@ -186,7 +186,8 @@ def shape_of(block, sequential, stats):
 # --------------------------------------------------------------------------
 
 # Shape lines define a block once: window, entry, exit, fill end and its
-# instructions, each as offset, fill flag, written flag and three payloads.
+# instructions, each as offset, fill flag, written flag (2 when the
+# instruction also ends past its window) and three payloads.
 # Trace lines replay blocks by shape number with the rewritten flag, and
 # invalidations by line address.
 def convert(log_path, stream_path):
@@ -214,6 +215,8 @@ def convert(log_path, stream_path):
                 for offset, insn, filling in insns:
                     pcs = range((window * WINDOW_BYTES) + offset, (window * WINDOW_BYTES) + offset + insn_size(insn))
                     mark = int(any(pc in written_pcs for pc in pcs))
+                    if mark and offset + insn_size(insn) > WINDOW_BYTES:
+                        mark = 2
                     slots = payloads(insn) + [0] * (3 - uop_count(insn))
                     stream.write(f"u {offset} {filling} {mark} {uop_count(insn)} " +
                                  " ".join(f"{slot:016x}" for slot in slots) + "\n")

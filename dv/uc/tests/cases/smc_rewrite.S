@@ -1,5 +1,5 @@
 # ==========================================================================
-# smc_rewrite.S : loop that rewrites one of its instructions
+# smc_rewrite.S : loop that rewrites two of its instructions
 # ==========================================================================
 
   .equ PASSES, 150
@@ -9,7 +9,7 @@
   .text
   .globl main
 main:
-  addi  sp, sp, -64
+  addi  sp, sp, -96
   sd    s0, 0(sp)
   sd    s1, 8(sp)
   sd    s2, 16(sp)
@@ -18,24 +18,32 @@ main:
   sd    s5, 40(sp)
   sd    s6, 48(sp)
   sd    s7, 56(sp)
+  sd    s8, 64(sp)
+  sd    s9, 72(sp)
+  sd    s10, 80(sp)
+  sd    s11, 88(sp)
 
   li    s0, PASSES
   la    s3, counter
   la    s4, patch
   la    s5, variants
+  la    s10, counter_edge
+  la    s11, patch_edge
   li    s6, 0
   li    s7, FACTOR
   li    s1, 0
   li    s2, 1
+  li    s8, 0
+  li    s9, 1
   li    a1, 0
   li    a2, 0
 
 # --------------------------------------------------------------------------
-# Run the site, rewrite it, fence.i, run it again
+# Run both sites, rewrite them, fence.i, run them again
 # --------------------------------------------------------------------------
 
-# The site is the sixth micro-op of its window under the decoder model, so
-# its two- and three-micro-op encodings are split across two lines.
+# The first site is the sixth micro-op of its window under the decoder
+# model, so its two- and three-micro-op encodings are split across two lines.
   .balign 32
 pass:
   li    t0, REPEAT
@@ -52,7 +60,23 @@ patch:
   addi  t0, t0, -1
   bnez  t0, body
 
-# Next variant of the site, in turn
+# The second site starts at byte 30 of a lower window and ends in the upper
+# window of the same line, where the second of its two stores lands.
+  li    t0, REPEAT
+  j     edge
+
+  .balign 64
+  .fill 15, 2, 0x0001
+  .option push
+  .option norvc
+edge:
+patch_edge:
+  addi  s8, s8, 1
+  .option pop
+  addi  t0, t0, -1
+  bnez  t0, edge
+
+# Next variant of both sites, in turn
   addi  s6, s6, 1
   li    t1, 3
   bltu  s6, t1, 1f
@@ -62,6 +86,10 @@ patch:
   add   t1, s5, t1
   lw    t2, 0(t1)
   sw    t2, 0(s4)
+  lw    t2, 12(t1)
+  sh    t2, 0(s11)
+  srli  t2, t2, 16
+  sh    t2, 2(s11)
   fence.i
   addi  s0, s0, -1
   bnez  s0, pass
@@ -74,6 +102,7 @@ patch:
   li    t0, PASSES / 3 * REPEAT
   li    a0, 1
   bne   s1, t0, 9f
+  bne   s8, t0, 9f
 
   li    t1, 1
 2:
@@ -81,9 +110,12 @@ patch:
   addi  t0, t0, -1
   bnez  t0, 2b
   bne   s2, t1, 9f
+  bne   s9, t1, 9f
 
-  lw    t1, 0(s3)
   li    t0, PASSES / 3 * REPEAT * FACTOR
+  lw    t1, 0(s3)
+  bne   t1, t0, 9f
+  lw    t1, 0(s10)
   bne   t1, t0, 9f
   li    a0, 0
 
@@ -96,14 +128,19 @@ patch:
   ld    s5, 40(sp)
   ld    s6, 48(sp)
   ld    s7, 56(sp)
-  addi  sp, sp, 64
+  ld    s8, 64(sp)
+  ld    s9, 72(sp)
+  ld    s10, 80(sp)
+  ld    s11, 88(sp)
+  addi  sp, sp, 96
   ret
 
 # --------------------------------------------------------------------------
-# Encodings of the site
+# Encodings of the sites
 # --------------------------------------------------------------------------
 
-# One, two and three micro-ops under the decoder model
+# One, two and three micro-ops under the decoder model, first site then
+# second site
   .section .rodata
   .balign 4
   .option push
@@ -112,10 +149,16 @@ variants:
   addi      s1, s1, 1
   mul       s2, s2, s7
   amoadd.w  zero, s7, (s3)
+  addi      s8, s8, 1
+  mul       s9, s9, s7
+  amoadd.w  zero, s7, (s10)
   .option pop
 
   .data
   .balign 64
 counter:
+  .word 0
+  .balign 64
+counter_edge:
   .word 0
   .balign 64
