@@ -9,7 +9,7 @@
   .text
   .globl main
 main:
-  addi  sp, sp, -96
+  addi  sp, sp, -80
   sd    s0, 0(sp)
   sd    s1, 8(sp)
   sd    s2, 16(sp)
@@ -19,22 +19,18 @@ main:
   sd    s6, 48(sp)
   sd    s7, 56(sp)
   sd    s8, 64(sp)
-  sd    s9, 72(sp)
-  sd    s10, 80(sp)
-  sd    s11, 88(sp)
+  sd    s11, 72(sp)
 
   li    s0, PASSES
   la    s3, counter
   la    s4, patch
   la    s5, variants
-  la    s10, counter_edge
   la    s11, patch_edge
   li    s6, 0
   li    s7, FACTOR
   li    s1, 0
   li    s2, 1
   li    s8, 0
-  li    s9, 1
   li    a1, 0
   li    a2, 0
 
@@ -61,7 +57,9 @@ patch:
   bnez  t0, body
 
 # The second site starts at byte 30 of a lower window and ends in the upper
-# window of the same line, where the second of its two stores lands.
+# window of the same line. Its encodings differ in their upper half only,
+# so the one store that rewrites it lands in the upper window, and the
+# invalidation must still remove the run of the lower window.
   li    t0, REPEAT
   j     edge
 
@@ -86,9 +84,7 @@ patch_edge:
   add   t1, s5, t1
   lw    t2, 0(t1)
   sw    t2, 0(s4)
-  lw    t2, 12(t1)
-  sh    t2, 0(s11)
-  srli  t2, t2, 16
+  lhu   t2, 14(t1)
   sh    t2, 2(s11)
   fence.i
   addi  s0, s0, -1
@@ -102,7 +98,8 @@ patch_edge:
   li    t0, PASSES / 3 * REPEAT
   li    a0, 1
   bne   s1, t0, 9f
-  bne   s8, t0, 9f
+  li    t1, PASSES / 3 * REPEAT * 7
+  bne   s8, t1, 9f
 
   li    t1, 1
 2:
@@ -110,12 +107,9 @@ patch_edge:
   addi  t0, t0, -1
   bnez  t0, 2b
   bne   s2, t1, 9f
-  bne   s9, t1, 9f
 
   li    t0, PASSES / 3 * REPEAT * FACTOR
   lw    t1, 0(s3)
-  bne   t1, t0, 9f
-  lw    t1, 0(s10)
   bne   t1, t0, 9f
   li    a0, 0
 
@@ -129,18 +123,16 @@ patch_edge:
   ld    s6, 48(sp)
   ld    s7, 56(sp)
   ld    s8, 64(sp)
-  ld    s9, 72(sp)
-  ld    s10, 80(sp)
-  ld    s11, 88(sp)
-  addi  sp, sp, 96
+  ld    s11, 72(sp)
+  addi  sp, sp, 80
   ret
 
 # --------------------------------------------------------------------------
 # Encodings of the sites
 # --------------------------------------------------------------------------
 
-# One, two and three micro-ops under the decoder model, first site then
-# second site
+# One, two and three micro-ops under the decoder model for the first site,
+# then increments of 1, 2 and 4 for the second
   .section .rodata
   .balign 4
   .option push
@@ -150,15 +142,12 @@ variants:
   mul       s2, s2, s7
   amoadd.w  zero, s7, (s3)
   addi      s8, s8, 1
-  mul       s9, s9, s7
-  amoadd.w  zero, s7, (s10)
+  addi      s8, s8, 2
+  addi      s8, s8, 4
   .option pop
 
   .data
   .balign 64
 counter:
-  .word 0
-  .balign 64
-counter_edge:
   .word 0
   .balign 64
