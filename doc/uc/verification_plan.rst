@@ -276,8 +276,9 @@ Test                       Checks                                               
 ``reset_traffic``          Six resets of 1 to 6 cycles under random traffic with random
                            inputs during reset, registers read after each
 ``random``                 Both threads, requests biased to recently filled keys, fills on
-                           misses, stale tickets, crossing ends, invalidations, flushes,
-                           redirects, register reads, ``FILL_WAIT`` writes, backpressure
+                           misses, stale tickets, crossing ends, runs of more than 18
+                           micro-ops, invalidations, flushes, redirects, register reads,
+                           ``FILL_WAIT`` and ``CTRL.CLEAR`` writes, backpressure
 ``random_bp``              As ``random`` with ``m_rsp_ready`` high 25 % of cycles and stalls
                            up to 24 cycles
 ``random_mode``            As ``random`` with every change of ``CTRL.ACTIVE``, 00 included
@@ -287,6 +288,9 @@ Test                       Checks                                               
                            8 % of fills, runs left without their last beat, so that the next
                            first beat abandons them, and requests with the exit below the
                            entry; every flag announced and raised
+``random_storm``           Every kind of traffic of random_err at high rates on two sets:
+                           invalidations and redirects 3 to 4 % of cycles, mode changes,
+                           CLEAR and FILL_WAIT writes, response ready half of the cycles
 ``partition``              Partition check with thread 0 fixed (section 3.3)
 ``partition_t1``           The same check with thread 1 fixed and thread 0 varied
 =========================  =================================================================  =======
@@ -356,8 +360,9 @@ expectation.
 =========
 
 The last runs of ``make -f dv/uc/tb/tb.mk test`` and ``test-small`` on the
-RTL of this tree gave the results below. Every run passed, and no run is
-listed in ``dv/uc/known_failures.txt``.
+RTL of this tree gave the results below. Every run passed.
+``dv/uc/known_failures.txt`` lists no failing run, only one weakness without
+a failing test (section 6).
 
 =======================  ===============  =========  =========
 Test                     Seeds            32 sets    2 sets
@@ -402,6 +407,7 @@ Test                     Seeds            32 sets    2 sets
 ``random_mode``          1,2,3            PASS       PASS
 ``random_small_set``     1,2,3            PASS       PASS
 ``random_err``           1,2              PASS       PASS
+``random_storm``         1,2              PASS       PASS
 ``partition``            1,2              PASS       PASS
 ``partition_t1``         1                PASS       PASS
 =======================  ===============  =========  =========
