@@ -5,6 +5,15 @@
 `ifndef KX_UC_TB_SETS
 `define KX_UC_TB_SETS 32
 `endif
+`ifndef KX_UC_TB_FILL_LINES
+`define KX_UC_TB_FILL_LINES 8
+`endif
+`ifndef KX_UC_TB_FILL_RUNS
+`define KX_UC_TB_FILL_RUNS 4
+`endif
+`ifndef KX_UC_TB_RSP_DEPTH
+`define KX_UC_TB_RSP_DEPTH 4
+`endif
 
 package kx_uc_tb_pkg;
 
@@ -59,9 +68,9 @@ package kx_uc_tb_pkg;
 
   localparam int SETS       = `KX_UC_TB_SETS;
   localparam int SET_W      = $clog2(SETS);
-  localparam int FILL_LINES = 8;
-  localparam int FILL_RUNS  = 4;
-  localparam int RSP_DEPTH  = 4;
+  localparam int FILL_LINES = `KX_UC_TB_FILL_LINES;
+  localparam int FILL_RUNS  = `KX_UC_TB_FILL_RUNS;
+  localparam int RSP_DEPTH  = `KX_UC_TB_RSP_DEPTH;
 
   localparam int DROP_OFF     = 0;
   localparam int DROP_ORPHAN  = 1;

@@ -11,9 +11,15 @@ UC_TB_TIMEOUT ?= 900
 # size of the formal proofs, in a folder of its own.
 UC_TB_SIZE    ?= full
 
+# UC_TB_SIZE=alt builds 8 sets, a fill buffer of 12 lines and 6 headers and
+# a response queue of 6 entries, for the random tests.
 ifeq ($(UC_TB_SIZE),small)
 UC_TB_BUILD   := $(UC_TB_ROOT)/build/uc_tb/small
 UC_TB_DEFINES := +define+KX_UC_TB_SETS=2
+else ifeq ($(UC_TB_SIZE),alt)
+UC_TB_BUILD   := $(UC_TB_ROOT)/build/uc_tb/alt
+UC_TB_DEFINES := +define+KX_UC_TB_SETS=8 +define+KX_UC_TB_FILL_LINES=12 +define+KX_UC_TB_FILL_RUNS=6 \
+                 +define+KX_UC_TB_RSP_DEPTH=6
 else
 UC_TB_BUILD   := $(UC_TB_ROOT)/build/uc_tb
 UC_TB_DEFINES :=
@@ -57,8 +63,14 @@ UC_TB_TESTS_FULL := smoke__1 regs__1 \
 # more of their windows share a set than at full size.
 UC_TB_TESTS_SMALL := $(UC_TB_TESTS_FULL)
 
+# The directed tests count on the default fill buffer and queue sizes
+UC_TB_TESTS_ALT := reset_traffic__1 random__1 random__2 random_bp__1 random_mode__1 \
+                   random_small_set__1 random_err__1 random_storm__1 partition__1 partition_t1__1
+
 ifeq ($(UC_TB_SIZE),small)
 UC_TB_TESTS := $(UC_TB_TESTS_SMALL)
+else ifeq ($(UC_TB_SIZE),alt)
+UC_TB_TESTS := $(UC_TB_TESTS_ALT)
 else
 UC_TB_TESTS := $(UC_TB_TESTS_FULL)
 endif
@@ -81,7 +93,7 @@ UC_TB_RTL  := $(wildcard $(UC_TB_ROOT)/rtl/uc/*.v $(UC_TB_ROOT)/rtl/uc/*.vh $(UC
 
 UC_TB_MODEL_OBJ := $(UC_TB_BUILD)/model/kx_uc_model.o
 
-.PHONY: test test-small uc-tb-build uc-tb-results uc-tb-collect uc-tb-list
+.PHONY: test test-small test-alt uc-tb-build uc-tb-results uc-tb-collect uc-tb-list
 
 # The model self-test leaves one line of its own in the results.
 test:
@@ -107,6 +119,9 @@ test:
 
 test-small:
 	@$(MAKE) --no-print-directory -f $(UC_TB_MK) test UC_TB_SIZE=small
+
+test-alt:
+	@$(MAKE) --no-print-directory -f $(UC_TB_MK) test UC_TB_SIZE=alt
 
 uc-tb-list:
 	@for run in $(UC_TB_TESTS); do echo $$run; done
