@@ -348,6 +348,10 @@ Target                                         Content
                                                3.2 at 32 sets, ``build/uc_tb/results.txt``
 ``make -f dv/uc/tb/tb.mk test-small``          Model self-test and every test at 2 sets,
                                                ``build/uc_tb/small/results.txt``
+``make -f dv/uc/tb/tb.mk test-alt``            Model self-test and the random tests at 8
+                                               sets, 12 fill lines, 6 run headers and 6
+                                               response entries,
+                                               ``build/uc_tb/alt/results.txt``
 ``make -f dv/uc/model/model.mk test``          Model self-test alone,
                                                ``build/uc_model/results.txt``
 =============================================  =========================================
@@ -411,6 +415,12 @@ Test                     Seeds            32 sets    2 sets
 ``partition``            1,2              PASS       PASS
 ``partition_t1``         1                PASS       PASS
 =======================  ===============  =========  =========
+
+The run of ``make -f dv/uc/tb/tb.mk test-alt`` passed all of its 10 tests
+(``reset_traffic``, ``random`` on seeds 1 and 2, ``random_bp``,
+``random_mode``, ``random_small_set``, ``random_err``, ``random_storm``,
+``partition`` and ``partition_t1``, seed 1 unless stated) and the model
+self-test.
 
 The figures below were measured by ``make -f dv/uc/tb/tb.mk test``
 (``build/uc_tb/figures.txt``).
