@@ -201,11 +201,13 @@
   task automatic t_random_err();
     string flags [6] = '{"exit_before_entry", "fill_count", "offset_decrease", "first_offset", "end_offset",
                          "orphan_beat"};
+    int cycles = 20000;
     foreach (flags[i]) announce_protocol(flags[i]);
     traffic_defaults();
     p_err      = 80;
     p_truncate = 30;
-    for (int n = 0; n < 20000; n++) begin
+    void'($value$plusargs("cycles=%d", cycles));
+    for (int n = 0; n < cycles; n++) begin
       // Now and then a request with its exit below its entry
       if (chance(3) && req_q.size() < 2) request(1'(rnd(2)), pool[rnd(pool.size())], 20, rnd(20));
       step();
@@ -228,6 +230,7 @@
   task automatic t_random_storm();
     string flags [6] = '{"exit_before_entry", "fill_count", "offset_decrease", "first_offset", "end_offset",
                          "orphan_beat"};
+    int cycles = 20000;
     foreach (flags[i]) announce_protocol(flags[i]);
     make_pool(2, 4);
     traffic_defaults();
@@ -244,7 +247,8 @@
     p_truncate     = 20;
     ready_permille = 500;
     stall_max      = 10;
-    for (int n = 0; n < 20000; n++) begin
+    void'($value$plusargs("cycles=%d", cycles));
+    for (int n = 0; n < cycles; n++) begin
       if (chance(2) && req_q.size() < 2) request(1'(rnd(2)), pool[rnd(pool.size())], 20, rnd(20));
       step();
     end
