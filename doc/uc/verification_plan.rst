@@ -331,8 +331,9 @@ worked through the tree (way 2 where a true LRU would take way 1), a replace
 of a held run, a step in the cycle after the acceptance of a hit (neither
 its hold nor its touch seen), invalidations during a hit, during an install
 and at its commit, every drop cause, the fill buffer shares, a redirect, and
-a change to both threads active. Each case also checks that the model flags
-the wrong step it is fed.
+a change to both threads active. Each case also checks how many design
+errors the model flags, and three of them feed it a wrong step or end on
+purpose.
 
 4 Running
 =========
@@ -461,4 +462,13 @@ The limits of the testbench that are known are listed below.
   in every cycle can hold up the install queue in a half with no other
   candidate. No test bounds that wait, because the specification gives no
   bound.
+* The response latency has no upper bound in the specification. It is
+  measured in ``find5_timing`` only, and elsewhere bounded only by the drain
+  limit of 4,000 cycles.
+* The model and the tests follow one reading of the specification. A
+  misreading shared with the design would not show. The readings of
+  section 2.3 are the points where the text left a choice.
+* The scenario checks of the directed tests (for example that a replace
+  met a held run) count events of the model, which agrees with the design
+  on every step, not events of the design itself.
 * Coverage of the RTL is not measured by these targets.
