@@ -51,6 +51,7 @@
       "partition_t1":       t_partition();
       "random_err":         t_random_err();
       "random_storm":       t_random_storm();
+      "mode_back_to_back":  t_mode_back_to_back();
       default:              found = 1'b0;
     endcase
   endtask

@@ -261,3 +261,34 @@
     end
     wait_installed();
   endtask
+
+  // ------------------------------------------------------------------------
+  // mode_back_to_back: CTRL writes in every other cycle under traffic
+  // ------------------------------------------------------------------------
+
+  task automatic t_mode_back_to_back();
+    traffic_defaults();
+    p_mode = 0;
+    for (int round = 0; round < 40; round++) begin
+      int writes = rnd_range(2, 6);
+      idle(rnd_range(20, 200));
+      for (int k = 0; k < writes; k++) begin
+        kx_uc_apb_t op;
+        op.write = 1'b1;
+        op.addr  = REG_CTRL;
+        mode_cur = (mode_cur + 1 + rnd(3)) & 3;
+        op.data  = (mode_cur << 1) | (chance(900) ? 1 : 0) | (chance(100) ? 'h100 : 0);
+        apb_q.push_back(op);
+      end
+      while (apb_q.size() > 0 || apb_phase != 0) step();
+      // Enabled again before the next round
+      begin
+        kx_uc_apb_t op;
+        op.write = 1'b1;
+        op.addr  = REG_CTRL;
+        op.data  = (mode_cur << 1) | 1;
+        apb_q.push_back(op);
+      end
+    end
+    random_summary();
+  endtask

@@ -57,6 +57,7 @@ UC_TB_TESTS_FULL := smoke__1 regs__1 \
                random_bp__1 random_bp__2 random_bp__3 random_mode__1 random_mode__2 random_mode__3 \
                random_small_set__1 random_small_set__2 random_small_set__3 \
                random_err__1 random_err__2 random_storm__1 random_storm__2 \
+               mode_back_to_back__1 mode_back_to_back__2 \
                partition__1 partition__2 partition_t1__1
 
 # At 2 sets the directed tests fold their set numbers into the two sets, so
