@@ -107,7 +107,6 @@ class Stats:
         self.uops        = 0
         self.blocks      = 0
         self.invals      = 0
-        self.rewrites    = 0
         self.rewritten   = 0
         self.long_runs   = 0
         self.cross_trims = 0
