@@ -291,6 +291,9 @@ Test                       Checks                                               
 ``random_storm``           Every kind of traffic of random_err at high rates on two sets:
                            invalidations and redirects 3 to 4 % of cycles, mode changes,
                            CLEAR and FILL_WAIT writes, response ready half of the cycles
+``mode_back_to_back``      Bursts of 2 to 6 CTRL writes in back-to-back APB transfers under
+                           random traffic, every ACTIVE change, CTRL.EN cleared now and
+                           then, CTRL.CLEAR among them
 ``partition``              Partition check with thread 0 fixed (section 3.3)
 ``partition_t1``           The same check with thread 1 fixed and thread 0 varied
 =========================  =================================================================  =======
@@ -413,6 +416,7 @@ Test                     Seeds            32 sets    2 sets
 ``random_small_set``     1,2,3            PASS       PASS
 ``random_err``           1,2              PASS       PASS
 ``random_storm``         1,2              PASS       PASS
+``mode_back_to_back``    1,2              PASS       PASS
 ``partition``            1,2              PASS       PASS
 ``partition_t1``         1                PASS       PASS
 =======================  ===============  =========  =========
