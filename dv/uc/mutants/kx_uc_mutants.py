@@ -1,0 +1,326 @@
+#!/usr/bin/env python3
+# ============================================================================
+# kx_uc_mutants.py : Apply each Kalix-UC table fault to a copy and run it
+# ============================================================================
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import threading
+import time
+
+REQUIRED_ROWS = 30
+MAX_WAIVED = 2
+NAME = "uc_mutants"
+COLUMNS = ["id", "file", "line", "control", "test", "old", "new", "waiver"]
+UNITS = {
+    "kx_uc_tag": ["rtl/uc/kx_uc_tag.v"],
+    "kx_uc_lookup": ["rtl/uc/kx_uc_lookup.v", "rtl/uc/kx_uc_lookup_trim.v"],
+    "kx_uc_rsp": ["rtl/uc/kx_uc_rsp.v"],
+    "kx_uc_fill": ["rtl/uc/kx_uc_fill.v"],
+    "kx_uc_install": ["rtl/uc/kx_uc_install.v", "rtl/uc/kx_uc_install_victim.v"],
+    "kx_uc_inval": ["rtl/uc/kx_uc_inval.v"],
+    "kx_uc_ram": ["rtl/uc/kx_uc_ram.v"],
+    "kx_uc_regs": ["rtl/uc/kx_uc_regs.v"],
+}
+TEST_FORMAT = r"tb \w+ \d+( small)?"
+TB_MK = "dv/uc/tb/tb.mk"
+
+# ----------------------------------------------------------------------------
+# Build flavours
+# ----------------------------------------------------------------------------
+# A copy is built once and runs one test for seconds, so it is compiled at
+# -O0 with one job, and the compile dominates.
+FAST_MAKE = "-MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'"
+TB_FLAGS = ("--binary --timing --assert -j 1 -Wno-fatal --x-initial unique --x-assign unique "
+            "-Irtl/uc -Idv/uc/tb --top-module tb_top " + FAST_MAKE)
+SMALL_DEFINES = "+define+KX_UC_TB_SETS=2"
+
+
+def flavour(test):
+    return "small" if "small" in test.split() else "full"
+
+
+def fail(message):
+    raise SystemExit("FAIL %s %s" % (NAME, message))
+
+
+# ----------------------------------------------------------------------------
+# Table
+# ----------------------------------------------------------------------------
+def read_table(name, root):
+    with open(name, newline="") as handle:
+        lines = [text for text in handle if text.strip() and not text.lstrip().startswith("#")]
+    reader = csv.DictReader(lines, skipinitialspace=True)
+    if reader.fieldnames != COLUMNS:
+        fail("table header is %s, expected %s" % (reader.fieldnames, COLUMNS))
+    owner = {path: unit for unit, paths in UNITS.items() for path in paths}
+    rows = []
+    for row in reader:
+        if None in row or any(row[key] is None for key in COLUMNS):
+            fail("unparsed row %s" % row)
+        if row["control"] not in ("yes", "no") or not row["line"].isdigit():
+            fail("row %s: control must be yes or no and line a number" % row["id"])
+        if not re.fullmatch(TEST_FORMAT, row["test"]):
+            fail("row %s: unparsed test %r" % (row["id"], row["test"]))
+        if row["file"] not in owner:
+            fail("row %s: %s belongs to no unit" % (row["id"], row["file"]))
+        if row["old"] == row["new"]:
+            fail("row %s: old and new text are the same" % row["id"])
+        row["unit"] = owner[row["file"]]
+        row["at"] = locate(root, row)
+        rows.append(row)
+    if len(set(row["id"] for row in rows)) != len(rows):
+        fail("table ids are not unique")
+    return rows
+
+
+# The drawn line is used when it holds the old text exactly once. After an
+# RTL edit above it, the one line of the file that holds the text is used
+# instead and the move is reported.
+def locate(root, row):
+    with open(os.path.join(root, row["file"])) as handle:
+        text = handle.read().split("\n")
+    number = int(row["line"])
+    if number <= len(text) and text[number - 1].count(row["old"]) == 1:
+        return number
+    found = [index + 1 for index, line in enumerate(text) if row["old"] in line]
+    if len(found) == 1 and text[found[0] - 1].count(row["old"]) == 1:
+        return found[0]
+    fail("row %s: old text not found once on %s:%s, nor on exactly one other line" %
+         (row["id"], row["file"], number))
+
+
+# ----------------------------------------------------------------------------
+# Copies and faults
+# ----------------------------------------------------------------------------
+def copy_tree(root, dest):
+    if os.path.exists(dest):
+        shutil.rmtree(dest)
+    os.makedirs(dest)
+    for part in ("rtl", "dv"):
+        shutil.copytree(os.path.join(root, part), os.path.join(dest, part),
+                        ignore=shutil.ignore_patterns("build", "__pycache__"))
+
+
+def apply_fault(dest, row):
+    path = os.path.join(dest, row["file"])
+    with open(path) as handle:
+        text = handle.read().split("\n")
+    text[row["at"] - 1] = text[row["at"] - 1].replace(row["old"], row["new"])
+    with open(path, "w") as handle:
+        handle.write("\n".join(text))
+
+
+def run(command, cwd, log, timeout, env):
+    start = time.time()
+    with open(log, "w") as handle:
+        try:
+            code = subprocess.call(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   shell=True, timeout=timeout, env=env, start_new_session=True)
+        except subprocess.TimeoutExpired:
+            code = None
+    return code, time.time() - start
+
+
+# ----------------------------------------------------------------------------
+# Build and run of one copy
+# ----------------------------------------------------------------------------
+def build(dest, size, env, timeout, model):
+    log = os.path.join(dest, "build_%s.log" % size)
+    folder = os.path.join(dest, "build", "uc_tb", size)
+    flags = TB_FLAGS + (" " + SMALL_DEFINES if size == "small" else "")
+
+    # The model object is the same in every copy and is taken from the base
+    if model and os.path.exists(model):
+        shutil.copytree(model, os.path.join(folder, "model"), dirs_exist_ok=True)
+    command = "make --no-print-directory -f %s UC_TB_BUILD=%s UC_TB_JOBS=1 UC_TB_VFLAGS=\"%s\" uc-tb-build" % (
+        TB_MK, folder, flags)
+    code, seconds = run(command, dest, log, timeout, env)
+    if code is None:
+        return None, seconds, "build time-out after %d s" % timeout
+    binary = os.path.join(folder, "obj", "kx_uc_tb")
+    if code != 0 or not os.path.exists(binary):
+        return None, seconds, "build error, see %s" % log
+    return binary, seconds, None
+
+
+# A kill is a FAIL line of the testbench, its cycle watchdog included, or a
+# simulator error such as a failed assertion. A crash without either and a
+# wall-clock time-out are no kill.
+def run_test(dest, binary, test, env, timeout):
+    words = test.split()
+    name, seed = words[1], words[2]
+    log = os.path.join(dest, "test_%s_%s_%s.log" % (name, seed, flavour(test)))
+    code, seconds = run("%s +test=%s +seed=%s +verilator+seed+%s +verilator+rand+reset+2 "
+                        "+verilator+error+limit+100" % (binary, name, seed, seed),
+                        dest, log, timeout, env)
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    if code is None:
+        return "timeout", seconds, "wall-clock time-out after %d s" % timeout
+    failed = re.search(r"^FAIL .*", text, re.M)
+    error = re.search(r"^(\[\d+\] )?%Error.*", text, re.M)
+    passed = re.search(r"^PASS ", text, re.M)
+    if failed:
+        return "fail", seconds, failed.group(0)[:160]
+    if error:
+        return "fail", seconds, error.group(0)[:160]
+    if passed and code == 0:
+        return "pass", seconds, "test passed"
+    return "other", seconds, "exit code %s without a verdict" % code
+
+
+# ----------------------------------------------------------------------------
+# Campaign
+# ----------------------------------------------------------------------------
+def cache_env(work):
+    env = dict(os.environ)
+    if not shutil.which("ccache"):
+        return env, "no ccache"
+    env["OBJCACHE"] = "ccache"
+    env["CCACHE_DIR"] = os.path.join(work, "ccache")
+    env["CCACHE_BASEDIR"] = work
+    env["CCACHE_NOHASHDIR"] = "1"
+    env["CCACHE_SLOPPINESS"] = "time_macros,include_file_mtime,include_file_ctime"
+    return env, "ccache"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--work", required=True)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--build-timeout", type=int, default=900)
+    parser.add_argument("--run-timeout", type=int, default=300)
+    parser.add_argument("--only", default="", help="comma-separated row ids, for development runs")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    start = time.time()
+    root = os.getcwd()
+    rows = read_table(args.table, root)
+    table_rows = len(rows)
+    if args.only:
+        wanted = set(args.only.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
+    work = os.path.abspath(args.work)
+    os.makedirs(work, exist_ok=True)
+    env, cache = cache_env(work)
+    lines = []
+    lock = threading.Lock()
+
+    def report(text):
+        with lock:
+            lines.append(text)
+            print(text, flush=True)
+
+    for row in rows:
+        if row["at"] != int(row["line"]):
+            report("MOVED    m%-3s %s:%s is now line %d" % (row["id"], row["file"], row["line"], row["at"]))
+
+    # Baseline on the unchanged tree, one build per size. A mutant counts as
+    # killed only by a test that passes here.
+    sizes = sorted(set(flavour(row["test"]) for row in rows))
+    base = os.path.join(work, "base")
+    copy_tree(root, base)
+    binaries = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        built = dict((size, pool.submit(build, base, size, env, args.build_timeout, None)) for size in sizes)
+        for size in sizes:
+            binary, seconds, problem = built[size].result()
+            binaries[size] = binary
+            report("BASE     build %-6s %4.0f s  %s" % (size, seconds, problem or "built"))
+    models = dict((size, os.path.join(base, "build", "uc_tb", size, "model")) for size in sizes)
+
+    tests = sorted(set(row["test"] for row in rows))
+    baseline = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        runs = {}
+        for test in tests:
+            if binaries[flavour(test)]:
+                runs[test] = pool.submit(run_test, base, binaries[flavour(test)], test, env, args.run_timeout)
+        for test in tests:
+            if test in runs:
+                result, seconds, why = runs[test].result()
+            else:
+                result, seconds, why = "build", 0.0, "no baseline build"
+            baseline[test] = result
+            report("BASE     %-30s %-7s run %4.0f s  %s" % (test, result, seconds, why))
+
+    def mutant(row):
+        dest = os.path.join(work, "m%s" % row["id"])
+        copy_tree(root, dest)
+        apply_fault(dest, row)
+        size = flavour(row["test"])
+        binary, build_time, problem = build(dest, size, env, args.build_timeout, models.get(size))
+        if problem:
+            return row, "build", build_time, 0.0, problem
+        result, run_time, why = run_test(dest, binary, row["test"], env, args.run_timeout)
+        if not os.environ.get("MUT_KEEP"):
+            shutil.rmtree(os.path.join(dest, "build"), ignore_errors=True)
+        return row, result, build_time, run_time, why
+
+    counts = {"KILLED": 0, "WAIVED": 0, "SURVIVED": 0, "INVALID": 0}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(mutant, row) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, result, build_time, run_time, why = future.result()
+            if baseline.get(row["test"]) != "pass":
+                verdict = "INVALID"
+                why = "named test does not pass on the product"
+            elif result == "fail":
+                verdict = "KILLED"
+            elif row["waiver"].strip():
+                verdict = "WAIVED"
+                why = "%s (%s)" % (row["waiver"], why)
+            else:
+                verdict = "SURVIVED"
+            counts[verdict] += 1
+            report("%-8s m%-3s %-13s %s:%d %-28s build %4.0f s run %4.0f s  %s" %
+                   (verdict, row["id"], row["unit"], row["file"], row["at"], row["test"],
+                    build_time, run_time, why))
+
+    control = sum(1 for row in rows if row["control"] == "yes")
+    units = sorted(set(row["unit"] for row in rows))
+    elapsed = time.time() - start
+    summary = ("%s: %d rows in %d of %d units, %d in control logic, %d killed, %d waived, "
+               "%d not killed, %.0f s at %d jobs with %s" %
+               (NAME, len(rows), len(units), len(UNITS), control, counts["KILLED"], counts["WAIVED"],
+                counts["SURVIVED"] + counts["INVALID"], elapsed, args.jobs, cache))
+    verdicts = []
+    if args.only:
+        verdicts.append("FAIL %s development run of rows %s only" % (NAME, args.only))
+    if table_rows != REQUIRED_ROWS:
+        verdicts.append("FAIL %s table has %d rows, %d are required" % (NAME, table_rows, REQUIRED_ROWS))
+    if 2 * control != len(rows):
+        verdicts.append("FAIL %s %d of %d rows in control logic, half are required" % (NAME, control, len(rows)))
+    if counts["WAIVED"] > MAX_WAIVED:
+        verdicts.append("FAIL %s %d waived, at most %d allowed" % (NAME, counts["WAIVED"], MAX_WAIVED))
+    if counts["SURVIVED"] or counts["INVALID"]:
+        verdicts.append("FAIL %s %d neither killed nor waived" % (NAME, counts["SURVIVED"] + counts["INVALID"]))
+    if not verdicts:
+        verdicts.append("PASS %s %d killed, %d waived of %d in %.0f s" %
+                        (NAME, counts["KILLED"], counts["WAIVED"], len(rows), elapsed))
+    lines.append(summary)
+    lines.extend(verdicts)
+    with open(args.out, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    print(summary)
+    print("\n".join(verdicts))
+    sys.exit(0 if verdicts[0].startswith("PASS") else 1)
+
+
+if __name__ == "__main__":
+    try:
+        main()
+    except SystemExit:
+        raise
+    except Exception as error:
+        print("FAIL %s runner error: %r" % (NAME, error))
+        sys.exit(1)
