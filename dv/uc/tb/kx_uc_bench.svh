@@ -61,6 +61,7 @@ class kx_uc_bench;
   int               p_err;
   int               p_truncate;
   int               p_length;
+  int               p_odd;
   int               mode_cur;
   longint           last_ctrl_write;
 
@@ -268,8 +269,10 @@ class kx_uc_bench;
     int              counts [$];
     int              n, k;
 
+    bit bytes = chance(p_odd);
     while (pay.size() < uops && off <= 31) begin
-      int len = chance(400) ? 2 : 4;
+      // Instructions of 2 or 4 bytes, or of 1 to 7 bytes at any offset
+      int len = bytes ? rnd_range(1, 7) : (chance(400) ? 2 : 4);
       int ops = chance(700) ? 1 : (chance(600) ? 2 : 3);
       int slots = (32 - off) / 4;
       int need = uops - pay.size();
@@ -278,7 +281,8 @@ class kx_uc_bench;
       if (need > slots * ops) ops = (need + slots - 1) / slots;
       if (ops > 3) ops = 3;
       if (upper && off + len > 32) begin
-        if (off + 2 <= 32) len = 2;
+        if (off + 2 <= 32) len = 32 - off;
+        else if (off + 1 <= 32) len = 1;
         else break;
       end
       for (int j = 0; j < ops && pay.size() < uops; j++) begin
@@ -456,6 +460,11 @@ class kx_uc_bench;
     entries.push_back(4);
     entries.push_back(8);
     entries.push_back(20);
+    if (p_odd > 0) begin
+      entries.push_back(3);
+      entries.push_back(17);
+      entries.push_back(31);
+    end
   endfunction
 
   function void traffic_defaults();
@@ -476,7 +485,9 @@ class kx_uc_bench;
     p_err          = 0;
     p_truncate     = 0;
     p_length       = 5;
+    p_odd          = 0;
     ready_permille = 750;
+    p_odd          = 300;
     if (pool.size() == 0) make_pool(4, 5);
   endfunction
 
