@@ -303,9 +303,10 @@
 
   // Each thread fetches its blocks in order with up to inflight requests
   // outstanding. The response port is ready in rsp_ready per mille of the
-  // cycles (always by default). A miss is decoded and filled decode_delay cycles after its
-  // response, and the thread fetches nothing until its fill beats are sent.
-  // Cycles per thread run from the first request to its last response.
+  // cycles (always by default). The first beat of a miss's fill goes out
+  // decode_delay + 1 cycles after the miss response at the earliest, and
+  // the thread fetches nothing until its fill beats are sent. Cycles per
+  // thread run from the first request to its last response.
   // A store to code reaches the cache inv_delay + 1 cycles after the
   // acceptance of the thread's last earlier request, and the thread fetches
   // again from the cycle after the invalidation, as after its fence.i.
