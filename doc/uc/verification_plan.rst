@@ -276,9 +276,11 @@ Test                       Checks                                               
 ``reset_traffic``          Six resets of 1 to 6 cycles under random traffic with random
                            inputs during reset, registers read after each
 ``random``                 Both threads, requests biased to recently filled keys, fills on
-                           misses, stale tickets, crossing ends, runs of more than 18
-                           micro-ops, invalidations, flushes, redirects, register reads,
-                           ``FILL_WAIT`` and ``CTRL.CLEAR`` writes, backpressure
+                           misses, instructions of 2 or 4 bytes or, in 30 % of runs, of 1 to
+                           7 bytes at any offset, odd entry offsets, stale tickets, crossing
+                           ends, runs of more than 18 micro-ops, invalidations, flushes,
+                           redirects, register reads, FILL_WAIT and CTRL.CLEAR writes,
+                           backpressure
 ``random_bp``              As ``random`` with ``m_rsp_ready`` high 25 % of cycles and stalls
                            up to 24 cycles
 ``random_mode``            As ``random`` with every change of ``CTRL.ACTIVE``, 00 included
