@@ -612,8 +612,7 @@ Counter           Event                                           Cycle
 ``HIT[t]``        An accepted request of ``t`` hits                Acceptance + 1
 ``UOPS[t]``       The count of a response of ``t``                 Handshake
 ``INSTALL[t]``    A run of ``t`` becomes valid                     Install end
-``DROP[t][k]``    A run of ``t`` is dropped with cause ``k``       Beat or install
-                                                                  end
+``DROP[t][k]``    A run of ``t`` is dropped with cause ``k``       Beat, install end
 ``INV_COUNT``     An invalidation                                  Invalidation
 ``INV_LINES``     Valid lines at the start of the cycle that the   Invalidation
                   invalidation matches
