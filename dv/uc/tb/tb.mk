@@ -106,7 +106,7 @@ test:
 	@if [ -s $(UC_TB_ROOT)/build/uc_model/results.txt ] && ! grep -q '^FAIL ' $(UC_TB_ROOT)/build/uc_model/results.txt; \
 	 then echo "PASS uc_model_selftest ($$(grep -c '^PASS ' $(UC_TB_ROOT)/build/uc_model/results.txt) cases)"; \
 	 else echo "FAIL uc_model_selftest see $(UC_TB_BUILD)/model.log"; fi > $(UC_TB_BUILD)/results.txt
-	@$(MAKE) --no-print-directory -f $(UC_TB_MK) uc-tb-collect UC_TB_SIZE=$(UC_TB_SIZE) | \
+	@$(uc_tb_collect) | \
 	 awk 'NR == FNR { if ($$1 !~ /^#/ && NF) { name[$$1] = 1; why[$$1] = $$0 }; next } \
 	      /^FAIL / && ($$2 in name) { print "KNOWN " why[$$2]; next } { print }' \
 	     $(UC_TB_KNOWN) - >> $(UC_TB_BUILD)/results.txt
@@ -132,11 +132,13 @@ uc-tb-build: $(UC_TB_BIN)
 uc-tb-results: $(UC_TB_RESULTS)
 
 # A listed run without a result, after a failed build for example, is a failure.
-uc-tb-collect:
-	@for run in $(UC_TB_TESTS); do \
+uc_tb_collect = for run in $(UC_TB_TESTS); do \
 	   if [ -s $(UC_TB_RUN)/$$run.result ]; then cat $(UC_TB_RUN)/$$run.result; \
 	   else echo "FAIL $$(echo $$run | sed 's/__\([0-9]*\)$$/_s\1/') no result"; fi; \
 	 done
+
+uc-tb-collect:
+	@$(uc_tb_collect)
 
 $(UC_TB_MODEL_OBJ): $(UC_TB_ROOT)/dv/uc/model/kx_uc_model.c $(UC_TB_ROOT)/dv/uc/model/kx_uc_model.h
 	@mkdir -p $(dir $@)
