@@ -325,7 +325,9 @@ Runs are assembled in a fill buffer of ``FILL_LINES`` lines (8) and
 every other beat a line. When both threads are active (section 9.1) each
 thread may hold at most half of the lines and half of the headers, so one
 thread's fills never take space from the other's. When one thread is active
-it may hold all of them.
+it may hold all of them. A beat takes a header or a line only when both its
+thread's share and the whole buffer have room, so after a change to both
+active a thread above its half takes nothing until it is back within it.
 
 A beat in cycle ``x`` sees the buffer as it was at the start of ``x``. A
 run's header and lines are released at the end of the cycle in which it is
@@ -440,9 +442,10 @@ touches, so an install step of cycle ``c + 1`` does not see it.
 In the cycle after its last RAM write the install ends. The run's lines
 become valid, with the fields of section 4.3, when the epoch of ``t`` after
 the advances of that cycle equals the run's ticket. Otherwise the written
-ways stay invalid and the run is counted as stale. An install whose ticket
-differs from its thread's epoch may also end as stale in any earlier cycle,
-after which it takes no further step. Lines of a run never become valid one
+ways stay invalid and the run is counted as stale. An install may also end
+as stale earlier, in any cycle in which its ticket differs from its thread's
+epoch before or after that cycle's advances, and it then takes no further
+step. Lines of a run never become valid one
 at a time, so a run is whole or absent.
 
 9 Partitions, invalidation, flush and epochs
