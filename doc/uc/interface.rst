@@ -39,7 +39,9 @@ are never returned without a valid line. No state relies on its initial
 value.
 
 ``s_req_ready`` is low while ``rst_n`` is low and in the first cycle after
-it rises. Every other input is ignored while ``rst_n`` is low.
+it rises. ``m_rsp_valid`` and ``m_epoch`` are registers that hold their
+reset values from the first clock edge with ``rst_n`` low, so only the
+cycle before that edge can show unknown values. Every other input is ignored while ``rst_n`` is low.
 
 3 Ports
 =======
@@ -265,8 +267,8 @@ lines of its run held when it was accepted, even when a kill invalidates
 them later, because a line that a request holds is never rewritten
 (section 8.3).
 
-A hit touches the pseudo-LRU tree of its set with the way of each needed
-part, in part order (section 8.4). It is counted as a hit and touches the
+A hit touches the pseudo-LRU tree of its set with every line of its run,
+needed or not (section 8.4). It is counted as a hit and touches the
 tree also when it is squashed later.
 
 5.4 Timing and ready
@@ -392,9 +394,11 @@ effect takes place in its own cycle together with that cycle's kills.
 3. Evict. Otherwise the half is that of ``t`` when both threads are active,
    or the half to which the root of the tree of ``S`` points. The candidate
    is the run that owns the pseudo-LRU way of that half when that way is
-   valid, else the run that owns the lowest-numbered valid way of the half.
-   When there is a candidate and none of its lines is held, all its lines
-   are freed. Otherwise the install waits.
+   valid and the run has no held line. Otherwise it is the run that owns
+   the lowest-numbered valid way of the half whose run has no held line.
+   The candidate's lines are all freed. When every valid run of the half
+   has a held line the install waits, at most until the responses that hold
+   those lines complete.
 
 Freed lines are invalid from the next cycle on. Every line of a run lies in
 one half of its set, also when one thread owns all 8 ways. A request
@@ -431,8 +435,15 @@ and the leaf node below it. A touch of way ``w`` sets every node on the path
 of ``w`` to point away from ``w``. The root is touched also while both
 threads are active.
 
-Trees are touched by hits (section 5.3) and by install commits, which touch
-the run's ways in part order. A hit of a request accepted in cycle ``c``
+A touch of a run touches its lines together. Every node with a line of the
+run below it is set to point to its side with fewer lines of the run, and
+to its lower-numbered side when both sides hold equally many. Other nodes
+keep their value. For a single line this is the touch of its way, and a
+run of three lines in ways 0, 1 and 2 leaves way 3 as the pseudo-LRU way
+of its half.
+
+Trees are touched by hits (section 5.3) and by install commits, each with
+its whole run. A hit of a request accepted in cycle ``c``
 touches at the end of cycle ``c + 1``, before the commit of that cycle
 touches, so an install step of cycle ``c + 1`` does not see it.
 
@@ -440,12 +451,16 @@ touches, so an install step of cycle ``c + 1`` does not see it.
 ----------
 
 In the cycle after its last RAM write the install ends. The run's lines
-become valid, with the fields of section 4.3, when the epoch of ``t`` after
-the advances of that cycle equals the run's ticket. Otherwise the written
-ways stay invalid and the run is counted as stale. An install may also end
-as stale earlier, in any cycle in which its ticket differs from its thread's
-epoch before or after that cycle's advances, and it then takes no further
-step. Lines of a run never become valid one
+become valid, with the fields of section 4.3, when the epoch of ``t`` has
+not advanced since the cycle of the run's last beat, up to and including
+the end cycle. Otherwise the written ways stay invalid and the run is
+counted as stale. Because the last beat compared the ticket with the epoch
+after that cycle's advances, this is the ticket compare of section 7.3
+carried forward, and it holds also when the 8-bit epoch wraps while the run
+waits in the install queue. An install may also end
+as stale earlier, in any cycle from the one in which its thread's epoch
+advances, and it then takes no further step. It may still take a step in
+the cycle of the advance. Lines of a run never become valid one
 at a time, so a run is whole or absent.
 
 9 Partitions, invalidation, flush and epochs
