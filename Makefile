@@ -139,6 +139,7 @@ include dv/mutants/mutants.mk
 # ----------------------------------------------------------------------------
 include dv/uc/uc.mk
 include syn/uc/synth.mk
+include dv/uc/formal/formal.mk
 
 clean:
 	rm -rf $(BUILD)
