@@ -159,6 +159,7 @@ module kx_uc_cover #(
   logic [1:0] beats_reg[0:1];
   logic [4:0] uops_reg[0:1];
   logic [1:0] open_reg;
+  logic [1:0] dropping_reg;
   logic last_beat_q;
   logic last_thread_q;
   logic [SET_W-1:0] last_set_q;
@@ -166,10 +167,15 @@ module kx_uc_cover #(
   wire [1:0] run_beats = s_fill_first ? 2'd0 : beats_reg[s_fill_thread];
   wire [4:0] run_uops = (s_fill_first ? 5'd0 : uops_reg[s_fill_thread]) + {2'd0, s_fill_count};
 
+  // Restart and orphan counts do not drop the beat's own run
+  wire [CAUSES-1:0] beat_drops = ev_drop[s_fill_thread*CAUSES+:CAUSES];
+  wire beat_dropped = |(beat_drops & ~((1 << `KX_UC_DROP_RESTART) | (1 << `KX_UC_DROP_ORPHAN)));
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      open_reg    <= 2'b00;
-      last_beat_q <= 1'b0;
+      open_reg     <= 2'b00;
+      dropping_reg <= 2'b00;
+      last_beat_q  <= 1'b0;
     end else begin
       last_beat_q   <= last_beat;
       last_thread_q <= s_fill_thread;
@@ -178,6 +184,8 @@ module kx_uc_cover #(
         beats_reg[s_fill_thread] <= run_beats + 2'd1;
         uops_reg[s_fill_thread]  <= run_uops;
         open_reg[s_fill_thread]  <= !s_fill_last;
+        if (s_fill_first || s_fill_last) dropping_reg[s_fill_thread] <= 1'b0;
+        if (beat_dropped && !s_fill_last) dropping_reg[s_fill_thread] <= 1'b1;
       end
     end
   end
@@ -276,6 +284,9 @@ module kx_uc_cover #(
   // --------------------------------------------------------------------------
   c_run_18_uops :
   cover property (@(posedge clk) last_beat && run_beats == 2'd2 && run_uops == 5'd18);
+  c_first_beat_dropping :
+  cover property (@(posedge clk) rst_n && s_fill_valid && s_fill_first && !s_fill_last &&
+                  dropping_reg[s_fill_thread]);
   c_both_threads_open :
   cover property (@(posedge clk) rst_n && open_reg == 2'b11);
   c_drop_off_t0 :

@@ -131,14 +131,10 @@ def run(command, cwd, log, timeout, env):
 # ----------------------------------------------------------------------------
 # Build and run of one copy
 # ----------------------------------------------------------------------------
-def build(dest, size, env, timeout, model):
+def build(dest, size, env, timeout):
     log = os.path.join(dest, "build_%s.log" % size)
     folder = os.path.join(dest, "build", "uc_tb", size)
     flags = TB_FLAGS + (" " + SMALL_DEFINES if size == "small" else "")
-
-    # The model object is the same in every copy and is taken from the base
-    if model and os.path.exists(model):
-        shutil.copytree(model, os.path.join(folder, "model"), dirs_exist_ok=True)
     command = "make --no-print-directory -f %s UC_TB_BUILD=%s UC_TB_JOBS=1 UC_TB_VFLAGS=\"%s\" uc-tb-build" % (
         TB_MK, folder, flags)
     code, seconds = run(command, dest, log, timeout, env)
@@ -224,30 +220,22 @@ def main():
         if row["at"] != int(row["line"]):
             report("MOVED    m%-3s %s:%s is now line %d" % (row["id"], row["file"], row["line"], row["at"]))
 
-    # Baseline on the unchanged tree, one build per size. A mutant counts as
-    # killed only by a test that passes here.
+    # Baseline on the unchanged tree, one build per size, in the same pool as
+    # the mutants. A mutant counts as killed only by a test that passes here.
     sizes = sorted(set(flavour(row["test"]) for row in rows))
+    tests = sorted(set(row["test"] for row in rows))
     base = os.path.join(work, "base")
     copy_tree(root, base)
-    binaries = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        built = dict((size, pool.submit(build, base, size, env, args.build_timeout, None)) for size in sizes)
-        for size in sizes:
-            binary, seconds, problem = built[size].result()
-            binaries[size] = binary
-            report("BASE     build %-6s %4.0f s  %s" % (size, seconds, problem or "built"))
-    models = dict((size, os.path.join(base, "build", "uc_tb", size, "model")) for size in sizes)
-
-    tests = sorted(set(row["test"] for row in rows))
     baseline = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        runs = {}
+
+    def base_size(size):
+        binary, seconds, problem = build(base, size, env, args.build_timeout)
+        report("BASE     build %-6s %4.0f s  %s" % (size, seconds, problem or "built"))
         for test in tests:
-            if binaries[flavour(test)]:
-                runs[test] = pool.submit(run_test, base, binaries[flavour(test)], test, env, args.run_timeout)
-        for test in tests:
-            if test in runs:
-                result, seconds, why = runs[test].result()
+            if flavour(test) != size:
+                continue
+            if binary:
+                result, seconds, why = run_test(base, binary, test, env, args.run_timeout)
             else:
                 result, seconds, why = "build", 0.0, "no baseline build"
             baseline[test] = result
@@ -257,8 +245,7 @@ def main():
         dest = os.path.join(work, "m%s" % row["id"])
         copy_tree(root, dest)
         apply_fault(dest, row)
-        size = flavour(row["test"])
-        binary, build_time, problem = build(dest, size, env, args.build_timeout, models.get(size))
+        binary, build_time, problem = build(dest, flavour(row["test"]), env, args.build_timeout)
         if problem:
             return row, "build", build_time, 0.0, problem
         result, run_time, why = run_test(dest, binary, row["test"], env, args.run_timeout)
@@ -266,25 +253,29 @@ def main():
             shutil.rmtree(os.path.join(dest, "build"), ignore_errors=True)
         return row, result, build_time, run_time, why
 
-    counts = {"KILLED": 0, "WAIVED": 0, "SURVIVED": 0, "INVALID": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        bases = [pool.submit(base_size, size) for size in sizes]
         futures = [pool.submit(mutant, row) for row in rows]
-        for future in concurrent.futures.as_completed(futures):
-            row, result, build_time, run_time, why = future.result()
-            if baseline.get(row["test"]) != "pass":
-                verdict = "INVALID"
-                why = "named test does not pass on the product"
-            elif result == "fail":
-                verdict = "KILLED"
-            elif row["waiver"].strip():
-                verdict = "WAIVED"
-                why = "%s (%s)" % (row["waiver"], why)
-            else:
-                verdict = "SURVIVED"
-            counts[verdict] += 1
-            report("%-8s m%-3s %-13s %s:%d %-28s build %4.0f s run %4.0f s  %s" %
-                   (verdict, row["id"], row["unit"], row["file"], row["at"], row["test"],
-                    build_time, run_time, why))
+        outcomes = [future.result() for future in concurrent.futures.as_completed(futures)]
+        for future in bases:
+            future.result()
+
+    counts = {"KILLED": 0, "WAIVED": 0, "SURVIVED": 0, "INVALID": 0}
+    for row, result, build_time, run_time, why in sorted(outcomes, key=lambda item: int(item[0]["id"])):
+        if baseline.get(row["test"]) != "pass":
+            verdict = "INVALID"
+            why = "named test does not pass on the product"
+        elif result == "fail":
+            verdict = "KILLED"
+        elif row["waiver"].strip():
+            verdict = "WAIVED"
+            why = "%s (%s)" % (row["waiver"], why)
+        else:
+            verdict = "SURVIVED"
+        counts[verdict] += 1
+        report("%-8s m%-3s %-13s %s:%d %-28s build %4.0f s run %4.0f s  %s" %
+               (verdict, row["id"], row["unit"], row["file"], row["at"], row["test"],
+                build_time, run_time, why))
 
     control = sum(1 for row in rows if row["control"] == "yes")
     units = sorted(set(row["unit"] for row in rows))
