@@ -55,7 +55,10 @@ def fail(message):
 # ----------------------------------------------------------------------------
 def read_table(name, root):
     with open(name, newline="") as handle:
-        lines = [text for text in handle if text.strip() and not text.lstrip().startswith("#")]
+        every = handle.read().split("\n")
+    lines = [text + "\n" for text in every if text.strip() and not text.lstrip().startswith("#")]
+    header = re.search(r"on the RTL of commit ([0-9a-f]{7,40})", "\n".join(every))
+    commit = header.group(1) if header else None
     reader = csv.DictReader(lines, skipinitialspace=True)
     if reader.fieldnames != COLUMNS:
         fail("table header is %s, expected %s" % (reader.fieldnames, COLUMNS))
@@ -73,27 +76,51 @@ def read_table(name, root):
         if row["old"] == row["new"]:
             fail("row %s: old and new text are the same" % row["id"])
         row["unit"] = owner[row["file"]]
-        row["at"] = locate(root, row)
+        row["at"] = locate(root, row, commit)
         rows.append(row)
     if len(set(row["id"] for row in rows)) != len(rows):
         fail("table ids are not unique")
     return rows
 
 
-# The drawn line is used when it holds the old text exactly once. After an
-# RTL edit above it, the one line of the file that holds the text is used
-# instead and the move is reported.
-def locate(root, row):
+# Rows give the line of the draw, on the RTL of the commit named in the
+# table's header. After later edits of the file the row follows its line by
+# the rank of that line among the lines that hold the old text, so a text
+# that occurs on several lines keeps its own occurrence. Without git, or when
+# the number of such lines changed, the text must lie on the drawn line or on
+# exactly one line of the file.
+def occurrences(text, old):
+    return [index + 1 for index, line in enumerate(text) if line.count(old) == 1]
+
+
+def drawn_text(root, commit, path):
+    if not commit:
+        return None
+    try:
+        shown = subprocess.run(["git", "show", "%s:%s" % (commit, path)], cwd=root,
+                               capture_output=True, text=True, timeout=60)
+    except (OSError, subprocess.TimeoutExpired):
+        return None
+    return shown.stdout.split("\n") if shown.returncode == 0 else None
+
+
+def locate(root, row, commit):
     with open(os.path.join(root, row["file"])) as handle:
         text = handle.read().split("\n")
     number = int(row["line"])
-    if number <= len(text) and text[number - 1].count(row["old"]) == 1:
+    found = occurrences(text, row["old"])
+    drawn = drawn_text(root, commit, row["file"])
+    if drawn is not None:
+        before = occurrences(drawn, row["old"])
+        if number not in before:
+            fail("row %s: old text not on %s:%s at commit %s" % (row["id"], row["file"], number, commit))
+        if len(before) == len(found):
+            return found[before.index(number)]
+    elif number in found:
         return number
-    found = [index + 1 for index, line in enumerate(text) if row["old"] in line]
-    if len(found) == 1 and text[found[0] - 1].count(row["old"]) == 1:
+    if len(found) == 1:
         return found[0]
-    fail("row %s: old text not found once on %s:%s, nor on exactly one other line" %
-         (row["id"], row["file"], number))
+    fail("row %s: old text of %s:%s not found on one line" % (row["id"], row["file"], number))
 
 
 # ----------------------------------------------------------------------------
