@@ -55,6 +55,7 @@ typedef struct {
     int      target[KX_UC_PARTS];
     int64_t  place_cycle;
     int      max_wait;
+    int      advanced;
 } run_t;
 
 typedef struct {
@@ -124,11 +125,9 @@ static struct {
     int      rq_n;
 
     int      touch_set;
-    int      touch_n;
-    int      touch_way[KX_UC_PARTS];
+    int      touch_mask;
     int      next_touch_set;
-    int      next_touch_n;
-    int      next_touch_way[KX_UC_PARTS];
+    int      next_touch_mask;
 
     int      steps[KX_UC_STEP_KINDS];
     int64_t  now;
@@ -220,15 +219,36 @@ static int popcount8(int v)
  * Pseudo-LRU
  * -------------------------------------------------------------------------- */
 
-static void lru_touch(int set, int way)
+/* A run's lines touch together: each node with a line below it points to
+ * its side with fewer of them, the lower side on a tie. */
+static int side_fewer(int lower, int upper)
 {
-    int half = way >> 2;
-    int pair = way >> 1;
-    int tree = m.lru[set];
+    return upper < lower;
+}
 
-    tree = (tree & ~1) | (half ? 0 : 1);
-    tree = (tree & ~(1 << (1 + half))) | (((way >> 1) & 1) ? 0 : 1) << (1 + half);
-    tree = (tree & ~(1 << (3 + pair))) | ((way & 1) ? 0 : 1) << (3 + pair);
+static void lru_touch_run(int set, int mask)
+{
+    int tree = m.lru[set];
+    int half_n[2], pair_n[4], way_n[8];
+
+    if (!mask)
+        return;
+    for (int w = 0; w < 8; w++)
+        way_n[w] = (mask >> w) & 1;
+    for (int q = 0; q < 4; q++)
+        pair_n[q] = way_n[2 * q] + way_n[2 * q + 1];
+    for (int h = 0; h < 2; h++)
+        half_n[h] = pair_n[2 * h] + pair_n[2 * h + 1];
+
+    tree = (tree & ~1) | side_fewer(half_n[0], half_n[1]);
+    for (int h = 0; h < 2; h++)
+        if (half_n[h])
+            tree = (tree & ~(1 << (1 + h))) |
+                   side_fewer(pair_n[2 * h], pair_n[2 * h + 1]) << (1 + h);
+    for (int q = 0; q < 4; q++)
+        if (pair_n[q])
+            tree = (tree & ~(1 << (3 + q))) |
+                   side_fewer(way_n[2 * q], way_n[2 * q + 1]) << (3 + q);
     m.lru[set] = tree;
 }
 
@@ -412,20 +432,26 @@ static int evict_candidate(const run_t *r, int mode, int *held)
     *held = 0;
     half = both_active(mode) ? r->thread : (m.lru[set] & 1);
     way  = lru_way(set, half);
-    if (!m.line[set][way].valid) {
-        way = -1;
-        for (int w = 4 * half; w < 4 * half + 4; w++)
-            if (m.line[set][w].valid) {
-                way = w;
-                break;
-            }
+    mask = 0;
+    if (m.line[set][way].valid)
+        mask = key_mask(set, m.line[set][way].thread, m.line[set][way].tag,
+                        m.line[set][way].entry);
+    if (mask && !(mask & held_mask(set)))
+        return mask;
+
+    /* Lowest-numbered valid way whose run holds no held line */
+    for (int w = 4 * half; w < 4 * half + 4; w++) {
+        if (!m.line[set][w].valid)
+            continue;
+        mask = key_mask(set, m.line[set][w].thread, m.line[set][w].tag,
+                        m.line[set][w].entry);
+        if (!(mask & held_mask(set)))
+            return mask;
     }
-    if (way < 0)
-        return 0;
-    mask = key_mask(set, m.line[set][way].thread, m.line[set][way].tag,
-                    m.line[set][way].entry);
-    *held = (mask & held_mask(set)) != 0;
-    return mask;
+    for (int w = 4 * half; w < 4 * half + 4; w++)
+        if (m.line[set][w].valid)
+            *held = 1;
+    return 0;
 }
 
 /* --------------------------------------------------------------------------
@@ -579,27 +605,31 @@ void kx_uc_model_kills(int flush_valid, int flush_all, int flush_thread,
         m.epoch_next[t] = (m.epoch[t] + advance[t]) & 0xFF;
 
     /* Touch of the hit accepted in the cycle before */
-    for (int p = 0; p < m.touch_n; p++)
-        lru_touch(m.touch_set, m.touch_way[p]);
-    m.touch_n = 0;
+    lru_touch_run(m.touch_set, m.touch_mask);
+    m.touch_mask = 0;
+
+    /* Queued runs whose thread's epoch advances after their last beat */
+    for (int i = 0; i < m.iq_n; i++)
+        if (advance[m.iq[i].thread & 1])
+            m.iq[i].advanced = 1;
 
     /* Install end */
     if (end_valid && !head) {
         fail("install end with no completed run queued");
     } else if (end_valid) {
         int t       = head->thread;
-        int current = head->ticket == m.epoch_next[t];
+        int current = !head->advanced;
         int expect  = head->placed && current;
 
         *exp_end_commit = expect;
         if (end_commit && !head->placed)
             fail("install of thread %d set %d commits without a place step", t, head->set);
         else if (end_commit && !current)
-            fail("install of thread %d set %d commits with ticket %d, epoch %d after this cycle",
+            fail("install of thread %d set %d commits after an epoch advance (ticket %d, epoch %d after this cycle)",
                  t, head->set, head->ticket, m.epoch_next[t]);
-        else if (!end_commit && head->ticket == m.epoch[t] && current)
-            fail("install of thread %d set %d ends as stale with ticket %d equal to the epoch",
-                 t, head->set, head->ticket);
+        else if (!end_commit && current)
+            fail("install of thread %d set %d ends as stale with no epoch advance since its last beat",
+                 t, head->set);
         if (end_commit && head->placed) {
             int64_t min_end = head->place_cycle + head->lines + 1;
             int64_t max_end = head->place_cycle + (int64_t)head->lines * (head->max_wait + 1) + 1;
@@ -627,8 +657,12 @@ void kx_uc_model_kills(int flush_valid, int flush_all, int flush_thread,
                 l->end    = head->end;
                 memcpy(l->uop, head->uop[p], sizeof l->uop);
             }
-            for (int p = 0; p < head->lines; p++)
-                lru_touch(head->set, head->target[p]);
+            {
+                int run_mask = 0;
+                for (int p = 0; p < head->lines; p++)
+                    run_mask |= 1 << head->target[p];
+                lru_touch_run(head->set, run_mask);
+            }
             m.install[t]++;
             m.steps[KX_UC_STEP_COMMIT]++;
         } else {
@@ -726,11 +760,9 @@ void kx_uc_model_request(int thread, int ftq, uint64_t addr, int entry,
                 r->end = l->end;
         }
     }
-    /* The compare of the next cycle touches the tree */
-    m.next_touch_set = set;
-    m.next_touch_n   = needed;
-    for (int p = 0; p < needed; p++)
-        m.next_touch_way[p] = way[p];
+    /* The compare of the next cycle touches the tree with the whole run */
+    m.next_touch_set  = set;
+    m.next_touch_mask = key_mask(set, thread, tag, entry);
     m.hit_new[thread]++;
 }
 
@@ -924,8 +956,11 @@ void kx_uc_model_fill(int thread, int first, int last, uint64_t addr,
     r->end = end;
     if (m.iq_n >= IQ_MAX)
         fail("install queue of the model overflows");
-    else
-        m.iq[m.iq_n++] = *r;
+    else {
+        m.iq[m.iq_n]          = *r;
+        m.iq[m.iq_n].advanced = 0;
+        m.iq_n++;
+    }
     m.asm_state[t] = ASM_IDLE;
 }
 
@@ -986,10 +1021,8 @@ void kx_uc_model_end_cycle(void)
     }
 
     m.touch_set = m.next_touch_set;
-    m.touch_n   = m.next_touch_n;
-    for (int p = 0; p < KX_UC_PARTS; p++)
-        m.touch_way[p] = m.next_touch_way[p];
-    m.next_touch_n = 0;
+    m.touch_mask      = m.next_touch_mask;
+    m.next_touch_mask = 0;
     m.last_drops     = 0;
     m.now++;
 }

@@ -637,6 +637,7 @@ class kx_uc_bench;
   `include "kx_uc_tests_find.svh"
   `include "kx_uc_tests_err.svh"
   `include "kx_uc_tests_rand.svh"
+  `include "kx_uc_tests_review.svh"
 
   // ------------------------------------------------------------------------
   // Entry

@@ -52,6 +52,9 @@
       "random_err":         t_random_err();
       "random_storm":       t_random_storm();
       "mode_back_to_back":  t_mode_back_to_back();
+      "plru_three_line":    t_plru_three_line();
+      "evict_hot_run":      t_evict_hot_run();
+      "epoch_wrap_queued":  t_epoch_wrap_queued();
       default:              found = 1'b0;
     endcase
   endtask
