@@ -36,7 +36,8 @@ module kx_uc_fv_inv #(
       i_active : assert (u_regs.ctrl_reg[2:1] == u_fv_props.active_model);
       i_mode_both : assert (u_inval.mode_both_reg == u_fv_props.both_prev);
       i_mode_owner : assert (u_inval.mode_owner_reg == u_fv_props.owner_prev);
-      i_epoch : assert (u_inval.epoch_reg == {u_fv_props.epoch_model[1], u_fv_props.epoch_model[0]});
+      i_epoch :
+      assert (u_inval.epoch_reg == {u_fv_props.epoch_model[1], u_fv_props.epoch_model[0]});
     end
   end
 `endif
@@ -77,7 +78,8 @@ module kx_uc_fv_inv #(
         if (!u_fill.hdr_valid_reg[u_fill.asm_header_reg[t]]) queue_ok = 1'b0;
         if (u_fill.hdr_thread_reg[u_fill.asm_header_reg[t]] != t) queue_ok = 1'b0;
         if (u_fill.asm_lines_reg[t] == 2'd0) queue_ok = 1'b0;
-        if (u_fill.hdr_lines_reg[u_fill.asm_header_reg[t]] != u_fill.asm_lines_reg[t]) queue_ok = 1'b0;
+        if (u_fill.hdr_lines_reg[u_fill.asm_header_reg[t]] != u_fill.asm_lines_reg[t])
+          queue_ok = 1'b0;
         if (u_fill.asm_header_reg[t] >= FILL_RUNS) queue_ok = 1'b0;
       end
     end
@@ -125,7 +127,8 @@ module kx_uc_fv_inv #(
         if (p < lines) begin
           if (u_tag.valid_reg[run_set*WAYS+target[p]]) install_ok = 1'b0;
           if (target[p][2] != target[0][2]) install_ok = 1'b0;
-          for (q = p + 1; q < 3; q = q + 1) if (q < lines && target[p] == target[q]) install_ok = 1'b0;
+          for (q = p + 1; q < 3; q = q + 1)
+          if (q < lines && target[p] == target[q]) install_ok = 1'b0;
           if (u_inval.mode_both_reg && run_epoch == u_fill.queue_ticket &&
               target[p][2] != u_fill.queue_thread)
             install_ok = 1'b0;
@@ -192,12 +195,12 @@ module kx_uc_fv_inv #(
   logic rsp_map_ok;
   always_comb begin
     integer j, s, e, i, index, earlier, position, remaining;
-    logic                  thread, hit, last;
-    logic [     FTQ_W-1:0] ftq;
-    logic [     SET_W-1:0] set;
-    logic [     WAY_W-1:0] way;
-    logic [         2:0] need;
-    logic [ 3*WAY_W-1:0] ways;
+    logic thread, hit, last;
+    logic [  FTQ_W-1:0] ftq;
+    logic [  SET_W-1:0] set;
+    logic [  WAY_W-1:0] way;
+    logic [        2:0] need;
+    logic [3*WAY_W-1:0] ways;
     rsp_map_ok = 1'b1;
     index = 0;
     earlier = 0;
@@ -212,7 +215,8 @@ module kx_uc_fv_inv #(
     if (u_rsp.free_reg != `KX_UC_RSP_DEPTH - $countones(u_rsp.entry_valid_reg)) rsp_map_ok = 1'b0;
     if (u_lookup.ready_reg && u_lookup.slot_valid_reg[1]) rsp_map_ok = 1'b0;
     if (u_lookup.l1_valid_reg && u_lookup.slot_valid_reg[2]) rsp_map_ok = 1'b0;
-    if ($countones(u_rsp.entry_valid_reg) + u_lookup.l3_valid_reg > `KX_UC_RSP_DEPTH) rsp_map_ok = 1'b0;
+    if ($countones(u_rsp.entry_valid_reg) + u_lookup.l3_valid_reg > `KX_UC_RSP_DEPTH)
+      rsp_map_ok = 1'b0;
 
     // response entries, then L3
     for (j = 0; j <= `KX_UC_RSP_DEPTH; j = j + 1) begin
@@ -237,7 +241,8 @@ module kx_uc_fv_inv #(
         end else begin
           position = u_fv_props.sh_done[index] + earlier;
           if (!u_fv_props.sh_valid[index] || !u_fv_props.sh_seen[index]) rsp_map_ok = 1'b0;
-          if (u_fv_props.sh_thread[index] != thread || u_fv_props.sh_ftq[index] != ftq) rsp_map_ok = 1'b0;
+          if (u_fv_props.sh_thread[index] != thread || u_fv_props.sh_ftq[index] != ftq)
+            rsp_map_ok = 1'b0;
           if (u_fv_props.sh_hit[index] != hit) rsp_map_ok = 1'b0;
           if (position >= parts_of(u_fv_props.sh_need[index])) rsp_map_ok = 1'b0;
           if (last != (position + 1 == parts_of(u_fv_props.sh_need[index]))) rsp_map_ok = 1'b0;
@@ -245,7 +250,7 @@ module kx_uc_fv_inv #(
                       way != u_fv_props.sh_way[index][(position%3)*WAY_W+:WAY_W]))
             rsp_map_ok = 1'b0;
           if (last) begin
-            index  = index + 1;
+            index   = index + 1;
             earlier = 0;
           end else begin
             earlier = earlier + 1;
@@ -267,9 +272,10 @@ module kx_uc_fv_inv #(
           rsp_map_ok = 1'b0;
         end else begin
           remaining = parts_of(need);
-          position = u_fv_props.sh_done[index] + earlier;
+          position  = u_fv_props.sh_done[index] + earlier;
           if (!u_fv_props.sh_valid[index] || !u_fv_props.sh_seen[index]) rsp_map_ok = 1'b0;
-          if (u_fv_props.sh_thread[index] != thread || u_fv_props.sh_ftq[index] != ftq) rsp_map_ok = 1'b0;
+          if (u_fv_props.sh_thread[index] != thread || u_fv_props.sh_ftq[index] != ftq)
+            rsp_map_ok = 1'b0;
           if (u_fv_props.sh_hit[index] != hit) rsp_map_ok = 1'b0;
           if (position + remaining != parts_of(u_fv_props.sh_need[index])) rsp_map_ok = 1'b0;
           if (hit) begin
@@ -282,7 +288,7 @@ module kx_uc_fv_inv #(
           end else if (need != 3'b000) begin
             rsp_map_ok = 1'b0;
           end
-          index  = index + 1;
+          index   = index + 1;
           earlier = 0;
         end
       end

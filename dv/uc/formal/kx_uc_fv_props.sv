@@ -40,12 +40,12 @@ module kx_uc_fv_props #(
     input logic [                `KX_UC_APB_DW-1:0] s_apb_pwdata,
 
     // Line metadata
-    input logic [                       SETS*`KX_UC_WAYS-1:0] line_valid,
-    input logic [                       SETS*`KX_UC_WAYS-1:0] line_thread,
+    input logic [                            SETS*`KX_UC_WAYS-1:0] line_valid,
+    input logic [                            SETS*`KX_UC_WAYS-1:0] line_thread,
     input logic [SETS*`KX_UC_WAYS*(`KX_UC_WIN_W-$clog2(SETS))-1:0] line_tag,
-    input logic [          SETS*`KX_UC_WAYS*`KX_UC_OFF_W-1:0] line_entry,
-    input logic [         SETS*`KX_UC_WAYS*`KX_UC_PART_W-1:0] line_part,
-    input logic [                       SETS*`KX_UC_WAYS-1:0] line_last,
+    input logic [               SETS*`KX_UC_WAYS*`KX_UC_OFF_W-1:0] line_entry,
+    input logic [              SETS*`KX_UC_WAYS*`KX_UC_PART_W-1:0] line_part,
+    input logic [                            SETS*`KX_UC_WAYS-1:0] line_last,
 
     // Install commit, RAM write and lookup compare
     input logic                                 commit_valid,
@@ -102,13 +102,14 @@ module kx_uc_fv_props #(
   wire to_both = both_now && !both_prev;
   wire new_owner = !both_now && (both_prev || (owner_prev != owner_now));
   wire [1:0] flushed = {
-    s_flush_valid && (s_flush_all || s_flush_thread), s_flush_valid && (s_flush_all || !s_flush_thread)
+    s_flush_valid && (s_flush_all || s_flush_thread),
+    s_flush_valid && (s_flush_all || !s_flush_thread)
   };
   wire [1:0] lost = {new_owner && !owner_now, new_owner && owner_now};
   wire [1:0] advance = {2{s_inv_valid || to_both}} | flushed | lost;
 
   logic [EPOCH_W-1:0] epoch_model[0:1];
-  wire  [EPOCH_W-1:0] epoch_model_next[0:1];
+  wire [EPOCH_W-1:0] epoch_model_next[0:1];
   assign epoch_model_next[0] = epoch_model[0] + {{(EPOCH_W - 1) {1'b0}}, advance[0]};
   assign epoch_model_next[1] = epoch_model[1] + {{(EPOCH_W - 1) {1'b0}}, advance[1]};
 
@@ -162,9 +163,16 @@ module kx_uc_fv_props #(
           below = (part_of(set * WAYS + way) == 2'd0);
           above = line_last[set*WAYS+way];
           for (other = 0; other < WAYS; other = other + 1) begin
-            if (line_valid[set*WAYS+other] && key_of(set * WAYS + other) == key_of(set * WAYS + way)) begin
-              if (part_of(set * WAYS + other) + 2'd1 == part_of(set * WAYS + way) &&
-                  !line_last[set*WAYS+other])
+            if (line_valid[set*WAYS+other] && key_of(
+                    set * WAYS + other
+                ) == key_of(
+                    set * WAYS + way
+                )) begin
+              if (part_of(
+                      set * WAYS + other
+                  ) + 2'd1 == part_of(
+                      set * WAYS + way
+                  ) && !line_last[set*WAYS+other])
                 below = 1'b1;
               if (part_of(set * WAYS + other) == part_of(set * WAYS + way) + 2'd1) above = 1'b1;
             end
@@ -172,7 +180,11 @@ module kx_uc_fv_props #(
           if (!below || !above) whole_ok = 1'b0;
 
           for (other = way + 1; other < WAYS; other = other + 1) begin
-            if (line_valid[set*WAYS+other] && key_of(set * WAYS + other) == key_of(set * WAYS + way)) begin
+            if (line_valid[set*WAYS+other] && key_of(
+                    set * WAYS + other
+                ) == key_of(
+                    set * WAYS + way
+                )) begin
               if (part_of(set * WAYS + other) == part_of(set * WAYS + way)) unique_ok = 1'b0;
               if ((other >= HALF_WAYS) != (way >= HALF_WAYS)) half_ok = 1'b0;
             end
@@ -197,8 +209,9 @@ module kx_uc_fv_props #(
     for (s = 0; s < SETS; s = s + 1) begin
       set_id = s[SET_W-1:0];
       for (w = 0; w < WAYS; w = w + 1) begin
-        if (line_valid[s*WAYS+w] && (tag_of(s * WAYS + w) == line[`KX_UC_LINE_W-1:SET_W-1]) &&
-            ((set_id >> 1) == pair_id))
+        if (line_valid[s*WAYS+w] && (tag_of(
+                s * WAYS + w
+            ) == line[`KX_UC_LINE_W-1:SET_W-1]) && ((set_id >> 1) == pair_id))
           line_present = 1'b1;
       end
     end
@@ -261,7 +274,8 @@ module kx_uc_fv_props #(
   always_comb begin
     integer e;
     sh_count = '0;
-    for (e = 0; e < SHADOW_DEPTH; e = e + 1) sh_count = sh_count + {{(DEPTH_W - 1) {1'b0}}, sh_valid[e]};
+    for (e = 0; e < SHADOW_DEPTH; e = e + 1)
+    sh_count = sh_count + {{(DEPTH_W - 1) {1'b0}}, sh_valid[e]};
   end
   assign shadow_full = (sh_count == SHADOW_DEPTH);
 
@@ -321,16 +335,18 @@ module kx_uc_fv_props #(
       (sh_valid[0] && sh_seen[0] && sh_thread[0] == m_rsp_thread && sh_ftq[0] == m_rsp_ftq);
   wire rsp_parts_ok = !m_rsp_valid || !sh_valid[0] ||
       ((m_rsp_hit == sh_hit[0]) &&
-       (m_rsp_last == (!sh_hit[0] || (sh_done[0] + 2'd1 == parts_of(sh_need[0])))));
+       (m_rsp_last == (!sh_hit[0] || (sh_done[0] + 2'd1 == parts_of(
+      sh_need[0]
+  )))));
   wire rsp_drain_ok = pipe_busy || !sh_valid[0];
   wire rsp_room_ok = !(accept && shadow_full);
 
   // Fields stay until the handshake unless the response is squashed
-  logic                   hold_last;
-  logic                   thread_last;
-  logic [    FTQ_W-1:0]   ftq_last;
-  logic                   hit_last;
-  logic                   last_last;
+  logic hold_last;
+  logic thread_last;
+  logic [FTQ_W-1:0] ftq_last;
+  logic hit_last;
+  logic last_last;
   logic [`KX_UC_END_W-1:0] end_last;
   always_ff @(posedge clk) begin
     if (!rst_n) hold_last <= 1'b0;
@@ -428,26 +444,48 @@ module kx_uc_fv_props #(
   // Simulation assertions
   // ==========================================================================
   a_partition :
-  assert property (@(posedge clk) disable iff (!rst_n) both_now && $past(both_now) |-> partition_ok);
-  a_unique : assert property (@(posedge clk) disable iff (!rst_n) unique_ok);
-  a_whole : assert property (@(posedge clk) disable iff (!rst_n) whole_ok);
-  a_run_half : assert property (@(posedge clk) disable iff (!rst_n) half_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) both_now && $past(
+      both_now
+  ) |-> partition_ok);
+  a_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) unique_ok);
+  a_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) whole_ok);
+  a_run_half :
+  assert property (@(posedge clk) disable iff (!rst_n) half_ok);
   a_inv_gone :
-  assert property (@(posedge clk) disable iff (!rst_n) s_inv_valid |=> !line_present($past(s_inv_line)));
-  a_epoch : assert property (@(posedge clk) disable iff (!rst_n) epoch_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) s_inv_valid |=> !line_present(
+      $past(s_inv_line)
+  ));
+  a_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_ok);
   a_stale :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_valid |-> queue_ticket == epoch_model_next[commit_thread]);
-  a_rsp_head : assert property (@(posedge clk) disable iff (!rst_n) m_rsp_valid |-> rsp_head_ok);
-  a_rsp_parts : assert property (@(posedge clk) disable iff (!rst_n) m_rsp_valid |-> rsp_parts_ok);
-  a_rsp_drain : assert property (@(posedge clk) disable iff (!rst_n) !pipe_busy |-> !sh_valid[0]);
-  a_rsp_room : assert property (@(posedge clk) disable iff (!rst_n) accept |-> !shadow_full);
+  a_rsp_head :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rsp_valid |-> rsp_head_ok);
+  a_rsp_parts :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rsp_valid |-> rsp_parts_ok);
+  a_rsp_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) !pipe_busy |-> !sh_valid[0]);
+  a_rsp_room :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !shadow_full);
   a_rsp_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_rsp_valid && !m_rsp_ready && !(s_rdr_valid && s_rdr_thread == m_rsp_thread)
-      |=> m_rsp_valid && $stable(m_rsp_thread) && $stable(m_rsp_ftq) && $stable(m_rsp_hit) &&
-          $stable(m_rsp_last) && $stable(m_rsp_end));
-  a_held : assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> !held_ways[write_way]);
+      |=> m_rsp_valid && $stable(
+      m_rsp_thread
+  ) && $stable(
+      m_rsp_ftq
+  ) && $stable(
+      m_rsp_hit
+  ) && $stable(
+      m_rsp_last
+  ) && $stable(
+      m_rsp_end
+  ));
+  a_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> !held_ways[write_way]);
 `endif
 
 endmodule
@@ -455,48 +493,48 @@ endmodule
 bind kx_uc_top kx_uc_fv_props #(
     .SETS(SETS)
 ) u_fv_props (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_req_valid  (s_req_valid),
-    .s_req_ready  (s_req_ready),
-    .s_req_thread (s_req_thread),
-    .s_req_ftq    (s_req_ftq),
-    .m_rsp_valid  (m_rsp_valid),
-    .m_rsp_ready  (m_rsp_ready),
-    .m_rsp_thread (m_rsp_thread),
-    .m_rsp_ftq    (m_rsp_ftq),
-    .m_rsp_hit    (m_rsp_hit),
-    .m_rsp_last   (m_rsp_last),
-    .m_rsp_end    (m_rsp_end),
-    .s_rdr_valid  (s_rdr_valid),
-    .s_rdr_thread (s_rdr_thread),
-    .s_inv_valid  (s_inv_valid),
-    .s_inv_line   (s_inv_line),
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_req_valid(s_req_valid),
+    .s_req_ready(s_req_ready),
+    .s_req_thread(s_req_thread),
+    .s_req_ftq(s_req_ftq),
+    .m_rsp_valid(m_rsp_valid),
+    .m_rsp_ready(m_rsp_ready),
+    .m_rsp_thread(m_rsp_thread),
+    .m_rsp_ftq(m_rsp_ftq),
+    .m_rsp_hit(m_rsp_hit),
+    .m_rsp_last(m_rsp_last),
+    .m_rsp_end(m_rsp_end),
+    .s_rdr_valid(s_rdr_valid),
+    .s_rdr_thread(s_rdr_thread),
+    .s_inv_valid(s_inv_valid),
+    .s_inv_line(s_inv_line),
     .s_flush_valid(s_flush_valid),
-    .s_flush_all  (s_flush_all),
+    .s_flush_all(s_flush_all),
     .s_flush_thread(s_flush_thread),
-    .m_epoch      (m_epoch),
-    .s_apb_psel   (s_apb_psel),
+    .m_epoch(m_epoch),
+    .s_apb_psel(s_apb_psel),
     .s_apb_penable(s_apb_penable),
-    .s_apb_pwrite (s_apb_pwrite),
-    .s_apb_paddr  (s_apb_paddr),
-    .s_apb_pwdata (s_apb_pwdata),
-    .line_valid   (u_tag.valid_reg),
-    .line_thread  (u_tag.thread_reg),
-    .line_tag     (u_tag.tag_reg),
-    .line_entry   (u_tag.entry_reg),
-    .line_part    (u_tag.part_reg),
-    .line_last    (u_tag.last_reg),
-    .commit_valid (commit_valid),
+    .s_apb_pwrite(s_apb_pwrite),
+    .s_apb_paddr(s_apb_paddr),
+    .s_apb_pwdata(s_apb_pwdata),
+    .line_valid(u_tag.valid_reg),
+    .line_thread(u_tag.thread_reg),
+    .line_tag(u_tag.tag_reg),
+    .line_entry(u_tag.entry_reg),
+    .line_part(u_tag.part_reg),
+    .line_last(u_tag.last_reg),
+    .commit_valid(commit_valid),
     .commit_thread(commit_thread),
-    .commit_lines (commit_lines),
-    .queue_ticket (queue_ticket),
-    .ram_we       (ram_we),
-    .ram_addr     (ram_addr),
-    .cmp_hit      (cmp_hit),
-    .cmp_need     (cmp_need),
-    .cmp_way      (cmp_way),
-    .cmp_set      (cmp_set),
+    .commit_lines(commit_lines),
+    .queue_ticket(queue_ticket),
+    .ram_we(ram_we),
+    .ram_addr(ram_addr),
+    .cmp_hit(cmp_hit),
+    .cmp_need(cmp_need),
+    .cmp_way(cmp_way),
+    .cmp_set(cmp_set),
     .pipe_busy    (u_lookup.l1_valid_reg || (|u_lookup.slot_valid_reg) || u_lookup.l3_valid_reg ||
                    (|u_rsp.entry_valid_reg))
 );
