@@ -638,6 +638,7 @@ class kx_uc_bench;
   `include "kx_uc_tests_err.svh"
   `include "kx_uc_tests_rand.svh"
   `include "kx_uc_tests_review.svh"
+  `include "kx_uc_tests_work.svh"
 
   // ------------------------------------------------------------------------
   // Entry

@@ -55,6 +55,7 @@
       "plru_three_line":    t_plru_three_line();
       "evict_hot_run":      t_evict_hot_run();
       "epoch_wrap_queued":  t_epoch_wrap_queued();
+      "workload":           t_workload();
       default:              found = 1'b0;
     endcase
   endtask
