@@ -75,3 +75,103 @@ its own (``make test``, ``dv/uc/tb/tb.mk``).
        cycle, so the install never waits for a compare. The first response comes 4
        cycles after acceptance (interface section 5.4).
      - ``find5_timing``, ``make synth-uc``
+
+2 Specification and RTL review
+==============================
+
+The interface specification, the microarchitecture and the RTL of every
+unit were reviewed by a reviewer who had no part in them. The checkers were
+not read line by line. The reviewer worked concrete cases through the
+specification and the RTL cycle by cycle: an invalidation and an install step
+in one cycle, a replace step of a run held in every lookup stage, a flush
+during a three-line response stream with ``m_rsp_ready`` low, an evict of a run
+hit in L1, two stale drops in one cycle, mode changes in every install phase, a
+redirect in the cycle of the last handshake, interleaved fill beats with a
+restart, a full fill buffer with both threads, ``FILL_WAIT`` at 0 and 15 under
+reads in every cycle, reset in mid-install and mid-response, the epoch wrap,
+runs of one to three lines with the exit in each part, and end offsets 31, 32,
+33 and 63 in both windows. The timing of the critical paths was recomputed
+from the synthesis report of ``make synth-uc``. Every group meets 1,876 ps
+before placement, with a worst slack of 318.6 ps from ``s_inv_line`` to the
+``INV_LINES`` step register. The other cases held. The findings are listed
+below. The first three were shown by directed runs of the top-level testbench,
+and the model agreed with the RTL in each, so the faults lay in the
+specification. Each now has a directed test of its own in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 34 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - Thread 0 installs a run of 18 micro-ops in ways 0 to 2 and a one-line
+       run in way 3, hits the first run and installs another one-line run in
+       the set. The touches of ways 0, 1 and 2 in part order leave the
+       pseudo-LRU way on way 0, so the evict removes the run just hit and
+       keeps the cold one. The same holds after every commit of a three-line
+       run in ways 0, 1 and 2 or 0, 1 and 3.
+     - Serious, hit rate
+     - A hit or commit touches its whole run as one mask. Every node with a
+       line of the run below it points to its side with fewer lines of the
+       run, so the pseudo-LRU way of the half never belongs to the run
+       (interface section 8.4, model, kx_uc_tag).
+     - ``plru_three_line``
+   * - With the run of the case above hit in every cycle, its lines are held
+       and the install of the next run of thread 0 in that half waits,
+       although a cold run lies in the same half. Thread 1's runs queue
+       behind it and its fills drop as ``SPACE``. In 4,504 cycles no install
+       of thread 0 took place, thread 1 installed one run and dropped 278.
+     - Serious, progress and thread isolation
+     - The fix above removes the common case. A held candidate is replaced
+       by the lowest-numbered valid run of the half with no held line, and
+       the install waits only when every run of the half is held, at most
+       until the responses that hold them complete (interface section 8.1,
+       model, kx_uc_install).
+     - ``evict_hot_run``
+   * - A run of thread 1 completes with a current ticket and waits in the
+       install queue behind an install of thread 0 that waits as above.
+       Thread 1 is flushed 256 times, its epoch returns to the ticket, and
+       the run installs when it reaches the head, although every flush came
+       after its bytes were read.
+     - Moderate, stale install
+     - Each fill header keeps a stale bit, set in every cycle with an
+       advance of its thread after the last beat, and a run with the bit set
+       ends as stale (interface section 8.5, model, kx_uc_fill,
+       kx_uc_install).
+     - ``epoch_wrap_queued``
+   * - An install whose thread's epoch advances in a cycle "may" end as stale
+       in that cycle (interface section 8.5). A model can end it at once,
+       while the RTL still takes its replace or evict step in that cycle and
+       ends in the next, so a run freed by that step differs between them.
+     - Minor, ambiguous specification
+     - The specification states that the install may end as stale in any
+       cycle from that of the advance and may still take the step of the
+       advance cycle. The model takes the cycle from the observation nets.
+     - ``inv_during_install``, ``mode_change_install``, ``random_mode``
+   * - ``m_rsp_valid`` and ``m_epoch`` show the random initial state in the
+       first reset cycle, while only ``s_req_ready`` is specified as low in
+       reset (interface section 2). A checker of the outputs in reset fails.
+     - Minor, ambiguous specification
+     - The specification states that ``m_rsp_valid`` and ``m_epoch`` hold
+       their reset values from the first clock edge with ``rst_n`` low
+       (interface section 2).
+     - ``reset_traffic``
+   * - The microarchitecture gives 104.5 ps of slack from ``s_inv_line`` to
+       the ``INV_LINES`` counter and proposes a register that the RTL already
+       has, and its slack tables of the lookup, tag and install units differ
+       from the synthesis report of the current RTL.
+     - Minor, document
+     - The per-unit slack tables are removed from the microarchitecture. The
+       figures of ``make synth-uc`` are given once, in the README.
+     - ``make synth-uc``
+   * - The microarchitecture says that a move of the single owner to the
+       other thread advances no epoch, while its mode-change table and
+       kx_uc_inval advance the old owner's epoch. With that advance the
+       early stale end of a thread without ways cannot occur except after an
+       epoch wrap.
+     - Minor, document
+     - The sentence is corrected. The term stays as a guard beside the
+       stale bit.
+     - ``mode_back_to_back``

@@ -351,13 +351,13 @@ the 16 tags of that pair and compares them with the line's tag.
 4.5 Pseudo-LRU
 --------------
 
-A touch of way ``w`` sets the root to point away from the half of ``w``,
-the half node of ``w`` away from its pair and the leaf node away from
-``w``. The root is always touched. A hit touches its needed parts' ways in
-part order, including a hit that the lookup squashes later. The commit
-touches its parts' ways in part order after the hit touch, also when both
-fall on one set, in which case the commit starts from the tree after the
-hit.
+A touch takes the ways of a whole run as one mask. Each node with a way of
+the mask below it is set to point to its side with fewer of them, the
+lower side on a tie, which is a count compare of one or two bits per node.
+A hit touches every part of its run that matched, needed or not, including
+a hit that the lookup squashes later. The commit touches its run after the
+hit touch, also when both fall on one set, in which case the commit starts
+from the tree after the hit.
 
 4.6 Timing
 ----------
@@ -370,24 +370,10 @@ set decode behind the way encode. The invalidation path starts at the port,
 through a 16 to 1 pair multiplexer and 16 tag compares, to the valid bits
 and to ``inv_lines``.
 
-The synthesized full-size netlist (``make -f syn/uc/synth.mk synth-uc``,
-ideal clock, 20 % of the period as port delay) gives the slacks below for
-the paths of this unit.
-
-===========================================  ========  ======
-Path                                         Slack ps  Levels
-===========================================  ========  ======
-``s_inv_line`` to the ``INV_LINES`` counter  104.5     30
-``s_inv_line`` to the valid bits             417.1     25
-L1 registers to the trees                    376.0     35
-L1 registers to the issue queue              439.3     32
-Tag entries to the trees                     536.2     29
-===========================================  ========  ======
-
-The invalidation path to the counter is the tightest of the block, because
-the pair select of the line fans out to every tag bit of 16 sets and the
-count then feeds a 32-bit add in kx_uc_regs. Registering ``inv_lines`` in
-kx_uc_regs before the add would remove it from the cycle.
+The invalidation path is the longest of the unit, because the pair select of
+the line fans out to every tag bit of 16 sets. ``inv_lines`` is registered in
+kx_uc_regs before the counter add. The slack of each path group is reported
+by ``make synth-uc``.
 
 4.7 Verification
 ----------------
@@ -555,24 +541,7 @@ Path                                    Content
 ``s_rdr_*`` to slots and L3             Thread compare and packing selects
 ======================================  ===========================================
 
-The synthesized netlist of ``make synth-uc`` (before placement, at the slow
-corner, 1,876 ps) gives the worst slack of each group of these paths below.
-
-======================================  ============  ==========================
-Group (start to end)                    Slack (ps)    Path
-======================================  ============  ==========================
-lookup to lookup                        415           L1 set through the compare
-                                                      into ``slot_data_reg``
-lookup to tag                           368           L1 set through the compare
-                                                      into the tree
-lookup to install                       591           L1 set to the install
-tag to lookup                           807           Line entries through the
-                                                      compare into the slots
-ram to rsp                              806           RAM word through the trim
-                                                      into the response queue
-lookup to rsp                           866           L3 exit through the trim
-inputs to lookup                        987           Redirect thread to the slots
-======================================  ============  ==========================
+The worst slack of each path group is reported by ``make synth-uc``.
 
 ``ev_hit_valid`` is ``cmp_hit`` of the cycle, so it arrives late in L1. The
 counter that takes it should not add it combinationally into a 32-bit
@@ -764,10 +733,7 @@ inputs of kx_uc_inval (through ``epoch_next``) into the rule chain and then
 into the write enables of the 417-bit line words, the header fields and the
 share counters. The offset checks are five 5-bit compares in parallel, and
 the stale compare is one 8-bit compare against ``epoch_next``.
-In the full-size synthesis of kx_uc_top with the scripts of ``syn/uc``, the
-worst path into the unit ran from ``s_fill_thread`` to a share counter in
-1,369 ps (24 levels, 499 ps of slack at 1,876 ps, without wire parasitics),
-and the worst path inside the unit took 1,099 ps.
+The worst slack of each path group is reported by ``make synth-uc``.
 
 7.6 Checks
 ----------
@@ -839,15 +805,17 @@ once, and the install applies them in the order replace, place, evict.
 * Place counts the free ways of each half that the thread owns and takes
   the lowest half with enough of them, then its lowest free ways by three
   chained lowest-bit picks.
-* Evict walks the tree of the chosen half, falls back to the lowest valid
-  way of the half when the pseudo-LRU way is invalid, and frees every valid
-  way with the candidate's key unless one of them is held.
+* Evict walks the tree of the chosen half and takes the run of the
+  pseudo-LRU way when that way is valid and its run has no held line, and
+  otherwise the run of the lowest-numbered valid way whose run has no held
+  line. It waits when every valid run of the half is held.
 
 An install ends as stale before its next step or write in any cycle in which
-the epoch register of its thread differs from the ticket. It also ends as
-stale from ``STEP`` when its thread owns no ways, which only a move of the
-single owner to the other thread can cause, because that move advances no
-epoch and the run could otherwise never be placed.
+the stale bit of its run header is set. kx_uc_fill sets that bit in every
+cycle after the run's last beat in which its thread's epoch advances. It also ends as
+stale from ``STEP`` when its thread owns no ways. A change that takes a
+thread's ways advances that thread's epoch, so this term only guards the
+case in which the run's stale bit is already set.
 
 8.3 RAM writes
 --------------
@@ -892,19 +860,7 @@ selected by the one-hot candidate instead of a key multiplexer followed by
 eight compares. The replace and place results do not depend on the tree, so
 only the evict branch carries the walk.
 
-The longest paths of the unit at the slow corner are listed below in
-picoseconds, from a full-size synthesis of kx_uc_top and its setup timing
-at 1,876 ps with the scripts of ``syn/uc``. The netlist has no wire
-parasitics.
-
-==============================================  =======  =======  ======
-Path                                            Arrival  Slack    Levels
-==============================================  =======  =======  ======
-``run_set_reg`` to the tag valid flops          1,294    574      27
-``run_set_reg`` to ``target_way_reg``           1,157    710      26
-Fill queue head to the tag valid flops          1,273    595      24
-``FILL_WAIT`` through the take to the lookup    633      1,224    13
-==============================================  =======  =======  ======
+The worst slack of each path group is reported by ``make synth-uc``.
 
 8.5 Checks
 ----------
