@@ -157,7 +157,8 @@ specification. Each now has a directed test of its own in ``make test``.
      - The specification states that ``m_rsp_valid`` and ``m_epoch`` hold
        their reset values from the first clock edge with ``rst_n`` low
        (interface section 2).
-     - ``reset_traffic``
+     - None, a statement of the specification that no test checks in the
+       reset cycle
    * - The microarchitecture gives 104.5 ps of slack from ``s_inv_line`` to
        the ``INV_LINES`` counter and proposes a register that the RTL already
        has, and its slack tables of the lookup, tag and install units differ
