@@ -78,20 +78,46 @@ module kx_uc_tag #(
   localparam LRU_LEAF = 3;
 
   // --------------------------------------------------------------------------
-  // Tree touch
+  // Run touch
   // --------------------------------------------------------------------------
+  // Every node with a line of the run below it points to its side with fewer
+  // of the run's lines, the lower side on a tie. Other nodes keep their value.
   function [LRU_W-1:0] lru_touch;
     input [LRU_W-1:0] tree;
-    input [WAY_W-1:0] way;
+    input [WAYS-1:0] ways;
+    reg [2:0] low_count;
+    reg [2:0] high_count;
+    reg [1:0] side_0;
+    reg [1:0] side_1;
+    reg [1:0] side_2;
+    reg [1:0] side_3;
+    integer leaf;
     begin
-      lru_touch = tree;
-      lru_touch[LRU_ROOT] = ~way[2];
-      if (way[2]) begin
-        lru_touch[LRU_HIGH] = ~way[1];
-      end else begin
-        lru_touch[LRU_LOW] = ~way[1];
+      lru_touch  = tree;
+      low_count  = {2'b00, ways[0]} + {2'b00, ways[1]} + {2'b00, ways[2]} + {2'b00, ways[3]};
+      high_count = {2'b00, ways[4]} + {2'b00, ways[5]} + {2'b00, ways[6]} + {2'b00, ways[7]};
+      side_0     = {1'b0, ways[0]} + {1'b0, ways[1]};
+      side_1     = {1'b0, ways[2]} + {1'b0, ways[3]};
+      side_2     = {1'b0, ways[4]} + {1'b0, ways[5]};
+      side_3     = {1'b0, ways[6]} + {1'b0, ways[7]};
+
+      if (|ways) begin
+        lru_touch[LRU_ROOT] = (low_count > high_count);
       end
-      lru_touch[LRU_LEAF+way[2:1]] = ~way[0];
+
+      if (|ways[3:0]) begin
+        lru_touch[LRU_LOW] = (side_0 > side_1);
+      end
+
+      if (|ways[7:4]) begin
+        lru_touch[LRU_HIGH] = (side_2 > side_3);
+      end
+
+      for (leaf = 0; leaf < WAYS / 2; leaf = leaf + 1) begin
+        if (ways[2*leaf] || ways[2*leaf+1]) begin
+          lru_touch[LRU_LEAF+leaf] = ways[2*leaf] && !ways[2*leaf+1];
+        end
+      end
     end
   endfunction
 
@@ -400,20 +426,13 @@ module kx_uc_tag #(
   // --------------------------------------------------------------------------
   // The hit touch of the compare comes first and the commit touch after it,
   // also when both fall on one set.
-  wire [LRU_W-1:0] hit_tree_0 = lru_touch(lru_row[cmp_set], way_0);
-  wire [LRU_W-1:0] hit_tree_1 = need_1 ? lru_touch(hit_tree_0, way_1) : hit_tree_0;
-  wire [LRU_W-1:0] hit_tree = need_2 ? lru_touch(hit_tree_1, way_2) : hit_tree_1;
+  wire [WAYS-1:0] hit_ways = match_0 | match_1 | match_2;
+  wire [LRU_W-1:0] hit_tree = lru_touch(lru_row[cmp_set], hit_ways);
 
   wire hit_at_view = need_0 && (cmp_set == view_set);
 
   wire [LRU_W-1:0] commit_base = hit_at_view ? hit_tree : lru_row[view_set];
-  wire [LRU_W-1:0] commit_tree_0 = lru_touch(commit_base, commit_way[0+:WAY_W]);
-  wire [LRU_W-1:0] commit_tree_1 = commit_part_valid[1] ? lru_touch(
-      commit_tree_0, commit_way[WAY_W+:WAY_W]
-  ) : commit_tree_0;
-  wire [LRU_W-1:0] commit_tree = commit_part_valid[2] ? lru_touch(
-      commit_tree_1, commit_way[2*WAY_W+:WAY_W]
-  ) : commit_tree_1;
+  wire [LRU_W-1:0] commit_tree = lru_touch(commit_base, commit_ways);
 
   generate
     for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin : g_lru

@@ -96,16 +96,22 @@ module kx_uc_tag_chk #(
         (entry_of(a) == entry_of(b));
   endfunction
 
-  // Reference touch: every node whose range holds the way points to the
-  // other side of that range
-  function automatic logic [LRU_W-1:0] touch_ref(logic [LRU_W-1:0] tree, int way);
+  // Reference run touch: a node with lines of the run in its range points
+  // to the half of the range with fewer of them, the lower half on a tie
+  function automatic logic [LRU_W-1:0] touch_ref(logic [LRU_W-1:0] tree, logic [WAYS-1:0] ways);
     int low[LRU_W] = '{0, 0, 4, 0, 2, 4, 6};
     int size[LRU_W] = '{8, 4, 4, 2, 2, 2, 2};
     logic [LRU_W-1:0] result = tree;
     for (int node = 0; node < LRU_W; node++) begin
-      if ((way >= low[node]) && (way < low[node] + size[node])) begin
-        result[node] = (way < low[node] + size[node] / 2);
+      int lower = 0;
+      int upper = 0;
+      for (int way = low[node]; way < low[node] + size[node]; way++) begin
+        if (ways[way]) begin
+          if (way < low[node] + size[node] / 2) lower++;
+          else upper++;
+        end
       end
+      if (lower + upper > 0) result[node] = (lower > upper);
     end
     return result;
   endfunction
@@ -307,16 +313,19 @@ module kx_uc_tag_chk #(
 
     for (int set = 0; set < SETS; set++) begin
       automatic logic [LRU_W-1:0] tree = lru_reg[set*LRU_W+:LRU_W];
-      if (cmp_hit && (int'(cmp_set) == set)) begin
-        for (int part = 0; part < PARTS; part++) begin
-          if (cmp_need[part]) tree = touch_ref(tree, int'(cmp_way[part*WAY_W+:WAY_W]));
-        end
+      automatic logic [ WAYS-1:0] hit_lines = '0;
+      automatic logic [ WAYS-1:0] commit_lines_mask = '0;
+      for (int way = 0; way < WAYS; way++) begin
+        automatic int index = set * WAYS + way;
+        hit_lines[way] = valid_reg[index] && (thread_reg[index] == cmp_thread) &&
+            (tag_of(index) == cmp_tag) && (entry_of(index) == cmp_entry) &&
+            (int'(part_of(index)) < PARTS);
       end
-      if (commit_valid && (int'(view_set) == set)) begin
-        for (int part = 0; part < PARTS; part++) begin
-          if (part < commit_lines) tree = touch_ref(tree, int'(commit_way[part*WAY_W+:WAY_W]));
-        end
+      for (int part = 0; part < PARTS; part++) begin
+        if (part < commit_lines) commit_lines_mask[int'(commit_way[part*WAY_W+:WAY_W])] = 1'b1;
       end
+      if (cmp_hit && (int'(cmp_set) == set)) tree = touch_ref(tree, hit_lines);
+      if (commit_valid && (int'(view_set) == set)) tree = touch_ref(tree, commit_lines_mask);
       ref_lru_next[set*LRU_W+:LRU_W] = tree;
     end
   end
