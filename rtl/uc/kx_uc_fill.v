@@ -38,6 +38,7 @@ module kx_uc_fill #(
     output wire [`KX_UC_WIN_W-$clog2(SETS)-1:0] queue_tag,
     output wire [             `KX_UC_OFF_W-1:0] queue_entry,
     output wire [           `KX_UC_EPOCH_W-1:0] queue_ticket,
+    output wire                                 queue_stale,
     output wire [            `KX_UC_PART_W-1:0] queue_lines,
     output wire [             `KX_UC_END_W-1:0] queue_end,
     output wire [`KX_UC_PARTS*`KX_UC_OFF_W-1:0] queue_first,
@@ -97,6 +98,7 @@ module kx_uc_fill #(
   reg [`KX_UC_WIN_W-1:0] hdr_addr_reg[0:FILL_RUNS-1];
   reg [OFF_W-1:0] hdr_entry_reg[0:FILL_RUNS-1];
   reg [EPOCH_W-1:0] hdr_ticket_reg[0:FILL_RUNS-1];
+  reg [FILL_RUNS-1:0] hdr_stale_reg;
   reg [PART_W-1:0] hdr_lines_reg[0:FILL_RUNS-1];
   reg [END_W-1:0] hdr_end_reg[0:FILL_RUNS-1];
   reg [PARTS*OFF_W-1:0] hdr_first_reg[0:FILL_RUNS-1];
@@ -439,6 +441,34 @@ module kx_uc_fill #(
   end
 
   // --------------------------------------------------------------------------
+  // Stale bits
+  // --------------------------------------------------------------------------
+  // A queued run turns stale in the first cycle in which its thread's epoch
+  // moves off the ticket, and stays stale. The bit is sticky because an 8-bit
+  // epoch can return to the ticket while the run waits behind another head.
+  reg [FILL_RUNS-1:0] hdr_stale_next;
+  integer stale_header;
+
+  always @* begin
+    for (stale_header = 0; stale_header < FILL_RUNS; stale_header = stale_header + 1) begin
+      hdr_stale_next[stale_header] = hdr_stale_reg[stale_header] ||
+          (hdr_ticket_reg[stale_header] !=
+           epoch_next[hdr_thread_reg[stale_header]*EPOCH_W+:EPOCH_W]);
+    end
+    if (complete) begin
+      hdr_stale_next[accept_header] = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hdr_stale_reg <= {FILL_RUNS{1'b0}};
+    end else begin
+      hdr_stale_reg <= hdr_stale_next;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Install queue
   // --------------------------------------------------------------------------
   wire [HDR_IDX_W-1:0] head_step = (queue_head_reg == LAST_HEADER) ? {HDR_IDX_W{1'b0}} :
@@ -483,6 +513,7 @@ module kx_uc_fill #(
   assign queue_tag    = hdr_addr_reg[head_header][`KX_UC_WIN_W-1:SET_W];
   assign queue_entry  = hdr_entry_reg[head_header];
   assign queue_ticket = hdr_ticket_reg[head_header];
+  assign queue_stale  = hdr_stale_reg[head_header];
   assign queue_lines  = head_lines;
   assign queue_end    = hdr_end_reg[head_header];
   assign queue_first  = hdr_first_reg[head_header];

@@ -17,6 +17,7 @@ module kx_uc_install #(
     input  wire [`KX_UC_WIN_W-$clog2(SETS)-1:0] queue_tag,
     input  wire [             `KX_UC_OFF_W-1:0] queue_entry,
     input  wire [           `KX_UC_EPOCH_W-1:0] queue_ticket,
+    input  wire                                 queue_stale,
     input  wire [            `KX_UC_PART_W-1:0] queue_lines,
     input  wire [             `KX_UC_END_W-1:0] queue_end,
     input  wire [`KX_UC_PARTS*`KX_UC_OFF_W-1:0] queue_first,
@@ -54,7 +55,6 @@ module kx_uc_install #(
     // Mode and epochs
     input wire                                     mode_both,
     input wire                                     mode_owner,
-    input wire [`KX_UC_THREADS*`KX_UC_EPOCH_W-1:0] epoch,
     input wire [`KX_UC_THREADS*`KX_UC_EPOCH_W-1:0] epoch_next,
 
     // RAM port
@@ -115,17 +115,16 @@ module kx_uc_install #(
   // --------------------------------------------------------------------------
   // Ticket
   // --------------------------------------------------------------------------
-  wire [EPOCH_W-1:0] run_epoch = epoch[queue_thread*EPOCH_W+:EPOCH_W];
+  // The stale bit covers the advances up to the previous cycle and the
+  // ticket compare on epoch_next adds those of this cycle.
   wire [EPOCH_W-1:0] run_epoch_next = epoch_next[queue_thread*EPOCH_W+:EPOCH_W];
-  wire ticket_current = (run_epoch == queue_ticket);
-  wire ticket_next = (run_epoch_next == queue_ticket);
+  wire ticket_next = !queue_stale && (run_epoch_next == queue_ticket);
 
-  // An install whose ticket is already old ends before its next step or write.
-  // A move of the single owner to the other thread leaves the run's thread
-  // without ways and advances no epoch, so such a run also ends as stale
-  // rather than wait for a half that it can never own.
+  // An install that is already stale ends before its next step or write. A
+  // run of a thread that owns no ways also ends as stale rather than wait
+  // for a half that it can never own.
   wire owns_none = !mode_both && (mode_owner != queue_thread);
-  wire early_stale = (in_step && owns_none) || ((in_step || in_write) && !ticket_current);
+  wire early_stale = (in_step && owns_none) || ((in_step || in_write) && queue_stale);
 
   // --------------------------------------------------------------------------
   // Steps

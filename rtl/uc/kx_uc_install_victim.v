@@ -180,12 +180,25 @@ module kx_uc_install_victim #(
 
   wire [HALF_WAYS-1:0] valid_half = evict_half ? view_valid[HALF_WAYS+:HALF_WAYS] :
                                                  view_valid[0+:HALF_WAYS];
-  wire [HALF_WAYS-1:0] lowest_valid = valid_half & (~valid_half + 1'b1);
-  wire lru_valid = |(lru_pick & valid_half);
-  wire [HALF_WAYS-1:0] candidate_half = lru_valid ? lru_pick : lowest_valid;
+
+  // Ways of the half whose run has no held line
+  reg [WAYS-1:0] run_free;
+  integer run_row;
+
+  always @* begin
+    for (run_row = 0; run_row < WAYS; run_row = run_row + 1) begin
+      run_free[run_row] = !(|(same_run[run_row] & held));
+    end
+  end
+
+  wire [HALF_WAYS-1:0] free_run_half = evict_half ? run_free[HALF_WAYS+:HALF_WAYS] :
+                                                    run_free[0+:HALF_WAYS];
+  wire [HALF_WAYS-1:0] eligible = valid_half & free_run_half;
+  wire [HALF_WAYS-1:0] lowest_eligible = eligible & (~eligible + 1'b1);
+  wire lru_eligible = |(lru_pick & eligible);
+  wire [HALF_WAYS-1:0] candidate_half = lru_eligible ? lru_pick : lowest_eligible;
   wire [WAYS-1:0] candidate = evict_half ? {candidate_half, {HALF_WAYS{1'b0}}} :
                                            {{HALF_WAYS{1'b0}}, candidate_half};
-  wire candidate_valid = |valid_half;
 
   reg [WAYS-1:0] candidate_run;
   integer candidate_row;
@@ -199,9 +212,8 @@ module kx_uc_install_victim #(
     end
   end
 
-  wire candidate_held = |(candidate_run & held);
-
-  assign evict_valid = candidate_valid && !candidate_held;
+  // Wait while every valid run of the half is held
+  assign evict_valid = |eligible;
   assign evict_ways  = candidate_run;
 
 endmodule

@@ -188,6 +188,7 @@ module kx_uc_top #(
   wire [                   TAG_W-1:0] queue_tag;
   wire [                   OFF_W-1:0] queue_entry;
   wire [          `KX_UC_EPOCH_W-1:0] queue_ticket;
+  wire                                queue_stale;
   wire [           `KX_UC_PART_W-1:0] queue_lines;
   wire [                   END_W-1:0] queue_end;
   wire [             PARTS*OFF_W-1:0] queue_first;
@@ -397,6 +398,7 @@ module kx_uc_top #(
       .queue_tag     (queue_tag),
       .queue_entry   (queue_entry),
       .queue_ticket  (queue_ticket),
+      .queue_stale   (queue_stale),
       .queue_lines   (queue_lines),
       .queue_end     (queue_end),
       .queue_first   (queue_first),
@@ -422,6 +424,7 @@ module kx_uc_top #(
       .queue_tag       (queue_tag),
       .queue_entry     (queue_entry),
       .queue_ticket    (queue_ticket),
+      .queue_stale     (queue_stale),
       .queue_lines     (queue_lines),
       .queue_end       (queue_end),
       .queue_first     (queue_first),
@@ -451,7 +454,6 @@ module kx_uc_top #(
       .rsp_held        (rsp_held),
       .mode_both       (mode_both),
       .mode_owner      (mode_owner),
-      .epoch           (epoch),
       .epoch_next      (epoch_next),
       .cfg_fill_wait   (cfg_fill_wait),
       .rd_request      (rd_request),

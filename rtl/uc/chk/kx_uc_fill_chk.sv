@@ -43,6 +43,11 @@ module kx_uc_fill_chk #(
     input logic [(FILL_RUNS > 1 ? $clog2(FILL_RUNS) : 1)-1:0] head_header,
     input logic                                               queue_valid,
     input logic                                               queue_release,
+    input logic                                               queue_stale,
+    input logic                                               complete,
+    input logic [(FILL_RUNS > 1 ? $clog2(FILL_RUNS) : 1)-1:0] accept_header,
+    input logic [                              FILL_RUNS-1:0] hdr_thread_reg,
+    input logic [          `KX_UC_THREADS*`KX_UC_EPOCH_W-1:0] epoch_next,
 
     // Drop events
     input logic [`KX_UC_THREADS*`KX_UC_CAUSES-1:0] ev_drop
@@ -157,6 +162,44 @@ module kx_uc_fill_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) queue_valid |-> hdr_valid_reg[head_header]);
 
   // --------------------------------------------------------------------------
+  // Stale bits
+  // --------------------------------------------------------------------------
+  // Shadow of the advances of each header's thread after its last beat. The
+  // epochs are 0 after reset, so the first cycle compares against 0.
+  localparam EPOCH_W = `KX_UC_EPOCH_W;
+
+  logic [`KX_UC_THREADS*EPOCH_W-1:0] epoch_q;
+  logic [             FILL_RUNS-1:0] shadow_stale;
+  logic [        `KX_UC_THREADS-1:0] advance;
+
+  for (genvar thread = 0; thread < `KX_UC_THREADS; thread++) begin : g_advance
+    assign advance[thread] = epoch_next[thread*EPOCH_W+:EPOCH_W] != epoch_q[thread*EPOCH_W+:EPOCH_W];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_q      <= '0;
+      shadow_stale <= '0;
+    end else begin
+      epoch_q <= epoch_next;
+      for (int header = 0; header < FILL_RUNS; header++) begin
+        if (complete && (int'(accept_header) == header)) begin
+          shadow_stale[header] <= 1'b0;
+        end else if (advance[hdr_thread_reg[header]]) begin
+          shadow_stale[header] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_queue_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_valid |-> queue_stale == shadow_stale[head_header]);
+
+  c_queue_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_valid && queue_stale);
+
+  // --------------------------------------------------------------------------
   // Covers
   // --------------------------------------------------------------------------
   for (genvar cause = 0; cause < CAUSES; cause++) begin : g_cause
@@ -207,5 +250,10 @@ bind kx_uc_fill kx_uc_fill_chk #(
     .head_header    (head_header),
     .queue_valid    (queue_valid),
     .queue_release  (queue_release),
+    .queue_stale    (queue_stale),
+    .complete       (complete),
+    .accept_header  (accept_header),
+    .hdr_thread_reg (hdr_thread_reg),
+    .epoch_next     (epoch_next),
     .ev_drop        (ev_drop)
 );

@@ -16,6 +16,7 @@ module kx_uc_install_chk #(
     input logic [`KX_UC_WIN_W-$clog2(SETS)-1:0] queue_tag,
     input logic [             `KX_UC_OFF_W-1:0] queue_entry,
     input logic [           `KX_UC_EPOCH_W-1:0] queue_ticket,
+    input logic                                 queue_stale,
     input logic [            `KX_UC_PART_W-1:0] queue_lines,
     input logic                                 queue_release,
 
@@ -25,13 +26,12 @@ module kx_uc_install_chk #(
     input logic [                            `KX_UC_WAYS-1:0] view_thread,
     input logic [`KX_UC_WAYS*(`KX_UC_WIN_W-$clog2(SETS))-1:0] view_tag,
     input logic [               `KX_UC_WAYS*`KX_UC_OFF_W-1:0] view_entry,
-    input logic                                               view_root,
+    input logic [                           `KX_UC_LRU_W-1:0] view_lru,
     input logic [                            `KX_UC_WAYS-1:0] held,
 
     // Mode and epochs
     input logic                                     mode_both,
     input logic                                     mode_owner,
-    input logic [`KX_UC_THREADS*`KX_UC_EPOCH_W-1:0] epoch,
     input logic [`KX_UC_THREADS*`KX_UC_EPOCH_W-1:0] epoch_next,
 
     // Steps and commit
@@ -68,7 +68,6 @@ module kx_uc_install_chk #(
   localparam HALF_WAYS = `KX_UC_HALF_WAYS;
   localparam EPOCH_W = `KX_UC_EPOCH_W;
 
-  wire  [EPOCH_W-1:0] run_epoch = epoch[queue_thread*EPOCH_W+:EPOCH_W];
   wire  [EPOCH_W-1:0] run_epoch_next = epoch_next[queue_thread*EPOCH_W+:EPOCH_W];
   wire  [   WAYS-1:0] thread_half = queue_thread ? 8'hF0 : 8'h0F;
 
@@ -149,9 +148,15 @@ module kx_uc_install_chk #(
   a_one_step :
   assert property (@(posedge clk) disable iff (!rst_n) !(free_valid && obs_place_valid));
 
-  a_step_ticket :
+  // A stale run takes no step and no write, and ends at the latest in the
+  // cycle after its thread's epoch advances
+  a_step_current :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid || obs_place_valid |-> queue_valid && (run_epoch == queue_ticket));
+      free_valid || obs_place_valid || ram_we |-> queue_valid && !queue_stale);
+
+  a_stale_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_valid && queue_stale && placed |-> obs_end_valid && !obs_end_commit);
 
   a_free_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -190,6 +195,49 @@ module kx_uc_install_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       free_valid && !replace_valid |-> (free_ways & held) == '0);
 
+  // Reference evict candidate: the run of the pseudo-LRU way of the half
+  // when it is valid and unheld, else the run of the lowest valid way of the
+  // half whose run is unheld
+  logic [ WAYS-1:0] ref_evict_ways;
+  logic             ref_evict_valid;
+  logic [WAY_W-1:0] ref_lru_way;
+
+  always_comb begin
+    automatic int half = mode_both ? int'(queue_thread) : int'(view_lru[0]);
+    automatic int node = int'(view_lru[1+half]);
+    automatic int leaf = int'(view_lru[3+2*half+node]);
+    automatic int lru_way = HALF_WAYS * half + 2 * node + leaf;
+    automatic int chosen = -1;
+    automatic logic [WAYS-1:0] run_of[WAYS];
+    automatic logic [WAYS-1:0] eligible = '0;
+    for (int way_x = 0; way_x < WAYS; way_x++) begin
+      run_of[way_x] = '0;
+      for (int way_y = 0; way_y < WAYS; way_y++) begin
+        run_of[way_x][way_y] = view_valid[way_x] && view_valid[way_y] &&
+            (view_thread[way_x] == view_thread[way_y]) &&
+            (view_tag[way_x*TAG_W+:TAG_W] == view_tag[way_y*TAG_W+:TAG_W]) &&
+            (view_entry[way_x*OFF_W+:OFF_W] == view_entry[way_y*OFF_W+:OFF_W]);
+      end
+      eligible[way_x] = view_valid[way_x] && ((run_of[way_x] & held) == '0) &&
+          (way_x / HALF_WAYS == half);
+    end
+    if (eligible[lru_way]) begin
+      chosen = lru_way;
+    end else begin
+      for (int way_x = WAYS - 1; way_x >= 0; way_x--) begin
+        if (eligible[way_x]) chosen = way_x;
+      end
+    end
+    ref_lru_way     = WAY_W'(lru_way);
+    ref_evict_valid = (chosen >= 0);
+    ref_evict_ways  = ref_evict_valid ? run_of[chosen] : '0;
+  end
+
+  a_evict_choice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_ok && !replace_valid && !place_valid |->
+          (evict_valid == ref_evict_valid) && (!free_valid || (free_ways == ref_evict_ways)));
+
   // --------------------------------------------------------------------------
   // Writes and commit
   // --------------------------------------------------------------------------
@@ -202,7 +250,14 @@ module kx_uc_install_chk #(
 
   a_commit_ticket :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid |-> queue_valid && (run_epoch_next == queue_ticket));
+      commit_valid |-> queue_valid && !queue_stale && (run_epoch_next == queue_ticket));
+
+  // The end after the last write commits exactly when no advance came since
+  // the last beat, this cycle included
+  a_end_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrote_last |-> obs_end_valid &&
+                     (obs_end_commit == (!queue_stale && (run_epoch_next == queue_ticket))));
 
   a_commit_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -236,7 +291,7 @@ module kx_uc_install_chk #(
   // --------------------------------------------------------------------------
   // Covers
   // --------------------------------------------------------------------------
-  wire evict_half = mode_both ? queue_thread : view_root;
+  wire evict_half = mode_both ? queue_thread : view_lru[0];
   wire candidate_present = evict_half ? (view_valid[HALF_WAYS+:HALF_WAYS] != '0) :
                                         (view_valid[0+:HALF_WAYS] != '0);
 
@@ -250,6 +305,11 @@ module kx_uc_install_chk #(
 
   c_evict :
   cover property (@(posedge clk) disable iff (!rst_n) free_valid && !replace_valid);
+
+  // The pseudo-LRU run is held and another run of the half is taken
+  c_evict_past_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      free_valid && !replace_valid && view_valid[ref_lru_way] && !free_ways[ref_lru_way]);
 
   c_forced_take :
   cover property (@(posedge clk) disable iff (!rst_n) take && rd_request);
@@ -275,6 +335,7 @@ bind kx_uc_install kx_uc_install_chk #(
     .queue_tag      (queue_tag),
     .queue_entry    (queue_entry),
     .queue_ticket   (queue_ticket),
+    .queue_stale    (queue_stale),
     .queue_lines    (queue_lines),
     .queue_release  (queue_release),
     .view_set       (view_set),
@@ -282,11 +343,10 @@ bind kx_uc_install kx_uc_install_chk #(
     .view_thread    (view_thread),
     .view_tag       (view_tag),
     .view_entry     (view_entry),
-    .view_root      (view_lru[0]),
+    .view_lru       (view_lru),
     .held           (held),
     .mode_both      (mode_both),
     .mode_owner     (mode_owner),
-    .epoch          (epoch),
     .epoch_next     (epoch_next),
     .free_valid     (free_valid),
     .free_ways      (free_ways),

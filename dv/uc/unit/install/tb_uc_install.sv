@@ -55,6 +55,7 @@ module tb_uc_install;
   logic [     TAG_W-1:0] queue_tag;
   logic [           4:0] queue_entry;
   logic [           7:0] queue_ticket;
+  logic                  queue_stale;
   logic [           1:0] queue_lines;
   logic [           5:0] queue_end;
   logic [          14:0] queue_first;
@@ -137,6 +138,7 @@ module tb_uc_install;
       .queue_tag     (queue_tag),
       .queue_entry   (queue_entry),
       .queue_ticket  (queue_ticket),
+      .queue_stale   (queue_stale),
       .queue_lines   (queue_lines),
       .queue_end     (queue_end),
       .queue_first   (queue_first),
@@ -159,6 +161,7 @@ module tb_uc_install;
       .queue_tag       (queue_tag),
       .queue_entry     (queue_entry),
       .queue_ticket    (queue_ticket),
+      .queue_stale     (queue_stale),
       .queue_lines     (queue_lines),
       .queue_end       (queue_end),
       .queue_first     (queue_first),
@@ -188,7 +191,6 @@ module tb_uc_install;
       .rsp_held        (rsp_held),
       .mode_both       (mode_both),
       .mode_owner      (mode_owner),
-      .epoch           (epoch),
       .epoch_next      (epoch_next),
       .cfg_fill_wait   (cfg_fill_wait),
       .rd_request      (rd_request),
@@ -267,13 +269,24 @@ module tb_uc_install;
     view_lru = t_lru[view_set];
   end
 
-  function automatic logic [6:0] lru_touch(logic [6:0] tree, int way);
+  // Run touch: a node with lines of the run below it points to its side
+  // with fewer of them, the lower side on a tie
+  function automatic logic [6:0] lru_touch(logic [6:0] tree, bit [WAYS-1:0] ways);
     logic [6:0] t;
+    int low;
+    int high;
     t = tree;
-    t[0] = (way < 4);
-    if (way < 4) t[1] = ((way & 2) == 0);
-    else t[2] = ((way & 2) == 0);
-    t[3+(way>>1)] = ((way & 1) == 0);
+    low = $countones(ways[3:0]);
+    high = $countones(ways[7:4]);
+    if (low + high > 0) t[0] = (low > high);
+    for (int h = 0; h < 2; h++) begin
+      low  = $countones(ways[h*4+:2]);
+      high = $countones(ways[h*4+2+:2]);
+      if (low + high > 0) t[1+h] = (low > high);
+    end
+    for (int l = 0; l < 4; l++) begin
+      if (ways[2*l] || ways[2*l+1]) t[3+l] = ways[2*l] && !ways[2*l+1];
+    end
     return t;
   endfunction
 
@@ -285,6 +298,7 @@ module tb_uc_install;
     bit [38:0] addr;
     bit [4:0] entry;
     bit [7:0] ticket;
+    bit stale;
     int lines;
     bit [5:0] end_off;
     bit [4:0] first[3];
@@ -711,7 +725,6 @@ module tb_uc_install;
     bit               step_seen;
     bit               exp_commit;
     int               set;
-    bit   [      7:0] run_epoch;
     bit   [      7:0] run_epoch_next;
     logic             n_valid        [SETS] [WAYS];
     logic             n_thread       [SETS] [WAYS];
@@ -728,7 +741,6 @@ module tb_uc_install;
       if (has_head) head = queue[0];
       set = has_head ? int'(head.addr[SET_W-1:0]) : 0;
       held = held_mask(set);
-      run_epoch = has_head ? epoch_reg[head.thread*8+:8] : 8'h0;
       run_epoch_next = has_head ? epoch_next[head.thread*8+:8] : 8'h0;
 
       // Queue head
@@ -738,7 +750,8 @@ module tb_uc_install;
       if (has_head && queue_valid) begin
         if (queue_thread != head.thread || queue_set != head.addr[SET_W-1:0] ||
             queue_tag != head.addr[38:SET_W] || queue_entry != head.entry ||
-            queue_ticket != head.ticket || queue_lines != 2'(head.lines) ||
+            queue_ticket != head.ticket || queue_stale != head.stale ||
+            queue_lines != 2'(head.lines) ||
             queue_end != head.end_off)
           fail("queue head fields differ");
         for (int p = 0; p < head.lines; p++) begin
@@ -800,12 +813,20 @@ module tb_uc_install;
           h = mode_both ? int'(head.thread) : int'(tree[0]);
           lw = h * 4 + (h ? (tree[2] ? 2 + tree[6] : tree[5]) : (tree[1] ? 2 + tree[4] : tree[3]));
           cw = -1;
-          if (t_valid[set][lw]) cw = lw;
-          else for (int w = h * 4 + 3; w >= h * 4; w--) if (t_valid[set][w]) cw = w;
+          for (int w = h * 4 + 3; w >= h * 4; w--) begin
+            if (t_valid[set][w] && (key_mask(
+                    set, t_thread[set][w], t_tag[set][w], t_entry[set][w]
+                ) & held) == '0)
+              cw = w;
+          end
+          if (t_valid[set][lw] && (key_mask(
+                  set, t_thread[set][lw], t_tag[set][lw], t_entry[set][lw]
+              ) & held) == '0)
+            cw = lw;
           exp_kind = 3;
           if (cw >= 0) begin
             exp_ways = key_mask(set, t_thread[set][cw], t_tag[set][cw], t_entry[set][cw]);
-            if ((exp_ways & held) == '0) exp_kind = 2;
+            exp_kind = 2;
           end
         end
       end
@@ -875,13 +896,13 @@ module tb_uc_install;
         else begin
           if (ev_end_thread != head.thread) fail("end thread differs");
           if (wrote_last) begin
-            exp_commit = (run_epoch_next == head.ticket);
+            exp_commit = !head.stale && (run_epoch_next == head.ticket);
             if (obs_end_commit != exp_commit)
               fail($sformatf("end commit %0d, model %0d", obs_end_commit, exp_commit));
           end else begin
             if (obs_end_commit) fail("commit before the last write");
-            if (run_epoch == head.ticket && run_epoch_next == head.ticket)
-              fail("early stale end on a current ticket");
+            if (!head.stale && run_epoch_next == head.ticket)
+              fail("early stale end without an advance");
           end
           if (obs_end_commit) begin
             n_commit++;
@@ -917,6 +938,10 @@ module tb_uc_install;
       if (exp_drop[5] && (exp_drop[7:0] & ~8'h20) != 0) n_restart_drop++;
       if (exp_drop[13] && (exp_drop[15:8] & ~8'h20) != 0) n_restart_drop++;
       if (queue_release && has_head) void'(queue.pop_front());
+      for (int q = 0; q < queue.size(); q++) begin
+        if (epoch_next[queue[q].thread*8+:8] != epoch_reg[queue[q].thread*8+:8])
+          queue[q].stale = 1'b1;
+      end
       if (push) begin
         queue.push_back(pushed);
         n_complete++;
@@ -967,9 +992,9 @@ module tb_uc_install;
             if (m[v]) begin
               if (n_hold[l1_set][v] < len) n_hold[l1_set][v] = len;
               n_rsp[l1_set][v] = kind;
-              n_lru[l1_set] = lru_touch(n_lru[l1_set], v);
             end
           end
+          n_lru[l1_set] = lru_touch(n_lru[l1_set], m);
         end
       end
 
@@ -987,15 +1012,18 @@ module tb_uc_install;
       // Frees and commit
       for (int w = 0; w < WAYS; w++) if (free_valid && free_ways[w]) n_valid[view_set][w] = 1'b0;
       if (commit_valid) begin
+        bit [WAYS-1:0] cm;
+        cm = '0;
         for (int p = 0; p < commit_lines; p++) begin
           int w;
           w = commit_way[p*3+:3];
+          cm[w] = 1'b1;
           n_valid[view_set][w] = 1'b1;
           n_thread[view_set][w] = commit_thread;
           n_tag[view_set][w] = commit_tag;
           n_entry[view_set][w] = commit_entry;
-          n_lru[view_set] = lru_touch(n_lru[view_set], w);
         end
+        n_lru[view_set] = lru_touch(n_lru[view_set], cm);
       end
 
       t_valid <= n_valid;
