@@ -185,6 +185,8 @@ Port                   Width                Dir  Peer                  Meaning
 ``queue_final``        3*5                  out  install               Last offset of each line
 ``queue_part``         2                    in   install               Line of the head run to read
 ``queue_word``         417                  out  install               RAM word of that line, from flops
+``queue_stale``        1                    out  install               The head run's thread advanced its epoch since
+                                                                       its last beat
 ``queue_release``      1                    in   install               The head's install ends, release it
 ``ev_drop``            16                   out  regs                  Drops of this cycle, bit
                                                                        ``8*thread + cause``
@@ -206,7 +208,6 @@ Port                   Width                Dir  Peer                  Meaning
 ``rsp_held``           8                    in   rsp                   Held ways
 ``mode_both``          1                    in   inval                 Both threads active
 ``mode_owner``         1                    in   inval                 Active thread when not both
-``epoch``              16                   in   inval                 Epochs (registers)
 ``epoch_next``         16                   in   inval                 Epochs after this cycle's advances
 ``cfg_fill_wait``      4                    in   regs                  ``FILL_WAIT``
 ``rd_request``         1                    in   lookup                Read wanted
@@ -239,7 +240,7 @@ Port                   Width                Dir  Peer                  Meaning
 ``kill_*``                                  out  tag                   Section 3.1
 ``mode_both``          1                    out  fill, install         Both threads active
 ``mode_owner``         1                    out  fill, install         Active thread when not both
-``epoch``              16                   out  install, regs, port   Epoch registers, ``m_epoch``
+``epoch``              16                   out  regs, port            Epoch registers, ``m_epoch``
 ``epoch_next``         16                   out  fill, install         Epochs after this cycle's advances
 ``ev_inv_valid``       1                    out  regs                  An invalidation
 =====================  ===================  ===  ====================  ====================================
