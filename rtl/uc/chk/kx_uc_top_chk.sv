@@ -62,6 +62,7 @@ module kx_uc_top_chk #(
     input logic [`KX_UC_WIN_W-$clog2(SETS)-1:0] queue_tag,
     input logic [             `KX_UC_OFF_W-1:0] queue_entry,
     input logic [           `KX_UC_EPOCH_W-1:0] queue_ticket,
+    input logic                                 queue_stale,
     input logic [            `KX_UC_PART_W-1:0] queue_lines,
     input logic                                 commit_valid,
     input logic [            `KX_UC_PART_W-1:0] commit_lines,
@@ -593,7 +594,7 @@ module kx_uc_top_chk #(
 
   a_commit_current_ticket :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   commit_valid |-> (queue_ticket == commit_epoch));
+                   commit_valid |-> !queue_stale && (queue_ticket == commit_epoch));
 
   a_commit_observed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -728,6 +729,7 @@ bind kx_uc_top kx_uc_top_chk #(
     .queue_tag      (queue_tag),
     .queue_entry    (queue_entry),
     .queue_ticket   (queue_ticket),
+    .queue_stale    (queue_stale),
     .queue_lines    (queue_lines),
     .commit_valid   (commit_valid),
     .commit_lines   (commit_lines),
