@@ -86,8 +86,8 @@ def read_table(name, root):
 # Rows give the line of the draw, on the RTL of the commit named in the
 # table's header. After later edits of the file the row follows its line by
 # the rank of that line among the lines that hold the old text, so a text
-# that occurs on several lines keeps its own occurrence. Without git, or when
-# the number of such lines changed, the text must lie on the drawn line or on
+# that occurs on several lines keeps its own occurrence. Without the git
+# history, or when the number of such lines changed, the text must lie on
 # exactly one line of the file.
 def occurrences(text, old):
     return [index + 1 for index, line in enumerate(text) if line.count(old) == 1]
@@ -116,8 +116,6 @@ def locate(root, row, commit):
             fail("row %s: old text not on %s:%s at commit %s" % (row["id"], row["file"], number, commit))
         if len(before) == len(found):
             return found[before.index(number)]
-    elif number in found:
-        return number
     if len(found) == 1:
         return found[0]
     fail("row %s: old text of %s:%s not found on one line" % (row["id"], row["file"], number))
