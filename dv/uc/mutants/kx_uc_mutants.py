@@ -314,7 +314,7 @@ def main():
         verdicts.append("FAIL %s development run of rows %s only" % (NAME, args.only))
     if table_rows != REQUIRED_ROWS:
         verdicts.append("FAIL %s table has %d rows, %d are required" % (NAME, table_rows, REQUIRED_ROWS))
-    if 2 * control != len(rows):
+    if 2 * control != len(rows) and not args.only:
         verdicts.append("FAIL %s %d of %d rows in control logic, half are required" % (NAME, control, len(rows)))
     if counts["WAIVED"] > MAX_WAIVED:
         verdicts.append("FAIL %s %d waived, at most %d allowed" % (NAME, counts["WAIVED"], MAX_WAIVED))
