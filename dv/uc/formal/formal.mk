@@ -4,7 +4,7 @@
 
 UC_FV_BUILD   := $(BUILD)/uc_formal
 UC_FV_SBY     := dv/uc/formal/kx_uc_prove.sby
-UC_FV_TASKS   ?= partition unique whole inv stale rsp held reach_port reach_run
+UC_FV_TASKS   ?= partition unique whole inv stale fresh rsp held reach_port reach_run
 UC_FV_JOBS    ?= 4
 UC_FV_TIMEOUT ?= 600
 

@@ -349,6 +349,33 @@ module kx_uc_fv_inv #(
   end
 `endif
 
+  // ==========================================================================
+  // Stale marks of queued runs against the port model
+  // ==========================================================================
+`ifdef FV_I_FRESH
+  logic fresh_marks_ok;
+  always_comb begin
+    integer i;
+    fresh_marks_ok = 1'b1;
+    for (i = 0; i < FILL_RUNS; i = i + 1)
+    if (i < u_fill.queue_count_reg) begin
+      if (u_fill.hdr_stale_reg[queued(i)] != u_fv_props.moved[queued(i)]) fresh_marks_ok = 1'b0;
+      if (!u_fill.hdr_stale_reg[queued(
+              i
+          )] && u_fill.hdr_ticket_reg[queued(
+              i
+          )] != u_inval.epoch_reg[u_fill.hdr_thread_reg[queued(
+              i
+          )]*EPOCH_W+:EPOCH_W])
+        fresh_marks_ok = 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) i_fresh_marks : assert (fresh_marks_ok);
+  end
+`endif
+
 endmodule
 
 bind kx_uc_top kx_uc_fv_inv #(

@@ -6,6 +6,7 @@
 
 module kx_uc_fv_props #(
     parameter SETS         = 2,
+    parameter FILL_RUNS    = 2,
     parameter SHADOW_DEPTH = 12
 ) (
     input logic clk,
@@ -58,6 +59,12 @@ module kx_uc_fv_props #(
     input logic [             `KX_UC_PARTS-1:0] cmp_need,
     input logic [`KX_UC_PARTS*`KX_UC_WAY_W-1:0] cmp_way,
     input logic [             $clog2(SETS)-1:0] cmp_set,
+
+    // Completed runs and the install queue head
+    input logic                                                 fill_complete,
+    input logic [((FILL_RUNS > 1) ? $clog2(FILL_RUNS) : 1)-1:0] fill_header,
+    input logic [((FILL_RUNS > 1) ? $clog2(FILL_RUNS) : 1)-1:0] head_header,
+    input logic [                                FILL_RUNS-1:0] header_thread,
 
     // A request is in the lookup pipeline or the response queue
     input logic pipe_busy
@@ -232,6 +239,21 @@ module kx_uc_fv_props #(
   // ==========================================================================
   wire epoch_ok = (m_epoch == {epoch_model[1], epoch_model[0]});
   wire stale_ok = !commit_valid || (queue_ticket == epoch_model_next[commit_thread]);
+
+  // A run's thread has advanced since the run completed, counted from the
+  // cycle after its last beat, which saw the advances of its own cycle
+  logic [FILL_RUNS-1:0] moved;
+  always_ff @(posedge clk) begin
+    integer h;
+    if (!rst_n) begin
+      moved <= '0;
+    end else begin
+      for (h = 0; h < FILL_RUNS; h = h + 1) moved[h] <= moved[h] || advance[header_thread[h]];
+      if (fill_complete) moved[fill_header] <= 1'b0;
+    end
+  end
+
+  wire fresh_ok = !commit_valid || !(moved[head_header] || advance[commit_thread]);
 
   // ==========================================================================
   // Request shadow
@@ -408,6 +430,9 @@ module kx_uc_fv_props #(
       p_epoch : assert (epoch_ok);
       p_stale : assert (stale_ok);
 `endif
+`ifdef FV_P_FRESH
+      p_fresh : assert (fresh_ok);
+`endif
 `ifdef FV_P_RSP
       p_rsp_head : assert (rsp_head_ok);
       p_rsp_parts : assert (rsp_parts_ok);
@@ -462,6 +487,9 @@ module kx_uc_fv_props #(
   a_stale :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_valid |-> queue_ticket == epoch_model_next[commit_thread]);
+  a_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid |-> !moved[head_header] && !advance[commit_thread]);
   a_rsp_head :
   assert property (@(posedge clk) disable iff (!rst_n) m_rsp_valid |-> rsp_head_ok);
   a_rsp_parts :
@@ -491,7 +519,8 @@ module kx_uc_fv_props #(
 endmodule
 
 bind kx_uc_top kx_uc_fv_props #(
-    .SETS(SETS)
+    .SETS     (SETS),
+    .FILL_RUNS(FILL_RUNS)
 ) u_fv_props (
     .clk(clk),
     .rst_n(rst_n),
@@ -535,6 +564,10 @@ bind kx_uc_top kx_uc_fv_props #(
     .cmp_need(cmp_need),
     .cmp_way(cmp_way),
     .cmp_set(cmp_set),
+    .fill_complete(u_fill.complete),
+    .fill_header(u_fill.accept_header),
+    .head_header(u_fill.head_header),
+    .header_thread(u_fill.hdr_thread_reg),
     .pipe_busy    (u_lookup.l1_valid_reg || (|u_lookup.slot_valid_reg) || u_lookup.l3_valid_reg ||
                    (|u_rsp.entry_valid_reg))
 );

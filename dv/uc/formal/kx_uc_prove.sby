@@ -21,6 +21,7 @@ unique prove
 whole prove
 inv prove
 stale prove
+fresh prove
 rsp prove
 held prove
 reach_port cover
@@ -45,6 +46,7 @@ unique:    read_slang -D FORMAL -D FV_P_UNIQUE -D FV_I_MODE -D FV_I_QUEUE -D FV_
 whole:     read_slang -D FORMAL -D FV_P_WHOLE -D FV_I_UNIQUE -D FV_I_MODE -D FV_I_QUEUE -D FV_I_INSTALL -f rtl/uc/kx_uc.f kx_uc_fv_props.sv kx_uc_fv_inv.sv kx_uc_fv_top.sv --top kx_uc_fv_top
 inv:       read_slang -D FORMAL -D FV_P_INV -D FV_I_MODE -D FV_I_QUEUE -D FV_I_INSTALL -f rtl/uc/kx_uc.f kx_uc_fv_props.sv kx_uc_fv_inv.sv kx_uc_fv_top.sv --top kx_uc_fv_top
 stale:     read_slang -D FORMAL -D FV_P_STALE -D FV_I_MODE -f rtl/uc/kx_uc.f kx_uc_fv_props.sv kx_uc_fv_inv.sv kx_uc_fv_top.sv --top kx_uc_fv_top
+fresh:     read_slang -D FORMAL -D FV_P_FRESH -D FV_I_FRESH -D FV_I_MODE -D FV_I_QUEUE -D FV_I_INSTALL -f rtl/uc/kx_uc.f kx_uc_fv_props.sv kx_uc_fv_inv.sv kx_uc_fv_top.sv --top kx_uc_fv_top
 rsp:       read_slang -D FORMAL -D FV_P_RSP -D FV_I_RSP -f rtl/uc/kx_uc.f kx_uc_fv_props.sv kx_uc_fv_inv.sv kx_uc_fv_top.sv --top kx_uc_fv_top
 reach_port: read_slang -D FORMAL -D FV_COVER_PORT -f rtl/uc/kx_uc.f kx_uc_fv_props.sv kx_uc_fv_inv.sv kx_uc_fv_top.sv --top kx_uc_fv_top
 reach_run: read_slang -D FORMAL -D FV_COVER_RUN -D FV_REACH_RUN -f rtl/uc/kx_uc.f kx_uc_fv_props.sv kx_uc_fv_inv.sv kx_uc_fv_top.sv --top kx_uc_fv_top
