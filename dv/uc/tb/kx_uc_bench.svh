@@ -639,6 +639,7 @@ class kx_uc_bench;
   `include "kx_uc_tests_rand.svh"
   `include "kx_uc_tests_review.svh"
   `include "kx_uc_tests_work.svh"
+  `include "kx_uc_tests_mut.svh"
 
   // ------------------------------------------------------------------------
   // Entry

@@ -56,6 +56,7 @@
       "evict_hot_run":      t_evict_hot_run();
       "epoch_wrap_queued":  t_epoch_wrap_queued();
       "workload":           t_workload();
+      "mut_drop_first":     t_mut_drop_first();
       default:              found = 1'b0;
     endcase
   endtask

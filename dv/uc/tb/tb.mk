@@ -59,7 +59,7 @@ UC_TB_TESTS_FULL := smoke__1 regs__1 \
                random_err__1 random_err__2 random_storm__1 random_storm__2 \
                mode_back_to_back__1 mode_back_to_back__2 \
                partition__1 partition__2 partition_t1__1 \
-               plru_three_line__1 evict_hot_run__1 epoch_wrap_queued__1
+               plru_three_line__1 evict_hot_run__1 epoch_wrap_queued__1 mut_drop_first__1
 
 # At 2 sets the directed tests fold their set numbers into the two sets, so
 # more of their windows share a set than at full size.
