@@ -478,3 +478,604 @@ The limits of the testbench that are known are listed below.
   met a held run) count events of the model, which agrees with the design
   on every step, not events of the design itself.
 * Coverage of the RTL is not measured by these targets.
+
+7 Workloads
+===========
+
+7.1 Flow
+--------
+
+The workloads run real instruction streams through the cache. Each kernel is
+built with ``riscv64-unknown-elf-gcc`` (``-O2 -march=rv64gc -mabi=lp64d
+-mcmodel=medany -nostdlib -ffreestanding``) against the start code and linker
+script of ``dv/uc/workload`` and run on Spike with ``--isa=rv64gc
+--log-commits``. Spike's exit code is the kernel's own self-check, so a kernel
+that computes a wrong result stops the flow. The stream generator
+``kx_uc_stream.py`` turns the commit log into fetch blocks, decodes every
+instruction into micro-ops and writes a block stream. The test ``workload`` of
+the top-level testbench replays one stream per thread through ``kx_uc_top``,
+with both threads active, and the scoreboard compares every response, epoch,
+install step and register read with the reference model.
+
+7.2 Kernels
+-----------
+
+The kernels are listed below. The loop kernels belong to Kalix-LP and are
+used from ``dv/tests/cases`` as they are.
+
+===============  ================  ===================================================
+Kernel           Source            Content
+===============  ================  ===================================================
+``loop_limit``   Kalix-LP          Loops of 16,383 and 16,384 iterations
+``loop_long``    Kalix-LP          A two-instruction loop of 16,000 iterations
+``loop_break``   Kalix-LP          Loops left early through a break or a return, C
+``loop_trips``   Kalix-LP          Counted loops with trip counts from 3 to 1,000
+``loop_nest``    Kalix-LP          Nested loops of a filter, a matrix product and a
+                                   solve, C
+``smc_rewrite``  Kalix-UC          A loop that rewrites two of its instructions and
+                                   runs them again after ``fence.i``
+===============  ================  ===================================================
+
+``smc_rewrite`` (``dv/uc/tests/cases``) runs 150 passes over two sites.
+Each pass runs each site 16 times in a short loop, then stores the next of
+three encodings over each site and executes ``fence.i``.
+
+The first site is rewritten by an ``sw`` with ``addi s1, s1, 1``, ``mul s2,
+s2, s7`` and ``amoadd.w zero, s7, (s3)``, which the decoder model turns into
+1, 2 and 3 micro-ops. It is the sixth micro-op of its block, so the two- and
+three-micro-op encodings are split across two lines.
+
+The second site is a 4-byte instruction at byte 30 of a lower window, so
+its run in the lower window ends at offset 34. Its encodings ``addi s8, s8,
+1``, ``2`` and ``4`` differ in their upper half only, and one ``sh`` to byte
+32 rewrites it. That store lands in the upper window of the line, so the
+invalidation must remove the run of the lower window.
+
+At the end the kernel checks the count, the power, the memory sum and the
+increments that the encodings leave, and exits with 1 when any of them is
+wrong.
+
+7.3 Fetch blocks
+----------------
+
+The generator reads every commit line. A line that does not parse fails the
+flow. The trace ends at the first instruction that is its own successor, the
+exit jump of the start code. A fetch block is a run of sequentially executed
+instructions that start in one 32-byte window. It ends at a taken branch or
+jump, at the end of the window, after ``fence.i``, and after a store to code.
+The window address, the entry offset (first instruction) and the exit offset
+of the request come from the block. The exit offset is 31 when execution goes
+on sequentially into the next window and the offset of the block's last
+instruction otherwise.
+
+A store writes the bytes that Spike logs with it. A store that writes a byte
+of a 64-byte line holding any executed instruction becomes an invalidation of
+that line, placed after the block of the store. Addresses map one to one to
+physical addresses for thread 0. Thread 1 runs from its own image 4 GiB
+higher, so the two threads never share a line and use the same sets when they
+run the same kernel. The generator checks that the bytes executed at a
+rewritten address are the bytes last stored there, so the new encoding is
+known. Otherwise no stream is written.
+
+7.4 Decoder model
+-----------------
+
+The decoder model gives each instruction 1 to 3 micro-ops, as listed below.
+Compressed instructions count as their expanded form.
+
+=======================================================  =========
+Instruction                                              Micro-ops
+=======================================================  =========
+AMO, LR and SC                                           3
+Divide and remainder (M extension)                       3
+Multiply (M extension)                                   2
+Integer and floating-point stores                        2
+Fused multiply-add                                       2
+``jal`` and ``jalr`` that write a register               2
+``fence.i``                                              2
+Every other instruction                                  1
+=======================================================  =========
+
+Micro-op ``i`` of an instruction with encoding ``e`` (a 16-bit encoding
+zero-extended) and ``n`` micro-ops has the payload ``e << 32 | n << 8 | i``.
+Every micro-op carries the byte offset of its instruction in the window.
+
+7.5 Lookups and fills
+---------------------
+
+Each block is one request, with the window address, entry and exit offsets
+of the block. The threads take the request port in turn, and each keeps up to
+8 requests outstanding. The response port is always ready, except in the
+run marked ``bp``, where it is ready in 70% of the cycles and never low for
+more than 6 cycles in a row.
+
+The first beat of a miss's fill is sent 3 cycles after the miss response at
+the earliest (a decode delay of 2 cycles), one beat per cycle, and the
+thread requests nothing until the fill's last beat is sent. The run holds the
+micro-ops of the block's instructions from the entry offset, six a line, and
+its end offset is the end of its last instruction. A run of more than 18
+micro-ops is sent whole, so the cache drops it as ``LENGTH`` at its fourth
+line. In an upper window an instruction that ends past byte 32 would cross the
+line, so the run stops before it and that instruction is never filled. A
+block that starts with such an instruction sends no fill. The ticket of a fill
+is the thread's epoch on ``m_epoch`` in the cycle in which the block's
+request was accepted, which is when the front end reads the window's bytes.
+
+A hit whose end offset is at most the exit offset and below the block's fill
+end returns only the start of the block, and the block is decoded and filled
+again in full, which replaces the shorter run. A window and entry offset that
+was filled less than 16 cycles earlier is not filled again, as a front end
+that tracks its fills in flight would do.
+
+7.6 Invalidation order
+----------------------
+
+The instruction cache is modelled by the request: a request reads the
+window's bytes in its acceptance cycle. An invalidation of thread ``t`` is
+driven 2 cycles after the acceptance of the last earlier request of ``t``,
+and ``t`` requests again from the cycle after it, as after ``fence.i``. The cache
+therefore sees the invalidation in the same cycle as the instruction cache or
+later (Kalix-UC Interface Specification, section 9.4), every fill of bytes read
+before it carries an old ticket, and every request after it reads the new
+bytes. Requests of the other thread go on meanwhile.
+
+7.7 Checks
+----------
+
+The checks of a run are listed below. A failed check fails the run.
+
+========================================  ==================================================
+Check                                     Rule
+========================================  ==================================================
+Reference model                           The scoreboard compares every response, epoch,
+                                          install step and register read with the model
+Executed micro-ops                        Every micro-op of every hit, payload and offset,
+                                          is the next micro-op of the block as the kernel
+                                          executed it
+Whole hit                                 A hit whose end offset is past the exit delivers
+                                          every micro-op of the block
+Partial hit                               The end offset of a hit that ends at or before
+                                          the exit is the offset of the block's first
+                                          instruction not delivered
+Rewritten instruction                     Every micro-op of a hit at a rewritten address,
+                                          after its first rewrite, is counted. At least
+                                          one such response must be seen, and one for an
+                                          instruction that ends past its window where the
+                                          stream has one, or the check did not run
+Progress                                  Every thread has at least one hit
+Run                                       A PASS line, exit code 0, no simulator error, no
+                                          ``KX_UC_PROTOCOL`` warning, no time-out and no
+                                          watchdog stop
+========================================  ==================================================
+
+The executed micro-op check does not use the model. It compares the design's
+responses with the encodings that Spike ran, so a stale micro-op after a
+rewrite fails it even where the model would return the same stale micro-op.
+The rewritten instruction always returns its new micro-ops when this check
+passes with a nonzero count.
+
+7.8 Runs
+--------
+
+The runs are listed below as thread 0 and thread 1 kernels, all on seed 1.
+
+==================================  ===============  ===============
+Run                                 Thread 0         Thread 1
+==================================  ===============  ===============
+``smc_rewrite__loop_nest``          ``smc_rewrite``  ``loop_nest``
+``loop_nest__smc_rewrite``          ``loop_nest``    ``smc_rewrite``
+``smc_rewrite__smc_rewrite``        ``smc_rewrite``  ``smc_rewrite``
+``loop_break__loop_trips``          ``loop_break``   ``loop_trips``
+``loop_long__loop_limit``           ``loop_long``    ``loop_limit``
+``loop_nest__loop_nest``            ``loop_nest``    ``loop_nest``
+``smc_rewrite__loop_break__bp``     ``smc_rewrite``  ``loop_break``
+==================================  ===============  ===============
+
+``make test-uc-workload`` runs the short form, the first 20,000 blocks of each
+kernel (``UCW_BLOCKS``), and is part of ``make test``. ``make
+test-uc-workload-full`` replays every block. Results are PASS and FAIL lines
+in ``build/uc_workload/results.txt`` and figures in
+``build/uc_workload/figures.txt``.
+
+7.9 Figures
+-----------
+
+Each run prints the figures below for each thread. The requirements set no
+target for them, so they are reported and not judged.
+
+=====================  =======================================================
+Figure                 Meaning
+=====================  =======================================================
+``hit_rate``           Requests that hit over requests
+``uop_hit_rate``       Micro-ops delivered by hits over micro-ops of all
+                       blocks
+``uops_per_cycle``     Micro-ops delivered by hits over the cycles from the
+                       first request to the thread's last response
+``fills``              Runs sent on a miss, ``refills`` on a partial hit
+``installs``           ``INSTALL[t]``, and ``drop_<cause>`` ``DROP[t][k]``
+``rewritten_uops``     Micro-ops of rewritten instructions checked after a
+                       rewrite, ``rewritten_responses`` their responses and
+                       ``rewritten_uops_past_window`` those of the second site
+=====================  =======================================================
+
+7.10 Limits
+-----------
+
+The workloads make no redirect, flush or mode change and fetch no wrong
+path, and only one run lowers ``m_rsp_ready``. The line-crossing rule of the
+generator keeps ``CROSS`` drops out of these runs, so that cause is covered by
+the directed tests only. The partition check is the top-level test
+``partition`` and is not repeated here. The fetch model, its 2-cycle decode
+delay and its 16-cycle fill guard are choices of this plan, not of the
+specification, and the figures depend on them.
+
+8 Formal proofs
+===============
+
+8.1 Harness
+-----------
+
+SymbiYosys proves the properties below on ``kx_uc_top`` at 2 sets, with a
+fill buffer of 6 lines and 2 run headers and a response queue of 4 entries.
+Six lines leave each thread three lines in both-active mode, so 3-line runs
+are installed in both modes. The harness ``kx_uc_fv_top`` drives every input
+freely after one reset cycle. Its APB master makes legal transfers to any
+address. Its one assumption is the ticket rule of interface section 9.4,
+which it follows at the port from a first beat to a last beat. The
+advances since the sample are the distance from ``m_epoch`` at the first
+beat plus every advance after it, and they must not exceed 255 at the last
+beat. The protocol errors of interface section 12 are left free, because
+their outcome is defined.
+
+The properties are written once in ``kx_uc_fv_props``, which is bound into
+``kx_uc_top``. It keeps its own model of ``CTRL.ACTIVE``, of the mode and of
+both epochs, taken from the ports by interface sections 9.2 to 9.4, and a
+shadow of the requests in flight. A shadow entry is made at acceptance and
+removed by the last handshake or by a redirect of its thread. The compare of
+the cycle after acceptance records the hit, the needed parts and their ways.
+Under ``FORMAL`` the properties are immediate assertions over registered
+history. Otherwise they are concurrent assertions, and the bench runs them.
+
+8.2 Properties
+--------------
+
+The proved properties are listed below.
+
+=================  =====================================================  ==============
+Property           Statement                                              Task
+=================  =====================================================  ==============
+``p_partition``    While both threads are active in this cycle and the    ``partition``
+                   one before, every valid line of thread 0 is in ways
+                   0 to 3 and every one of thread 1 in ways 4 to 7
+``p_unique``       No two valid ways of a set hold the same thread, tag,  ``unique``
+                   entry offset and part
+``p_whole``        Every valid line of part ``k > 0`` has a line of its   ``whole``
+                   key with part ``k - 1`` that is not last, and every
+                   line that is not last has one with part ``k + 1``
+``p_run_half``     All lines of one key lie in one half of their set      ``whole``
+``p_inv_gone``     In the cycle after an invalidation of line ``L`` no    ``inv``
+                   valid line of the two sets of ``L`` has the tag of
+                   ``L``
+``p_epoch``        ``m_epoch`` equals the epochs of the port model        ``stale``
+``p_stale``        An install commit takes place only when the run's      ``stale``
+                   ticket equals its thread's epoch after the advances
+                   of that cycle
+``p_fresh``        An install commit takes place only when its thread's   ``fresh``
+                   epoch has not advanced since the cycle of the run's
+                   last beat, also across a wrap of the 8-bit epoch
+``p_rsp_head``     A valid response belongs to the oldest request in      ``rsp``
+                   flight, by thread and FTQ pointer
+``p_rsp_parts``    A response has the hit of its compare, and it is last  ``rsp``
+                   exactly at the request's last needed part
+``p_rsp_drain``    No request is in flight when the lookup pipeline and   ``rsp``
+                   the response queue are empty
+``p_rsp_room``     The shadow never overflows (12 entries)                ``rsp``
+``p_rsp_stable``   A response that is not taken and not squashed stays    ``rsp``
+                   with the same thread, FTQ pointer, hit and last flag
+``p_held``         No RAM write goes to a way of a needed part whose      ``held``
+                   response has not completed, from the compare of its
+                   request to the handshake or the squash
+=================  =====================================================  ==============
+
+Together ``p_rsp_head``, ``p_rsp_parts`` and ``p_rsp_drain`` state that the
+response queue loses, duplicates and reorders nothing. ``p_whole`` with
+``p_unique`` makes every run contiguous from part 0 with one last line.
+
+8.3 Results
+-----------
+
+Every property is proved for all depths by k-induction (smtbmc with
+Bitwuzla, induction depth 2). The strengthening invariants are asserted and
+proved in the tasks that use them. They tie the register, mode and epoch
+state to the port model, the install queue to valid and distinct fill
+headers, an install from its place step to distinct free target ways with
+no line of its key in its set, an install end to a ticket at most one
+advance old, and the lookup slots, L3 and response entries to the request
+shadow in order, part by part and way by way.
+
+Two reach tasks run beside the proofs, so that no proof passes because the
+harness excludes the traffic it is about. ``reach_port`` keeps every input
+free and reaches a squash of a request in flight, an invalidation that kills
+a valid line and a RAM write into a set in which a request holds ways.
+``reach_run`` keeps one window and no kill or redirect, and reaches a 3-line
+install in both-active mode, a mode change that kills a line of a single
+owner and the third response of one request.
+
+The make target ``formal`` runs the tasks four at a time, each under a
+time-out of 540 s, and an undecided, failed or timed-out task fails it. It
+then builds the top-level bench at 2 sets with ``kx_uc_fv_props`` bound into
+``kx_uc_top`` and runs the concurrent assertions in 22 of its tests. The
+results are listed below.
+
+==========================  ==================================================
+Item                        Result (``make formal-uc``)
+==========================  ==================================================
+Proofs and reach tasks      10 of 10 passed, 435 s wall time, 4 tasks at a
+                            time, longest task ``whole`` at 279 s
+Bench with the assertions   22 of 22 tests passed, 84 s wall time with the
+                            bench build
+Whole target                519 s wall time
+==========================  ==================================================
+
+The run was made on a shared machine with a load average of about 20 on 8
+cores. An earlier run of the nine tasks other than ``fresh`` on a less
+loaded machine took 277 s, with ``whole`` at 230 s.
+
+8.4 Limits
+----------
+
+The proofs run at 2 sets, where both windows of a line share one pair of
+sets, so the set selection of the invalidation at more sets is covered by
+simulation only. The data path is outside the proofs, because the micro-op
+payloads, offsets and end offsets are removed from the model. The property
+``p_stale`` compares the ticket with the epoch modulo 256, as interface
+section 8.5 states it. ``p_fresh`` closes the gap that this leaves, a run
+that waits in the install queue while its thread alone advances 256 times,
+and its invariant reads the stale mark that each fill header keeps for that
+case.
+
+9 Coverage and mutants
+======================
+
+9.1 Line and branch coverage
+----------------------------
+
+Coverage is measured on the top-level testbench at 32 sets. The build is the
+one of ``dv/uc/tb/tb.mk`` with ``--coverage-line --coverage-user`` added and
+the cover module ``dv/uc/cover/kx_uc_cover.sv`` bound into ``kx_uc_top``,
+and it runs every test and seed of the test list of section 3.2 with random
+initial state and assertions on. Each run writes its own data file, and
+``verilator_coverage`` merges them. The unit testbenches are not part of the
+measurement.
+
+Verilator's line coverage counts every procedural block, every ``if`` and
+``else`` arm and every ``case`` item as a point, and a branch figure counts
+the arms of each such line. Continuous assignments and the ``?:`` operator
+carry no point, so logic written as ``assign`` statements is not measured
+by these figures. The RAM macro instance of ``kx_uc_ram`` is compiled only
+with ``KX_UC_RAM_MACRO`` and is not measured either. ``kx_uc_top`` holds
+instances and assignments only and has no point.
+
+The target is 90 % of lines and 90 % of branches for every unit and for the
+block. A figure below the target is a FAIL line. The exclusions are listed
+below. No line of ``rtl/uc`` outside the checkers is excluded.
+
+======================  ===============================================
+Exclusion               Reason
+======================  ===============================================
+``rtl/uc/chk/*``        Bound checkers, not design logic
+``dv/*``                Testbench, reference model and cover module
+======================  ===============================================
+
+The figures below were measured by ``make coverage-uc`` on the RTL of this
+tree.
+
+===============  =====  =========  ========  ==========
+Unit             Lines  Lines hit  Branches  Branches
+                                             hit
+===============  =====  =========  ========  ==========
+kx_uc_tag        76     100.0 %    34        100.0 %
+kx_uc_lookup     84     100.0 %    30        100.0 %
+kx_uc_rsp        43     100.0 %    13        100.0 %
+kx_uc_fill       168    100.0 %    103       100.0 %
+kx_uc_install    77     100.0 %    50        100.0 %
+kx_uc_inval      12     100.0 %    4         100.0 %
+kx_uc_ram        6      100.0 %    4         100.0 %
+kx_uc_regs       30     100.0 %    19        100.0 %
+Block            496    100.0 %    257       100.0 %
+===============  =====  =========  ========  ==========
+
+9.2 Cover points
+----------------
+
+The cover points are written as ``cover property`` statements on the ports,
+the observation nets of interface section 13 and a few nets of
+``kx_uc_top`` (the ``CTRL`` fields, the head of the install queue, the held
+ways and the drop events of the counters). A cover point passes when it is
+hit at least once in the suite. The cover points are listed below.
+
+==========================  ============================================================
+Cover point                 Condition
+==========================  ============================================================
+``c_inv_multiline_hit``     Invalidation of a line while a hit of that window returns a
+                            part other than its last
+``c_inv_install``           Invalidation between a place step and its install end
+``c_inv_commit_cycle``      Invalidation in the cycle of an install end
+``c_commit_request``        Request of the run that commits, accepted in the commit
+                            cycle
+``c_replace_held``          Replace step that frees a held way
+``c_both_threads_set``      Last beats of both threads for one set in consecutive cycles
+``c_mode_change_install``   ``CTRL.ACTIVE`` write while an install is placed
+``c_redirect_handshake``    Redirect in the cycle of a handshake of a response of its
+                            thread other than the last
+``c_redirect_request``      Redirect in the acceptance cycle of a request of its thread
+``c_kill_last_beat``        Flush or invalidation in the cycle of a last beat
+``c_flush_inv_cycle``       Flush and invalidation in one cycle
+``c_step_after_accept``     Replace or evict step on the set of a request accepted in
+                            the cycle before, and that request hits
+``c_mode_one_to_both``      ``CTRL.ACTIVE`` change from one thread to both
+``c_mode_both_to_one``      ``CTRL.ACTIVE`` change from both threads to one
+``c_mode_owner_move``       ``CTRL.ACTIVE`` change from one owner to the other
+``c_flush_install``         Flush while an install is placed
+``c_epoch_wrap``            Epoch of a thread advances from 255 to 0
+``c_inactive_thread_hit``   Hit of a thread that is not active
+``c_hit_three_parts``       Hit returned in three parts
+``c_hits_back_to_back``     One-line hits completed in consecutive cycles
+``c_ready_low_stall``       ``s_req_ready`` low while a response is stalled
+``c_request_disabled``      Request accepted while ``CTRL.EN`` is clear
+``c_exit_before_entry``     Request with an exit offset below its entry offset
+``c_run_18_uops``           Last beat of a 3-line run of 18 micro-ops
+``c_first_beat_dropping``   First beat of a multi-line run while its thread is dropping
+``c_both_threads_open``     Both threads open at once
+``c_drop_<cause>_t<t>``     A drop of each cause of section 11.3 for each thread, 16
+                            points
+``c_evict_step``            Evict step that frees no held way
+``c_place_three_lines``     Place step of three ways
+``c_stale_after_place``     Install that ends as stale after its place step
+``c_stale_before_place``    Install that ends as stale before a place step
+``c_end_wait_zero``         Install commit with ``FILL_WAIT`` 0
+``c_end_wait_max``          Install commit with ``FILL_WAIT`` 15
+``c_apb_error``             Access with ``PSLVERR``
+``c_counter_clear``         ``CTRL.CLEAR`` write
+``c_reset_traffic``         Reset while a response, an install or an open run is pending
+==========================  ============================================================
+
+``make coverage-uc`` hit all 51 cover points, the fewest hits being 5
+(``c_apb_error``) and 12 (``c_epoch_wrap``). The cover points of the bound
+checkers are listed in the report for information and are not part of the
+verdict. Of their 58 points, ``c_flush_and_drop`` of ``kx_uc_inval_chk`` was
+not hit.
+
+9.3 Mutants
+-----------
+
+Thirty one-line faults of the RTL are kept in
+``dv/uc/mutants/kx_uc_mutants.csv`` as file, line, old text, new text and
+the test that must catch each. Every row is a deliberate test bug, and
+``dv/uc/mutants/kx_uc_mutants.py`` applies it to a copy of the tree under
+``build/uc_mutants`` and never to the product.
+
+The lines were drawn once. The eligible lines are the logic lines of the
+eight units, 695 on the RTL of commit 96bc35d, shuffled by ``shuf`` with a
+random source of ``yes kalix-uc``. The table's header gives the command.
+Lines were taken in the order of the draw until 15 control and 15 data
+lines were held. A line that is not compiled in simulation was passed over,
+and so was a control line once the control half was full. The draw took no
+line of ``kx_uc_rsp``, ``kx_uc_inval`` or ``kx_uc_ram``.
+
+Each copy is built at ``-O0`` and runs its one named test with the seed
+given. A mutant is killed by a FAIL line of the testbench, the cycle
+watchdog included, or by a simulator error such as a failed assertion of a
+bound checker. A build error, a crash without either and a wall-clock
+time-out are no kill. The named test must pass on the unchanged tree, or the
+row counts as not killed. At most two rows may be waived, each with its
+reason in the table.
+
+Every row was killed in the last ``make mutants-uc``, by seed 1 of its
+test. The line is the one of the draw, and the sets give the size of the
+testbench build. The rows and what caught each are listed below.
+
+====  ==============================  =======  ======================  ====  ======================================
+Row   Line                            Control  Test                    Sets  Caught by
+====  ==============================  =======  ======================  ====  ======================================
+1     ``kx_uc_fill.v:367``            yes      ``enable_off``          2     ``STATUS`` open bit at a quiet point
+2     ``kx_uc_fill.v:349``            yes      ``random``              2     Fill buffer line count assertion
+3     ``kx_uc_lookup_trim.v:51``      no       ``random``              2     Miss format assertion
+4     ``kx_uc_tag.v:156``             no       ``random``              32    ``INV_LINES`` assertion
+5     ``kx_uc_install_victim.v:117``  yes      ``find4_halves``        2     Place step ways, model
+6     ``kx_uc_fill.v:369``            yes      ``smoke``               2     ``STATUS`` read, model
+7     ``kx_uc_regs.v:246``            no       ``regs``                2     Register reads, model
+8     ``kx_uc_install.v:263``         yes      ``fill_wait_bound``     2     Install end bound, model
+9     ``kx_uc_tag.v:145``             no       ``random``              2     Needed parts assertion
+10    ``kx_uc_fill.v:160``            no       ``random_err``          2     Install step without a run, model
+11    ``kx_uc_install.v:169``         yes      ``replace_held``        2     Place step beside a valid key, model
+12    ``kx_uc_fill.v:163``            no       ``random_err``          2     Install step without a run, model
+13    ``kx_uc_tag.v:183``             yes      ``random``              2     Tree update assertion
+14    ``kx_uc_install.v:305``         no       ``random``              32    Evict step set, model
+15    ``kx_uc_fill.v:177``            yes      ``random_storm``        2     Place step ways, model
+16    ``kx_uc_lookup.v:237``          no       ``random``              2     Push order assertion
+17    ``kx_uc_install_victim.v:134``  yes      ``random``              2     Write target assertion
+18    ``kx_uc_tag.v:250``             yes      ``random``              2     Install view assertion
+19    ``kx_uc_install_victim.v:143``  yes      ``smoke``               2     Drain at the end of the test
+20    ``kx_uc_fill.v:338``            yes      ``random``              2     Fill buffer line count assertion
+21    ``kx_uc_install.v:257``         yes      ``inv_during_install``  2     Scenario check of the test
+22    ``kx_uc_lookup.v:255``          yes      ``random``              2     Push way assertion
+23    ``kx_uc_fill.v:198``            yes      ``err_end_offset``      2     Install step without a run, model
+24    ``kx_uc_regs.v:106``            no       ``regs``                2     ``PSLVERR`` of ``STATUS``, model
+25    ``kx_uc_lookup_trim.v:50``      no       ``random``              2     End offset of a response, model
+26    ``kx_uc_tag.v:170``             no       ``random``              2     Needed parts assertion
+27    ``kx_uc_regs.v:178``            no       ``epoch_wrap``          2     Counter step assertion
+28    ``kx_uc_tag.v:393``             no       ``find1_end_offset``    2     End offset of a response, model
+29    ``kx_uc_lookup.v:251``          no       ``random``              2     Push way assertion
+30    ``kx_uc_lookup_trim.v:69``      no       ``random``              2     Trim count assertion
+====  ==============================  =======  ======================  ====  ======================================
+
+Fourteen rows were caught by an assertion of a bound checker and sixteen by
+the model comparison or a check of the test.
+
+Row 21 sets the wait count of an install line to its maximum, so every line
+takes the RAM port at once, against the rule of interface section 8.2 that a
+line waits up to ``FILL_WAIT`` cycles in which a lookup read uses the port. Only
+the scenario check of ``inv_during_install`` catches it, which finds the
+install already ended where the test expects it to be still writing, since
+the testbench sees the RAM port only through the bound on the install end.
+Row 15 drops a first beat that arrives while its thread is dropping. No
+directed test made that case, and ``random_storm`` catches it late in its
+run. The directed test ``mut_drop_first`` of
+``dv/uc/tb/kx_uc_tests_mut.svh`` makes it at both sizes and catches the
+fault, and it replaces ``random_storm`` in row 15 once it is in the test
+list. No row is waived.
+
+9.4 Running
+-----------
+
+The targets are listed below. ``make coverage`` and ``make mutants`` run the
+Kalix-UC campaign beside the Kalix-LP one, and ``make ci`` collects the PASS
+and FAIL lines of both in ``build/results/coverage.txt`` and
+``build/results/mutants.txt``.
+
+==================  ============================  ======================================
+Target              Jobs                          Results
+==================  ============================  ======================================
+``coverage-uc``     ``COV_JOBS`` (default 2)      ``build/uc_cover/report.txt``
+``mutants-uc``      ``MUT_JOBS``                  ``build/uc_mutants/results.txt``
+==================  ============================  ======================================
+
+The coverage report holds the unit table, the cover points, the runs of the
+instrumented build, the exclusions with the points that each removed and
+the unreached lines and branches. A unit without data, a file of ``rtl/uc``
+in no unit, a cover point without a record, an exclusion that matches no
+point, a failed run that is not in ``dv/uc/known_failures.txt`` and an
+unparsed line of any input are FAIL lines. The mutant runner fails a table
+that has not 30 rows, not 15 control rows or more than two waivers. A row
+keeps the line of the draw. After later edits the runner finds that line
+by its rank among the lines that hold the old text, read from the commit
+of the draw with git, and reports the move. A row whose line cannot be
+found that way, or without git on exactly one line, fails.
+
+The wall times below were measured with 2 jobs for coverage and 3 for the
+mutants, on a shared machine.
+
+===============  ====  =========
+Target           Jobs  Wall time
+===============  ====  =========
+``coverage-uc``  2     191 s
+``mutants-uc``   3     534 s
+===============  ====  =========
+
+The continuous integration runs both with 8 jobs, which was not measured.
+
+9.5 Limits
+----------
+
+* The line and branch figures do not cover continuous assignments, which
+  hold much of the logic of ``kx_uc_tag``, ``kx_uc_lookup_trim`` and
+  ``kx_uc_install_victim``. Toggle and expression coverage are not
+  measured.
+* The 2-set build and the unit testbenches are not instrumented.
+* Fourteen mutants are caught by the assertions of the bound checkers
+  rather than by a model comparison.
+* A mutant is run against one test and one seed. A change of the random
+  streams of the bench can move the cycle at which a random test catches
+  its fault, or lose it, and the campaign then reports the row as
+  surviving.
