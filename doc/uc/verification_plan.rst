@@ -158,7 +158,8 @@ Flag                     Error
 --------------------------
 
 The findings of the Kalix-UC design review that tests cover are listed
-below by their number in the review table.
+below by their number in the plan review table (1 to 5) and as R1 to R3
+for the first three findings of the specification and RTL review.
 
 =======  =====================================================================
 Finding  Failing case
@@ -173,6 +174,12 @@ Finding  Failing case
          kill of a change to both threads active
 5        The 4-cycle lookup with a registered ``s_req_ready`` and one
          response per cycle for one-line hits and misses
+R1       A hit of a 3-line run must not leave its own way as the pseudo-LRU
+         way of its half (review section 2)
+R2       A run held by a stream of hits must not stall every install of its
+         half when another run of the half is free to evict
+R3       A run that waits in the install queue across an epoch wrap of its
+         thread must not install
 =======  =====================================================================
 
 3.2 Test list
@@ -298,6 +305,18 @@ Test                       Checks                                               
                            then, CTRL.CLEAR among them
 ``partition``              Partition check with thread 0 fixed (section 3.3)
 ``partition_t1``           The same check with thread 1 fixed and thread 0 varied
+``plru_three_line``        A hit of a 3-line run in ways 0 to 2 leaves the one-line run of      R1
+                           way 3 as the victim of the next evict step
+``evict_hot_run``          An install in a half whose pseudo-LRU run is held by a stream of     R2
+                           hits evicts a run without held lines and finishes within 200
+                           cycles, and the other thread drops no fill for space
+``epoch_wrap_queued``      A run of thread 1 waits in the install queue while its thread is     R3
+                           flushed 256 times, so its epoch wraps to the ticket: it is never
+                           installed
+``mut_drop_first``         A first beat that ends a drop is handled as a first beat
+                           (section 9.3)
+``workload``               Replay of the kernel streams (section 7), run by
+                           ``make test-uc-workload``
 =========================  =================================================================  =======
 
 3.3 Partition check
