@@ -999,3 +999,294 @@ causes and the epoch step of every cycle and checks the kills, the mode
 outputs, an epoch step of at most one and the registered epoch. Its covers
 include an epoch wrap, each kind of mode change and kills that meet in one
 cycle.
+
+10 kx_uc_ram
+============
+
+10.1 Behavioural model
+----------------------
+
+The wrapper holds ``DEPTH`` words of ``WIDTH`` bits behind one port. A cycle
+with ``ram_ce`` and ``ram_we`` writes the whole word at ``ram_addr``, and a
+cycle with ``ram_ce`` alone reads it into an output register, so the word
+is on ``ram_rdata`` in the next cycle. The output register keeps its value
+until the next read. The array is not reset, because a word is read only
+for a valid line and every valid line was written after reset. The bound
+checker asserts this rule (``a_read_written``).
+
+10.2 Macro mapping
+------------------
+
+With ``KX_UC_RAM_MACRO`` defined, two platform macros side by side hold one
+word, each on the same address, enable and write enable. The macros have no
+write mask, so every write stores the whole word, and the 95 spare bits of
+the upper macro are written as zero and never read. The mappings are listed
+below.
+
+=====  ====  ======================  ======================
+Depth  Sets  Macros                  Word bits per macro
+=====  ====  ======================  ======================
+256    32    2 x fakeram7_256x256    256 and 161 of 256
+64     8     2 x fakeram7_64x256     256 and 161 of 256
+=====  ====  ======================  ======================
+
+Any other depth under ``KX_UC_RAM_MACRO`` stops the build at an undefined
+module, so a size without a macro never turns into a flop array silently.
+The macro build is linted and elaborated with the platform's empty models
+(``make lint``, ``make elab``). The platform's simulation model of the
+macro is not used.
+
+11 kx_uc_regs
+=============
+
+11.1 Access
+-----------
+
+The slave decodes ``s_apb_paddr[11:2]``. ``s_apb_pready`` is tied high, so
+every transfer completes in the first cycle of its access phase. A write
+updates its register at the end of that cycle, so the new value acts from
+the next cycle. Read data and ``s_apb_pslverr`` are combinational from the
+address and the registers, so a read returns the state at the start of its
+access phase. ``s_apb_prdata`` is zero outside a read of a mapped address,
+and ``s_apb_pslverr`` is high exactly in the access phase of an unmapped
+address.
+
+The thread counters lie in pages of 16 words at word 0x10 (thread 0) and
+0x20 (thread 1), with slots 0 to 11 mapped and slots 12 to 15 unmapped.
+
+11.2 Counters
+-------------
+
+The 26 counters are one vector of 32-bit registers. Each adds a 5-bit step
+in every cycle, and a write of ``CTRL.CLEAR`` resets all of them in place of
+the step. The step of each counter is formed from the event ports below.
+
+================  ==================================================  ===========
+Counter           Step                                                Maximum
+================  ==================================================  ===========
+``REQ[t]``        ``ev_req_valid`` of thread ``t``                    1
+``HIT[t]``        ``ev_hit_valid`` of thread ``t``                    1
+``UOPS[t]``       ``ev_uops_count`` when ``ev_uops_valid`` of ``t``   6
+``INSTALL[t]``    ``ev_install_valid`` of ``ev_end_thread``           1
+``DROP[t][k]``    ``ev_drop[8t+k]``                                   1
+``DROP[t][7]``    ``ev_drop[8t+7]`` plus ``ev_stale_valid`` of        2
+                  ``ev_end_thread``
+``INV_COUNT``     ``ev_inv_valid``                                    1
+``INV_LINES``     ``inv_lines`` when ``ev_inv_valid``                 16
+================  ==================================================  ===========
+
+11.3 Timing
+-----------
+
+The longest path into the registers runs from ``s_inv_line`` through the
+tag compare of the two sets of the line and the count of the matching
+valid lines. The 32-bit add of ``INV_LINES`` does not fit behind it, so the
+count is held for a cycle in ``inv_lines_step_reg`` and added then, and a
+read of ``INV_LINES`` returns the counter plus the held step. The value
+read is the one that the register section gives, because the add on the
+read side sits between registers and the read mux. A clear resets the held
+step with the counter.
+
+The read word is an OR of values masked by one-hot selects, so the path
+from ``s_apb_paddr`` to ``s_apb_prdata`` has no priority chain. The
+figures are in section 12.5.
+
+12 kx_uc_top
+============
+
+12.1 Structure
+--------------
+
+The top holds the eight unit instances and their wiring only. ``m_epoch``
+is the epoch register output of ``kx_uc_inval``. The observation nets are
+wires driven by ``kx_uc_install`` and read by the testbench and the bound
+checkers. The RAM depth is ``SETS * 8`` and its width the 417-bit word.
+
+12.2 Bound checkers
+-------------------
+
+Every unit has one checker, bound as listed below.
+
+=====================  ==============  =========================================
+Checker                Bound into      Scope
+=====================  ==============  =========================================
+kx_uc_tag_chk          kx_uc_tag       Line state, compare, kills, trees
+kx_uc_lookup_chk       kx_uc_lookup    Pipeline, issue queue, held ways
+kx_uc_rsp_chk          kx_uc_rsp       Response queue and room count
+kx_uc_fill_chk         kx_uc_fill      Assembly, buffer and install queue
+kx_uc_install_chk      kx_uc_install   Steps, RAM port, commit
+kx_uc_inval_chk        kx_uc_inval     Kills, mode changes, epochs
+kx_uc_ram_chk          kx_uc_top       RAM controls known, reads of written
+                                       words (the wrapper has no reset)
+kx_uc_regs_chk         kx_uc_regs      APB4 rules, field reads, writes one
+                                       cycle later, counter steps and clear
+kx_uc_top_chk          kx_uc_top       Port protocol and block invariants
+=====================  ==============  =========================================
+
+12.3 Top-level checker
+----------------------
+
+Each row of the error table of the interface raises one ``$warning`` per
+offending request or beat, beginning ``KX_UC_PROTOCOL`` and the row's flag,
+and never fails the run. Runs are followed at the port from a first beat to
+a last beat, whatever the block drops, and offsets are checked on beats
+with a count of 1 to 6 only. Each flag is counted, covered and summed up at
+the end of simulation.
+
+The concurrent assertions are listed below. Those on history use registered
+copies rather than ``$past``, because Verilator 5.052 gives wrong ``$past``
+values of nets declared inside a generate block.
+
+=============================  =================================================
+Assertion                      Rule
+=============================  =================================================
+a_ready_low_in_reset           ``s_req_ready`` low in reset and the cycle after
+a_rsp_valid_held,              A response without handshake stays, with every
+a_rsp_fields_held              field, unless a redirect of its thread squashes it
+a_rsp_known, a_ctrl_known      No unknown output while valid, or ever for
+                               ready, valid and epochs
+a_rsp_count_range,             Count 0 to 6, slots at and above it zero, offsets
+a_rsp_slots_clear,             in slot order
+a_rsp_offsets_order
+a_rsp_miss_form,               A miss is last with count 0, and the end offset
+a_rsp_end_only_last_hit        is zero except on the last response of a hit
+a_rsp_expected,                Every response is of the oldest accepted request
+a_rsp_in_order                 that is not squashed or answered
+a_rsp_latency                  The first response at least 4 cycles after
+                               acceptance
+a_rsp_parts, a_rsp_hit_kept    At most 3 responses per request, all hits after
+                               the first
+a_ready_progress               Ready rises within 64 cycles while
+                               ``m_rsp_ready`` stays high
+a_epoch_step, a_epoch_reset    An epoch steps by at most one per cycle and is 0
+                               after reset
+a_partition                    While both threads are active (``mode_both``) no
+                               valid line lies outside its thread's half
+a_commit_of_head,              A run becomes valid only as the head of the
+a_commit_current_ticket        install queue and with its ticket equal to the
+                               epoch after the advances of that cycle
+a_invalidated_line_gone        The cycle after an invalidation of line ``L``
+                               no valid line of ``L`` is left in its two sets
+a_read_on_grant,               The RAM reads exactly when the lookup is granted
+a_read_only_granted
+a_held_not_written             No RAM write to a way held in ``held_set``
+a_place_one_half,              Targets and freed ways lie in one half, a step
+a_evict_one_half,              is either a free or a place, and the step's set
+a_one_step, a_evict_set_range  is in range
+=============================  =================================================
+
+The line state is read through hierarchical references to ``u_tag`` in the
+bind (``valid_reg``, ``thread_reg``, ``tag_reg``).
+
+12.4 Build files
+----------------
+
+``rtl/uc/kx_uc.f`` lists the RTL and ``rtl/uc/kx_uc_chk.f`` the checkers.
+The lint waivers of ``rtl/uc/kx_uc_lint.vlt`` are listed below.
+
+===========================  ==================================================
+Waiver                       Reason
+===========================  ==================================================
+kx_uc_regs ``s_apb_paddr``   Word decode, bits 1:0 ignored
+kx_uc_regs ``s_apb_pstrb``,  Ignored by the specification
+``s_apb_pprot``
+kx_uc_ram ``macro_rdata``    The 95 spare bits of the upper macro
+fakeram7 undriven, unused    The platform's models are empty black boxes
+kx_uc_top ``obs_*``          Read by the testbench and checkers only
+===========================  ==================================================
+
+The make targets are listed below. ``make lint``, ``make elab`` and ``make
+test`` run the Kalix-UC targets as prerequisites.
+
+==============  ===============================================================
+Target          Runs
+==============  ===============================================================
+lint-uc         Verilator ``-Wall`` and slang ``-Werror`` on the simulation
+                build with and without checkers, the 2-set build with
+                checkers, and the macro build at 32 and 8 sets
+elab-uc         Yosys ``read_slang``, ``proc`` and ``check -assert`` with no
+                latch, on the simulation and the macro build
+test-uc         Model self-test, every unit testbench, top-level testbench
+synth-uc        Yosys to ASAP7 RVT with the 256-word macros, OpenSTA at the
+                slow corner at 1,876 ps, 20% of the period on every port
+synth-uc-units  The same netlist with units kept, for cells per unit
+==============  ===============================================================
+
+12.5 Synthesis
+--------------
+
+``make synth-uc`` maps the full-size block (32 sets, 256-word macros) to
+ASAP7 RVT cells and times it with OpenSTA at the slow corner, with a clock
+of 1,876 ps and 20% of the period as input and output delay on every port
+(the convention of the Kalix-LP constraints). The netlist of commit f8b63b3 has 157,253 cells,
+20,899 of them flops, and two fakeram7_256x256 macros, for 25,499 um2 of
+cell and macro area, and the timing run passes with a worst setup slack of
+234.5 ps.
+
+Every pair of start and end classes (inputs, each unit's flops, the RAM
+macros, outputs) is its own path group. The groups with a path are listed
+below, and the other 27 pairs have none.
+
+===============  ==========  ======
+Group            Slack (ps)  Levels
+===============  ==========  ======
+worst                 234.5      26
+in_tag                320.3      27
+in_lookup             987.8      12
+in_rsp                903.8      14
+in_fill               477.0      24
+in_install            867.9      14
+in_inval             1154.0       8
+in_regs               234.5      26
+in_out                607.4      12
+tag_tag               670.3      25
+tag_lookup            750.2      24
+tag_install           966.5      18
+tag_regs              698.0      22
+lookup_tag            536.0      29
+lookup_lookup         538.0      30
+lookup_rsp            843.9      23
+lookup_install        892.1      20
+lookup_regs           543.8      27
+lookup_ram           1329.6       9
+lookup_out           1354.3       1
+rsp_tag               777.3      22
+rsp_lookup           1295.0      12
+rsp_rsp              1234.6      13
+rsp_install           938.4      19
+rsp_regs             1212.4      13
+rsp_ram              1311.7       9
+rsp_out              1352.9       1
+fill_tag              645.4      26
+fill_fill             818.1      23
+fill_install          810.4      22
+fill_regs             617.3      23
+fill_ram              776.5      22
+fill_out             1116.0       5
+install_tag           511.3      28
+install_lookup       1232.9      14
+install_fill         1357.7      10
+install_install       700.9      27
+install_regs         1203.4      13
+install_ram          1126.7      13
+inval_tag             826.0      20
+inval_fill            755.7      24
+inval_install        1096.4      15
+inval_inval          1395.7       9
+inval_regs            555.0      24
+inval_ram            1255.3      10
+inval_out            1102.3       6
+regs_tag              826.0      19
+regs_lookup          1239.6      13
+regs_fill             755.7      23
+regs_install         1096.4      14
+regs_inval           1395.8       8
+regs_regs             555.0      23
+regs_ram             1253.2      10
+regs_out              931.8      11
+ram_rsp               777.6      22
+===============  ==========  ======
+
+The worst path runs from ``s_inv_line[0]`` through the fanout of the line
+address, the compare of the 16 ways of the line's two sets in
+``kx_uc_tag`` and the count of the matches into ``inv_lines_step_reg``.
