@@ -138,5 +138,12 @@ include dv/cover/cover.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 
+# ----------------------------------------------------------------------------
+# Kalix-UC, whose lint, elab and test runs join the targets above
+# ----------------------------------------------------------------------------
+include dv/uc/uc.mk
+include syn/uc/synth.mk
+include dv/uc/formal/formal.mk
+
 clean:
 	rm -rf $(BUILD)

@@ -39,7 +39,9 @@ are never returned without a valid line. No state relies on its initial
 value.
 
 ``s_req_ready`` is low while ``rst_n`` is low and in the first cycle after
-it rises. Every other input is ignored while ``rst_n`` is low.
+it rises. ``m_rsp_valid`` and ``m_epoch`` are registers that hold their
+reset values from the first clock edge with ``rst_n`` low, so only the
+cycle before that edge can show unknown values. Every other input is ignored while ``rst_n`` is low.
 
 3 Ports
 =======
@@ -199,7 +201,6 @@ entry         5      Entry offset of the run
 part          2      Position of the line in its run, 0 to 2
 last          1      The line is the last of its run
 first         5      Offset of the line's first micro-op
-final         5      Offset of the line's last micro-op
 end           6      End offset of the run
 ============  =====  ======================================================
 
@@ -266,8 +267,8 @@ lines of its run held when it was accepted, even when a kill invalidates
 them later, because a line that a request holds is never rewritten
 (section 8.3).
 
-A hit touches the pseudo-LRU tree of its set with the way of each needed
-part, in part order (section 8.4). It is counted as a hit and touches the
+A hit touches the pseudo-LRU tree of its set with every line of its run,
+needed or not (section 8.4). It is counted as a hit and touches the
 tree also when it is squashed later.
 
 5.4 Timing and ready
@@ -277,8 +278,8 @@ A request accepted in cycle ``c`` is compared in cycle ``c + 1``. Its first
 response is valid at the earliest in cycle ``c + 4``. Each further part of
 a hit takes one more cycle.
 
-``s_req_ready`` is a register output and never depends combinationally on
-an input. It is low in reset and in the first cycle after it, and it is
+``s_req_ready`` is a register output gated by ``rst_n``, and it never
+depends combinationally on another input. It is low in reset and in the first cycle after it, and it is
 low when the lookup pipeline could not take two more requests. With
 ``m_rsp_ready`` high, requests that miss or hit a one-line run can be
 accepted in every cycle and return one response per cycle. Runs of two or
@@ -326,7 +327,9 @@ Runs are assembled in a fill buffer of ``FILL_LINES`` lines (8) and
 every other beat a line. When both threads are active (section 9.1) each
 thread may hold at most half of the lines and half of the headers, so one
 thread's fills never take space from the other's. When one thread is active
-it may hold all of them.
+it may hold all of them. A beat takes a header or a line only when both its
+thread's share and the whole buffer have room, so after a change to both
+active a thread above its half takes nothing until it is back within it.
 
 A beat in cycle ``x`` sees the buffer as it was at the start of ``x``. A
 run's header and lines are released at the end of the cycle in which it is
@@ -374,10 +377,12 @@ idle. Completed runs are installed one at a time, in completion order.
 ---------
 
 The run at the head of the install queue, of thread ``t``, set ``S``, ``n``
-lines and key ``K``, takes at most one step per cycle. Each step is
-evaluated on the state that every transaction of the earlier cycles left
-(line valid bits, pseudo-LRU trees, held ways, the mode), and its effect
-takes place in its own cycle together with that cycle's kills.
+lines and key ``K``, takes at most one step per cycle. A step in cycle
+``x`` is evaluated on the state at the start of ``x``: the line valid bits
+and the mode that the transactions of earlier cycles left, and the trees and
+held ways without the hit of the request accepted in cycle ``x - 1``, whose
+compare in cycle ``x`` touches and holds only from the end of ``x``. Its
+effect takes place in its own cycle together with that cycle's kills.
 
 1. Replace. When a valid line of key ``K`` is in ``S``, every line of that
    run is freed.
@@ -389,14 +394,17 @@ takes place in its own cycle together with that cycle's kills.
 3. Evict. Otherwise the half is that of ``t`` when both threads are active,
    or the half to which the root of the tree of ``S`` points. The candidate
    is the run that owns the pseudo-LRU way of that half when that way is
-   valid, else the run that owns the lowest-numbered valid way of the half.
-   When there is a candidate and none of its lines is held, all its lines
-   are freed. Otherwise the install waits.
+   valid and the run has no held line. Otherwise it is the run that owns
+   the lowest-numbered valid way of the half whose run has no held line.
+   The candidate's lines are all freed. When every valid run of the half
+   has a held line the install waits, at most until the responses that hold
+   those lines complete.
 
-Freed lines are invalid from the next cycle on. The install takes no step
-in a cycle in which a request accepted in the cycle before compares set
-``S``. Every line of a run therefore lies in one half of its set, also when
-one thread owns all 8 ways.
+Freed lines are invalid from the next cycle on. Every line of a run lies in
+one half of its set, also when one thread owns all 8 ways. A request
+accepted in cycle ``x - 1`` does not see a step of cycle ``x`` (section 10),
+so it can hit a run that the step frees and still returns that run, whose
+ways it holds from cycle ``x + 1`` on.
 
 8.2 RAM writes
 --------------
@@ -410,8 +418,8 @@ waits.
 8.3 Held ways
 -------------
 
-A way is held by a request from the cycle after its acceptance, when it is
-a needed part of the request's hit, up to and including the cycle in which
+A way is held by a request from the second cycle after its acceptance, when
+it is a needed part of the request's hit, up to and including the cycle in which
 the response of that part completes its handshake, or up to the cycle of the
 redirect that squashes the request. A held way is never a target, so a line
 is never rewritten while a request still has to return it.
@@ -427,20 +435,32 @@ and the leaf node below it. A touch of way ``w`` sets every node on the path
 of ``w`` to point away from ``w``. The root is touched also while both
 threads are active.
 
-Trees are touched by hits (section 5.3) and by install commits, which touch
-the run's ways in part order. A hit of a request accepted in cycle ``c``
-touches after the install commit of cycle ``c`` and before that of cycle
-``c + 1``.
+A touch of a run touches its lines together. Every node with a line of the
+run below it is set to point to its side with fewer lines of the run, and
+to its lower-numbered side when both sides hold equally many. Other nodes
+keep their value. For a single line this is the touch of its way, and a
+run of three lines in ways 0, 1 and 2 leaves way 3 as the pseudo-LRU way
+of its half.
+
+Trees are touched by hits (section 5.3) and by install commits, each with
+its whole run. A hit of a request accepted in cycle ``c``
+touches at the end of cycle ``c + 1``, before the commit of that cycle
+touches, so an install step of cycle ``c + 1`` does not see it.
 
 8.5 Commit
 ----------
 
 In the cycle after its last RAM write the install ends. The run's lines
-become valid, with the fields of section 4.3, when the epoch of ``t`` after
-the advances of that cycle equals the run's ticket. Otherwise the written
-ways stay invalid and the run is counted as stale. An install whose ticket
-differs from its thread's epoch may also end as stale in any earlier cycle,
-after which it takes no further step. Lines of a run never become valid one
+become valid, with the fields of section 4.3, when the epoch of ``t`` has
+not advanced since the cycle of the run's last beat, up to and including
+the end cycle. Otherwise the written ways stay invalid and the run is
+counted as stale. Because the last beat compared the ticket with the epoch
+after that cycle's advances, this is the ticket compare of section 7.3
+carried forward, and it holds also when the 8-bit epoch wraps while the run
+waits in the install queue. An install may also end
+as stale earlier, in any cycle from the one in which its thread's epoch
+advances, and it then takes no further step. It may still take a step in
+the cycle of the advance. Lines of a run never become valid one
 at a time, so a run is whole or absent.
 
 9 Partitions, invalidation, flush and epochs
@@ -461,9 +481,12 @@ other thread.
 
 A ``CTRL`` write acts in the cycle after its access phase. When it makes
 both threads active from one, it kills in that cycle every line held outside
-its owner's half and advances both epochs. When it clears the active bit of
-a thread while the other's stays set, it advances that thread's epoch. Other
-changes have no effect on lines or epochs.
+its owner's half and advances both epochs. When it leaves a thread without
+ways, from both active to one or from one owner to the other, it advances
+the epoch of the thread that loses its ways. Other changes have no effect on
+lines or epochs. The new partitions apply to fill beats and install steps
+from the cycle after the one in which the change acts, while ``CTRL.EN``
+applies from the cycle after the access phase like every other field.
 
 9.3 Invalidation and flush
 --------------------------
@@ -529,8 +552,9 @@ cycle
 Flush or invalidation and a fill beat in    The beat compares its ticket with the
 one cycle                                   advanced epoch
 Two kills of one line in one cycle          One kill, one epoch advance per thread
-Install step on a set and a request of      The step waits for the cycle after
-that set accepted in the cycle before       the compare
+Replace or evict step of a run and a        The request hits and returns the
+request of that run accepted in the cycle   freed run, and the ways stay held
+before                                      until its responses complete
 ==========================================  =======================================
 
 11 Registers
@@ -543,7 +567,8 @@ that set accepted in the cycle before       the compare
 phase. A write takes effect in the cycle after its access phase. A read
 returns the registers and counters as they were at the start of its access
 phase, so it includes every event of earlier cycles. An access to an
-unmapped address sets ``s_apb_pslverr``, reads zero and changes nothing. A
+unmapped address sets ``s_apb_pslverr``, reads zero and changes nothing.
+Address bits 1:0 are ignored. A
 write to a read-only register is ignored without an error.
 
 11.2 Map
@@ -591,7 +616,9 @@ Register       Bits    Field         Description
 =============  ======  ============  =============================================
 
 A write of ``CTRL.CLEAR`` clears every counter at the end of its access
-phase, so events of that cycle are not counted.
+phase, so events of that cycle are not counted. A counter can advance by
+more than one in a cycle, for example ``DROP[t][7]`` when a last beat and an
+install end of thread ``t`` are both stale.
 
 Every counter has 32 bits and wraps. The events that the counters count and
 the cycle in which each counts are listed below.
@@ -603,8 +630,7 @@ Counter           Event                                           Cycle
 ``HIT[t]``        An accepted request of ``t`` hits                Acceptance + 1
 ``UOPS[t]``       The count of a response of ``t``                 Handshake
 ``INSTALL[t]``    A run of ``t`` becomes valid                     Install end
-``DROP[t][k]``    A run of ``t`` is dropped with cause ``k``       Beat or install
-                                                                  end
+``DROP[t][k]``    A run of ``t`` is dropped with cause ``k``       Beat, install end
 ``INV_COUNT``     An invalidation                                  Invalidation
 ``INV_LINES``     Valid lines at the start of the cycle that the   Invalidation
                   invalidation matches
@@ -630,21 +656,27 @@ The drop causes are listed below.
 ==================
 
 The inputs below break the rules of this specification. The outcome of
-each is defined, the block never hangs on one, and the bound checker of
-the top level reports each with a ``KX_UC_PROTOCOL`` warning.
+each is defined and the block never hangs on one. The bound checker of the
+top level reports each, once per offending request or beat, with a warning
+that begins ``KX_UC_PROTOCOL`` and the flag of its row. It follows runs at
+the port, from a first beat to a last beat, whatever the block drops.
 
-===============================================  ==================================
-Error                                            Outcome
-===============================================  ==================================
-Request with an exit offset below its entry      Miss response, counted as a
-offset                                           request and not as a hit
-Fill beat with a count of 0 or above 6           Run dropped as ``MALFORM``
-Micro-op offsets that decrease within a run      Run dropped as ``MALFORM``
-First micro-op offset of a first beat other      Run dropped as ``MALFORM``
-than the entry offset
-End offset not above the last micro-op offset    Run dropped as ``MALFORM``
-Beat that is not first with no open run          Beat discarded, ``ORPHAN``
-===============================================  ==================================
+=========================================  ======================  ==========================
+Error                                      Flag                    Outcome
+=========================================  ======================  ==========================
+Request with an exit offset below its      ``exit_before_entry``   Miss response, counted as
+entry offset                                                       a request, not a hit
+Fill beat with a count of 0 or above 6     ``fill_count``          Run dropped as ``MALFORM``
+Micro-op offsets that decrease within a    ``offset_decrease``     Run dropped as ``MALFORM``
+run
+First micro-op offset of a first beat      ``first_offset``        Run dropped as ``MALFORM``
+other than the entry offset
+End offset not above the last micro-op     ``end_offset``          Run dropped as ``MALFORM``
+offset
+Beat that is not first with no open run    ``orphan_beat``         Beat discarded, ``ORPHAN``
+=========================================  ======================  ==========================
+
+Offsets are checked on beats with a count of 1 to 6 only.
 
 A run of more than 18 micro-ops, a first beat that abandons an open run and
 a run that crosses its line are not errors. They are dropped as ``LENGTH``,
