@@ -857,16 +857,24 @@ The errors, their effects and their flags are listed below.
      - ``flush_kind``, raised by every flush of kind 3
    * - Redirect point more than 48 positions before the youngest accepted
        request of its thread
-     - The records are removed by the rule of section 4.2 as written. Which
-       of the records more than 48 positions after the point are removed is
-       not specified.
+     - Records are removed youngest first while the rule of section 4.2
+       finds them younger than the point, and the removal stops at the
+       first record that it does not. That record and every older one
+       survive and are retired by their commits as usual. The blocks that
+       the rule finds younger than the point are squashed, and the other
+       blocks stay in flight and delivered. The outcome of a commit of the
+       thread accepted from the redirect cycle until ``s_req_ready`` is high
+       again is not specified.
      - ``redirect_far``, raised by a redirect whose pointer lies more than
        48 positions before the latest request of its thread, counting a
        request accepted in the same cycle
    * - Redirect point older than a committed slot of its thread
      - Not specified. The speculative count of an entry whose record was
        retired by that slot can differ from the invariant of section 6.1.
-     - Not flagged
+     - ``redirect_committed``, raised by a redirect whose point is older
+       than the latest slot of its thread committed in an earlier cycle by
+       a commit that is not flagged ``early_commit``, when both lie at most
+       48 positions before the latest request of the thread
    * - APB access to an unmapped address
      - ``PSLVERR``, no effect
      - ``apb_unmapped``, raised by every transfer that completes with

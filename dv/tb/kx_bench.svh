@@ -176,24 +176,12 @@ class kx_bench;
   // Protocol errors committed on purpose
   // ------------------------------------------------------------------------
 
-  // The run rule of tb.mk fails a run on a KX_PROTOCOL warning of kx_top_chk
-  // unless an EXPECT_PROTOCOL or ALLOW_PROTOCOL line of its flag was printed
-  // earlier. An expected flag must also be raised.
-  bit announced [string];
-
-  function void announce(string kind, string flag);
-    string line = {kind, " ", flag};
-    if (announced.exists(line)) return;
-    announced[line] = 1'b1;
-    $display("%s", line);
-  endfunction
-
-  function void expect_protocol(string flag);
-    announce("EXPECT_PROTOCOL", flag);
-  endfunction
-
-  function void allow_protocol(string flag);
-    announce("ALLOW_PROTOCOL", flag);
+  // The run rule of tb.mk counts the KX_PROTOCOL warnings of kx_top_chk per
+  // flag and fails the run unless each count equals the sum of the counts
+  // stated on EXPECT_PROTOCOL lines of that flag. Each line states how many
+  // errors of the flag the test drove, so an unintended one is caught.
+  function void expect_protocol(string flag, int count);
+    $display("EXPECT_PROTOCOL %s %0d", flag, count);
   endfunction
 
   function void verdict();
@@ -388,7 +376,6 @@ class kx_bench;
       if (!cy.flush_valid && chance(flush_permille)) begin
         cy.flush_valid  = 1'b1;
         cy.flush_kind   = rnd(10) == 0 ? 3 : rnd(3);
-        if (cy.flush_kind == 3) allow_protocol("flush_kind");
         cy.flush_thread = 1'(rnd(2));
         cy.flush_domain = rnd(4);
       end
@@ -465,7 +452,6 @@ class kx_bench;
       end
     endcase
     op.addr = op.addr & 'hFFF;
-    if ((op.addr >> 2) > (REG_LAST >> 2)) allow_protocol("apb_unmapped");
     return op;
   endfunction
 
@@ -791,8 +777,9 @@ class kx_bench;
 
     in_rewind = now <= rewind_end;
 
-    // Flush
+    // Flush, kind 3 being a protocol error
     if (c.flush_valid) begin
+      if (c.flush_kind == 3) expect_protocol("flush_kind", 1);
       kx_model_flush(c.flush_kind, int'(c.flush_thread), c.flush_domain);
       if (trace) $display("TRACE %0d flush kind %0d t%0d d%0d", now, c.flush_kind, c.flush_thread, c.flush_domain);
       last_activity = now;
@@ -907,6 +894,7 @@ class kx_bench;
       apb_wait       = 0;
       dbg_snap_cycle = -1;
     end else if (apb_phase == 2 && apb_done) begin
+      if (apb_op_unmapped()) expect_protocol("apb_unmapped", 1);
       if (apb_op.write && !apb_op_unmapped() && (apb_op.addr & 'hFFC) == REG_CTRL) begin
         if (req_ok) cnt_ctrl_with_req++;
         if (c.cmt_valid != 0) cnt_ctrl_with_cmt++;
@@ -1033,7 +1021,6 @@ class kx_bench;
     end
     if (!selftest && !PORTS_ONLY) compare_entries();
     for (int a = 0; a <= REG_LAST; a += 4) apb_read(a, 1'b1, data);
-    allow_protocol("apb_unmapped");
     apb_read('h040 + 4 * rnd(1000), 1'b1, data);
     debug_sample(PORTS_ONLY ? 16 : 4);
     quiet_checks++;

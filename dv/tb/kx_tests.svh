@@ -982,7 +982,6 @@ task test_orphan();
   int              expected;
   int unsigned     status;
 
-  expect_protocol("orphan");
   fresh_start();
   s_alloc(0, make_pc(blk, 4), o);
   expect_alloc(o, "orphan entry");
@@ -1015,6 +1014,7 @@ task test_orphan();
     quiet_check();
   end
 
+  expect_protocol("orphan", orphans);
   apb_read(REG_STATUS, 1'b1, status);
   expected = kx_model_reg_read(REG_STATUS) >> 24;
   figure($sformatf("orphan removed=%0d lane0_and_lane1=%0d lane1_only=%0d status_orphan=%0d expected=%0d", orphans,
@@ -1143,6 +1143,7 @@ task dispatch();
     "cmt_wrong_set":        test_cmt_wrong_set();
     "inflight_limit":       test_inflight_limit();
     "rdr_far_point":        test_rdr_far_point();
+    "rdr_committed":        test_rdr_committed();
     "rsp_slot0_taken_slot1_hit": test_rsp_slot0_taken_slot1_hit();
     "rsp_both_one_entry_taken":  test_rsp_both_one_entry_taken();
     "dir_exit_taken_loop":       test_dir_exit_taken_loop();

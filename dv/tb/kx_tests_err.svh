@@ -8,9 +8,8 @@
 
 // The block hits entry E with slot 0, or with both slots on one word. Its
 // commit is accepted lag cycles after the request (0 or 1, before the
-// response), on lane 0, lane 1 or both, and finds no record. A commit in the
-// response cycle is left out, because no outcome is specified for it. The
-// record then leaves by a commit after the response, by a redirect at the
+// response, or 2, in the response cycle), on lane 0, lane 1 or both, and
+// finds no record. The record then leaves by a commit after the response, by a redirect at the
 // block before, by a mispredicting redirect at the block and its commit, or
 // as an orphan of a younger block's commit.
 // Overrides are off, so the final direction is the main direction and the
@@ -49,6 +48,7 @@ task commit_early_case(int t, longint unsigned blk, int lag, int lanes, int endi
       cy.req_main_conf  = 4'(rnd(16));
     end
     if (k == lag) begin
+      expect_protocol("early_commit", both ? 2 : 1);
       if (both) begin
         s_lane(0, t, ftq, 1'b0, pc[0], taken[0], 1'b1, main_dir[0]);
         s_lane(1, t, ftq, 1'b1, pc[1], taken[1], 1'b1, main_dir[1]);
@@ -93,7 +93,7 @@ task commit_early_case(int t, longint unsigned blk, int lag, int lanes, int endi
       step();
     end
     default: begin
-      expect_protocol("orphan");
+      expect_protocol("orphan", int'(slots[0]) + int'(slots[1]));
       s_fetch(t, blk, 2'b01, 8'h04, 2'b00, young);
       idle(3);
       for (int guard = 0; kx_model_log_occupancy(t) > 0 && guard < 4; guard++) begin
@@ -114,7 +114,6 @@ task test_commit_early();
   int              early = 0;
   int              seen;
 
-  expect_protocol("early_commit");
   fresh_start();
   apb_write(REG_CTRL, 32'h0000_0039);
   blk[0] = blk_in_set(rnd(SETS));
@@ -127,7 +126,7 @@ task test_commit_early();
   idle(3);
 
   for (int t = 0; t < 2; t++)
-    for (int lag = 0; lag <= 1; lag++)
+    for (int lag = 0; lag <= 2; lag++)
       for (int lanes = 0; lanes <= 2; lanes++) begin
         commit_early_case(t, blk[t], lag, lanes, (lag + 2 * lanes + t) % 4, seen);
         early += seen;
@@ -180,9 +179,10 @@ endtask
 // cycles r - 3 (delivered before r), r - 2, r - 1 and r. The redirect in
 // cycle r names B, whose response comes in cycle r, or C, which it
 // squashes itself, or a pointer five blocks past A that no request carried.
-// C and D are squashed in every case. The blocks left are committed after a
-// redirect at B or C. The pointer past A is also a far point, behind which
-// the surviving records are not specified, so its case ends in a reset.
+// C and D are squashed in every case, and the blocks left are committed.
+// The pointer past A is also a far point. The rule of interface section 4.2
+// finds the records of B not younger than it, so the removal stops there and
+// the records of A and B survive.
 task rdr_undelivered_case(int t, longint unsigned blk, int which, bit slot, bit mispredict, bit taken);
   int    pos = s_pos[t];
   int    point;
@@ -198,7 +198,8 @@ task rdr_undelivered_case(int t, longint unsigned blk, int which, bit slot, bit 
 
       // The point two positions past the youngest request lies 94 positions
       // before it in the order of interface section 4.2, a far point as well.
-      if (which == 2) expect_protocol("redirect_far");
+      expect_protocol("redirect_undelivered", 1);
+      if (which == 2) expect_protocol("redirect_far", 1);
       s_redirect(t, ftq_of_pos(point), slot, mispredict, taken);
     end
     step();
@@ -207,10 +208,6 @@ task rdr_undelivered_case(int t, longint unsigned blk, int which, bit slot, bit 
   end
   s_pos[t] = (point + 1) % LOG_DEPTH;
   wait_ready();
-
-  // Which records of A and B a far point removes is not specified, and the
-  // caller resets before anything depends on them.
-  if (which == 2) return;
 
   // Commit what the model keeps, A first, each record as its final direction
   left = kx_model_log_occupancy(t);
@@ -233,15 +230,10 @@ task test_rdr_undelivered();
   longint unsigned blk [2];
   int              entry [2];
   err_setup(blk, entry);
-  expect_protocol("redirect_undelivered");
   for (int t = 0; t < 2; t++)
     for (int which = 0; which < 3; which++)
       for (int variant = 0; variant < 4; variant++) begin
         rdr_undelivered_case(t, blk[t], which, 1'(variant), variant >= 2, 1'(rnd(2)));
-        if (which == 2) begin
-          err_setup(blk, entry);
-          continue;
-        end
         quiet_check();
         debug_entry(entry[t]);
       end
@@ -261,7 +253,7 @@ task test_cmt_wrong_set();
   int              ftq;
   int              dead = 0;
   int              allocs = 0;
-  expect_protocol("record_set");
+  expect_protocol("record_set", 12);
   err_setup(blk, entry);
   for (int t = 0; t < 2; t++)
     for (int variant = 0; variant < 6; variant++) begin
@@ -381,8 +373,8 @@ endtask
 task test_rdr_far_point();
   longint unsigned blk [2];
   int              entry [2];
-  expect_protocol("redirect_far");
-  expect_protocol("in_flight");
+  expect_protocol("redirect_far", 4);
+  expect_protocol("in_flight", 4);
   err_setup(blk, entry);
   for (int t = 0; t < 2; t++)
     for (int gap = 1; gap <= 2; gap++) begin
@@ -390,5 +382,54 @@ task test_rdr_far_point();
       quiet_check();
       debug_entry(entry[t]);
     end
+  debug_all();
+endtask
+
+// --------------------------------------------------------------------------
+// Redirect point older than a committed slot
+// --------------------------------------------------------------------------
+
+// Block B hits entry E with slot 0 and misses with slot 1, and both slots
+// commit. A redirect at (B, 0) is then older than the committed (B, 1).
+// Block C after it hits E with slot 0 alone and commits, and a redirect at
+// (B, 1) is older than (C, 0). Neither point has a record younger than it,
+// so the log and the counts stay as they are.
+task test_rdr_committed();
+  longint unsigned blk [2];
+  int              entry [2];
+  int              b_ftq;
+  int              c_ftq;
+  int              b_pos;
+
+  err_setup(blk, entry);
+  expect_protocol("redirect_committed", 4);
+  for (int t = 0; t < 2; t++) begin
+    if (trace) $display("TRACE %0d rdr_committed t%0d", now, t);
+    b_pos = s_pos[t];
+    s_fetch(t, blk[t], 2'b11, 8'h74, 2'b00, b_ftq);
+    idle(3);
+    s_lane(0, t, b_ftq, 1'b0, make_pc(blk[t], 4), 1'b0, 1'b1, 1'b0);
+    s_lane(1, t, b_ftq, 1'b1, make_pc(blk[t], 7), 1'b0, 1'b1, 1'b0);
+    step();
+    s_redirect(t, b_ftq, 1'b0, 1'b0, 1'b0);
+    step();
+    wait_ready();
+    if (kx_model_log_occupancy(t) != 0)
+      err($sformatf("rdr_committed: model keeps %0d records after the point at (B, 0)", kx_model_log_occupancy(t)));
+
+    s_fetch(t, blk[t], 2'b01, 8'h04, 2'b00, c_ftq);
+    idle(3);
+    s_lane(0, t, c_ftq, 1'b0, make_pc(blk[t], 4), 1'b0, 1'b1, 1'b0);
+    step();
+    s_redirect(t, b_ftq, 1'b1, 1'b0, 1'b0);
+    step();
+    s_pos[t] = (b_pos + 1) % LOG_DEPTH;
+    wait_ready();
+    if (kx_model_log_occupancy(t) != 0)
+      err($sformatf("rdr_committed: model keeps %0d records after the point at (B, 1)", kx_model_log_occupancy(t)));
+    idle(2);
+    quiet_check();
+    debug_entry(entry[t]);
+  end
   debug_all();
 endtask

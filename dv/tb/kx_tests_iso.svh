@@ -185,7 +185,6 @@ endtask
 // --------------------------------------------------------------------------
 
 task test_flush_random();
-  expect_protocol("flush_kind");
   for (int t = 0; t < 2; t++) begin
     make_front_end(t, random_program(rnd_range(3, 8), 3, 40, 0, 0));
     random_knobs(t);
@@ -604,7 +603,6 @@ task test_regs();
   int          unmapped [6] = '{'h040, 'h044, 'h0FC, 'h400, 'h7FC, 'hFFC};
   int unsigned reset_values [16];
 
-  expect_protocol("apb_unmapped");
   fresh_start();
 
   // Snapshot registers before the first read of DBG_ENTRY

@@ -59,7 +59,7 @@ task test_mut_orphan();
   int orphans;
   int total = 0;
 
-  expect_protocol("orphan");
+  expect_protocol("orphan", 16);
   fresh_start();
   for (int round = 0; round < 4; round++) begin
     mut_orphan_round(round % 2, orphans);

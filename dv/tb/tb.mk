@@ -72,6 +72,7 @@ TB_TESTS := random__1 random__2 random__3 random__4 random__5 \
             mut_orphan__1 mut_lane_pairs__1 mut_conf_limit__1 mut_lane1_full__1
 TB_TESTS += orphan__1 log_full_t1__1
 TB_TESTS += commit_early__1 rdr_undelivered__1 cmt_wrong_set__1 inflight_limit__1 rdr_far_point__1
+TB_TESTS += rdr_committed__1
 TB_TESTS += rsp_slot0_taken_slot1_hit__1 rsp_both_one_entry_taken__1 dir_exit_taken_loop__1 dir_exit_taken_loop__2 \
             dir_loop_once__1 dir_change_rewind__1 dir_two_lanes_one_entry__1
 
@@ -177,25 +178,29 @@ $(TB_BIN): $(TB_SRCS) $(TB_RTL) $(TB_MODEL_LIB)
 
 # A run counts as passed only with its own PASS line, a zero exit code and no
 # simulator error, so a crash, an assertion stop or a time-out is a failure.
-# A protocol warning of kx_top_chk fails the run as well, unless the run
-# printed EXPECT_PROTOCOL or ALLOW_PROTOCOL with its flag before it. An
-# expected flag that was never raised fails the run, and so do an unknown
-# flag name and a KX_PROTOCOL line of another format.
-TB_FLAGS  := orphan early_commit in_flight redirect_undelivered record_set flush_kind redirect_far apb_unmapped
+# The KX_PROTOCOL warnings of kx_top_chk are counted per flag, and each count
+# must equal the sum of the counts on the run's EXPECT_PROTOCOL lines of that
+# flag, which is 0 for a flag that the run never names. An unknown flag name,
+# a malformed EXPECT_PROTOCOL line and a KX_PROTOCOL line of another format
+# fail the run as well.
+TB_FLAGS  := orphan early_commit in_flight redirect_undelivered record_set flush_kind redirect_far \
+             redirect_committed apb_unmapped
 TB_SIMERR := awk -v flags="$(TB_FLAGS)" ' \
-                  BEGIN { n = split(flags, f, " "); for (i = 1; i <= n; i++) known[f[i]] = 1 } \
-                  /^(EXPECT|ALLOW)_PROTOCOL / { \
-                    if (NF != 2 || !($$2 in known)) { if (bad == "") bad = "unknown protocol flag in: " $$0; next } \
-                    ok[$$2] = 1; if ($$1 == "EXPECT_PROTOCOL") want[$$2] = 1; next } \
+                  BEGIN { n = split(flags, f, " "); for (i = 1; i <= n; i++) { known[f[i]] = 1; want[f[i]] = 0; seen[f[i]] = 0 } } \
+                  /^[A-Z]+_PROTOCOL / { \
+                    if ($$1 != "EXPECT_PROTOCOL" || NF != 3 || !($$2 in known) || $$3 !~ /^[0-9]+$$/) { \
+                      if (bad == "") bad = "malformed protocol announcement: " $$0; next } \
+                    want[$$2] += $$3; next } \
                   /^(\[[0-9]+\] )?%Error/ { if (bad == "") bad = $$0; next } \
                   /KX_PROTOCOL/ { \
                     if (!match($$0, /^(\[[0-9]+\] )?%Warning: [^ ]+: [^ ]+: KX_PROTOCOL [a-z_]+:/)) { \
                       if (bad == "") bad = "unparsed protocol line: " $$0; next } \
                     flag = substr($$0, RSTART, RLENGTH); sub(/.* KX_PROTOCOL /, "", flag); sub(/:$$/, "", flag); \
-                    seen[flag] = 1; \
-                    if (!(flag in ok) && bad == "") bad = "protocol error not announced: " $$0 } \
+                    if (!(flag in known)) { if (bad == "") bad = "unknown protocol flag: " $$0; next } \
+                    seen[flag]++ } \
                   END { if (bad != "") { print bad; exit } \
-                        for (k in want) if (!(k in seen)) { print "expected protocol flag " k " not raised"; exit } }'
+                        for (k in known) if (seen[k] != want[k]) { \
+                          print "protocol flag " k " raised " seen[k] " times, " want[k] " stated"; exit } }'
 
 $(TB_RUN)/%.result: $(TB_BIN)
 	@mkdir -p $(TB_RUN)

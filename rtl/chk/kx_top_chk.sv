@@ -124,6 +124,18 @@ module kx_top_chk #(
     return ((distance >= 1) && (distance <= FTQ_DEPTH)) || ((a_pos == b_pos) && a_slot && !b_slot);
   endfunction
 
+  // A redirect squashes the blocks that lie nearer to the thread's latest
+  // accepted pointer than its point does, because plain modulo order cannot
+  // tell the block before the oldest from the youngest when 48 blocks are in
+  // flight. Of those, a point more than 48 positions back squashes only the
+  // ones that the order of section 4.2 finds younger than it.
+  function automatic logic block_squashed(input int latest, input int position, input int point);
+    int distance;
+    distance = ((position - point) % POSITIONS + POSITIONS) % POSITIONS;
+    return (back_distance(latest, position) < back_distance(latest, point)) &&
+        (distance >= 1) && (distance <= FTQ_DEPTH);
+  endfunction
+
   // --------------------------------------------------------------------------
   // Squash and response
   // --------------------------------------------------------------------------
@@ -206,10 +218,7 @@ module kx_top_chk #(
   // A block is marked delivered by its response, keyed by its linear pointer
   // position, and cleared when that pointer is accepted again or a redirect
   // squashes it. A fully committed block stays marked, because a redirect may
-  // name the block just older than the oldest block in flight. A redirect
-  // squashes the positions that lie nearer to the thread's latest accepted
-  // pointer than its point does, because plain modulo order cannot tell the
-  // block before the oldest from the youngest when 48 blocks are in flight.
+  // name the block just older than the oldest block in flight.
   logic [POSITIONS-1:0] delivered_q [THREADS];
   logic [FTQ_PTR_W-1:0] latest_pos_q[THREADS];
   logic [  THREADS-1:0] latest_known_q;
@@ -240,8 +249,7 @@ module kx_top_chk #(
       end
       if (s_rdr_valid && live_q) begin
         for (int position = 0; position < POSITIONS; position++) begin
-          if (back_distance(int'(latest_pos_q[s_rdr_thread]), position) <
-              back_distance(int'(latest_pos_q[s_rdr_thread]), int'(rdr_pos))) begin
+          if (block_squashed(int'(latest_pos_q[s_rdr_thread]), position, int'(rdr_pos))) begin
             delivered_q[s_rdr_thread][position] <= 1'b0;
           end
         end
@@ -305,8 +313,7 @@ module kx_top_chk #(
       // Squash
       if (s_rdr_valid && live_q) begin
         for (int position = 0; position < POSITIONS; position++) begin
-          if (back_distance(int'(latest_pos_q[s_rdr_thread]), position) <
-              back_distance(int'(latest_pos_q[s_rdr_thread]), int'(rdr_pos))) begin
+          if (block_squashed(int'(latest_pos_q[s_rdr_thread]), position, int'(rdr_pos))) begin
             in_flight_q[s_rdr_thread][position] <= 1'b0;
           end
         end
@@ -331,9 +338,8 @@ module kx_top_chk #(
   // --------------------------------------------------------------------------
   // Each thread's records are kept in order from the responses: a hitting
   // live slot appends one, a redirect removes those younger than its point, and a
-  // commit retires or orphans the oldest. A redirect far behind the youngest
-  // request can remove records out of the middle, so every place keeps a
-  // valid bit and the buffer has room for twice the log.
+  // commit retires or orphans the oldest. Every place keeps a valid bit and
+  // the buffer has room for twice the log.
   localparam SHADOW_DEPTH = 2 * LOG_DEPTH;
   localparam SHADOW_W = $clog2(SHADOW_DEPTH);
   localparam SPAN_W = $clog2(SHADOW_DEPTH + 1);
@@ -374,6 +380,7 @@ module kx_top_chk #(
     logic [SHADOW_W-1:0] found_index;
     logic                found;
     logic                leading;
+    logic                stopped;
     int                  lead;
 
     rec_valid_d      = rec_valid_q;
@@ -391,6 +398,7 @@ module kx_top_chk #(
     found_index      = '0;
     found            = 1'b0;
     leading          = 1'b0;
+    stopped          = 1'b0;
     lead             = 0;
 
     // Records of the response. Slot 1 responds also when slot 0 is taken, but
@@ -414,17 +422,21 @@ module kx_top_chk #(
       end
     end
 
-    // Redirect removal, then the tail trimmed back to a valid record
+    // Redirect removal youngest first up to the first record that is not
+    // younger, then the tail trimmed back to a valid record
     thread = s_rdr_thread;
     if (s_rdr_valid && live_q) begin
-      for (int offset = 0; offset < SHADOW_DEPTH; offset++) begin
+      for (int offset = SHADOW_DEPTH - 1; offset >= 0; offset--) begin
         index = shadow_index(head_d[thread], offset);
-        if ((offset < int'(span_d[thread])) && rec_valid_d[thread][index] &&
-            point_younger(int'(rec_pos_d[thread][index]), rec_slot_d[thread][index],
-                          int'(rdr_pos), s_rdr_slot)) begin
-          rec_valid_d[thread][index] = 1'b0;
-          occupancy_d[thread]        = occupancy_d[thread] - 1'b1;
-          removed                    = removed + 1'b1;
+        if (!stopped && (offset < int'(span_d[thread])) && rec_valid_d[thread][index]) begin
+          if (point_younger(int'(rec_pos_d[thread][index]), rec_slot_d[thread][index],
+                            int'(rdr_pos), s_rdr_slot)) begin
+            rec_valid_d[thread][index] = 1'b0;
+            occupancy_d[thread]        = occupancy_d[thread] - 1'b1;
+            removed                    = removed + 1'b1;
+          end else begin
+            stopped = 1'b1;
+          end
         end
       end
       for (int offset = SHADOW_DEPTH - 1; offset >= 0; offset--) begin
@@ -529,6 +541,42 @@ module kx_top_chk #(
                           (accept && (s_req_thread == s_rdr_thread) && req_index_ok);
 
   logic [LANES-1:0] early_event;
+
+  // Latest committed slot of each thread, dropped once it lies 48 positions
+  // or more before a request, where the modulo order no longer holds. An
+  // early commit retires nothing and does not count.
+  logic [  THREADS-1:0] committed_known_q;
+  logic [FTQ_PTR_W-1:0] committed_pos_q [THREADS];
+  logic [  THREADS-1:0] committed_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      committed_known_q <= '0;
+      for (int thread = 0; thread < THREADS; thread++) begin
+        committed_pos_q[thread] <= '0;
+      end
+      committed_slot_q <= '0;
+    end else begin
+      if (accept && req_index_ok &&
+          (back_distance(int'(req_pos), int'(committed_pos_q[s_req_thread])) >= FTQ_DEPTH)) begin
+        committed_known_q[s_req_thread] <= 1'b0;
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (cmt_live[lane] && !early_event[lane]) begin
+          committed_known_q[s_cmt_thread[lane]] <= 1'b1;
+          committed_pos_q[s_cmt_thread[lane]]   <= cmt_pos[lane];
+          committed_slot_q[s_cmt_thread[lane]]  <= s_cmt_slot[lane];
+        end
+      end
+    end
+  end
+
+  wire [FTQ_PTR_W-1:0] committed_pos = committed_pos_q[s_rdr_thread];
+  wire committed_after_point = (back_distance(int'(rdr_latest), int'(committed_pos)) <
+                                back_distance(int'(rdr_latest), int'(rdr_pos))) ||
+                               ((committed_pos == rdr_pos) && committed_slot_q[s_rdr_thread] &&
+                                !s_rdr_slot);
+
   wire orphan_flag = |orphan_event;
   wire early_flag = |early_event;
   wire in_flight_flag = accept && (blocks_in_flight[s_req_thread] >= FTQ_DEPTH);
@@ -537,6 +585,12 @@ module kx_top_chk #(
   wire flush_kind_flag = s_flush_valid && live_q && (s_flush_kind == 2'd3);
   wire far_redirect_flag = s_rdr_valid && live_q && rdr_known_latest && rdr_index_ok &&
                            (back_distance(int'(rdr_latest), int'(rdr_pos)) > FTQ_DEPTH);
+  // Both slots must lie within 48 positions of the latest request, where the
+  // order is exact, so a far point is flagged as redirect_far alone.
+  wire committed_flag = s_rdr_valid && live_q && rdr_index_ok && committed_known_q[s_rdr_thread] &&
+                        (back_distance(int'(rdr_latest), int'(committed_pos)) <= FTQ_DEPTH) &&
+                        (back_distance(int'(rdr_latest), int'(rdr_pos)) <= FTQ_DEPTH) &&
+                        committed_after_point;
   wire apb_unmapped_flag = s_apb_psel && s_apb_penable && s_apb_pready && live_q &&
                            (s_apb_paddr[`KX_APB_ADDR_W-1:2] > LAST_WORD);
 
@@ -554,6 +608,7 @@ module kx_top_chk #(
   int unsigned record_set_count;
   int unsigned flush_kind_count;
   int unsigned far_redirect_count;
+  int unsigned committed_count;
   int unsigned apb_unmapped_count;
 
   always_ff @(posedge clk) begin
@@ -565,6 +620,7 @@ module kx_top_chk #(
       record_set_count      <= 0;
       flush_kind_count      <= 0;
       far_redirect_count    <= 0;
+      committed_count       <= 0;
       apb_unmapped_count    <= 0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -600,6 +656,11 @@ module kx_top_chk #(
                  s_rdr_thread, s_rdr_ftq, back_distance(int'(rdr_latest), int'(rdr_pos)));
         far_redirect_count <= far_redirect_count + 1;
       end
+      if (committed_flag) begin
+        $warning("KX_PROTOCOL redirect_committed: thread %0d ftq 0x%02x slot %0d is older than a committed slot",
+                 s_rdr_thread, s_rdr_ftq, s_rdr_slot);
+        committed_count <= committed_count + 1;
+      end
       if (flush_kind_flag) begin
         $warning("KX_PROTOCOL flush_kind: flush of kind 3");
         flush_kind_count <= flush_kind_count + 1;
@@ -623,18 +684,21 @@ module kx_top_chk #(
   c_protocol_record_set : cover property (@(posedge clk) disable iff (!rst_n) record_set_flag);
   c_protocol_flush_kind : cover property (@(posedge clk) disable iff (!rst_n) flush_kind_flag);
   c_protocol_redirect_far : cover property (@(posedge clk) disable iff (!rst_n) far_redirect_flag);
+  c_protocol_redirect_committed :
+  cover property (@(posedge clk) disable iff (!rst_n) committed_flag);
   c_protocol_apb_unmapped : cover property (@(posedge clk) disable iff (!rst_n) apb_unmapped_flag);
 
   // Counts since the last reset, printed when any is nonzero
   final begin
     if ((orphan_count + early_count + in_flight_total + undelivered_count + record_set_count +
-         flush_kind_count + far_redirect_count + apb_unmapped_count) != 0) begin
+         flush_kind_count + far_redirect_count + committed_count + apb_unmapped_count) != 0) begin
       $display("kx_top_chk: protocol errors flagged: orphan %0d early_commit %0d in_flight %0d",
                orphan_count, early_count, in_flight_total);
       $display("kx_top_chk: protocol errors flagged: redirect_undelivered %0d record_set %0d",
                undelivered_count, record_set_count);
-      $display("kx_top_chk: protocol errors flagged: flush_kind %0d redirect_far %0d apb_unmapped %0d",
-               flush_kind_count, far_redirect_count, apb_unmapped_count);
+      $display("kx_top_chk: protocol errors flagged: flush_kind %0d redirect_far %0d redirect_committed %0d",
+               flush_kind_count, far_redirect_count, committed_count);
+      $display("kx_top_chk: protocol errors flagged: apb_unmapped %0d", apb_unmapped_count);
     end
   end
 
