@@ -332,6 +332,7 @@ module kx_shadow #(
   logic r_final[0:RECORDS-1], n_final[0:RECORDS-1];
   logic [`KX_DOM_W-1:0] r_domain[0:RECORDS-1], n_domain[0:RECORDS-1];
   logic [OCC_W-1:0] r_count[0:THREADS-1], n_count[0:THREADS-1];
+  logic [OCC_W-1:0] earlier[0:THREADS-1];
 
   logic [1:0] flush_hist_valid;
   logic [1:0] flush_hist_kind[0:1];
@@ -429,6 +430,7 @@ module kx_shadow #(
       n_domain[i] = r_domain[i];
     end
     for (t = 0; t < THREADS; t = t + 1) n_count[t] = r_count[t];
+    for (t = 0; t < THREADS; t = t + 1) earlier[t] = r_count[t];
     exp_retire = 2'b00;
     exp_orphan = 2'b00;
     diverge = '0;
@@ -476,22 +478,26 @@ module kx_shadow #(
       end
     end
 
-    // Commit lanes in order
+    // Commit lanes in order. A commit in its block's response cycle is early
+    // and sees only the records of earlier responses.
+    for (t = 0; t < THREADS; t = t + 1) if (earlier[t] > n_count[t]) earlier[t] = n_count[t];
     for (lane = 0; lane < `KX_LANES; lane = lane + 1) begin
       cmt_thread = s_cmt_thread[lane];
       cmt_ftq    = s_cmt_ftq[lane*PTR_W+:PTR_W];
       cmt_slot   = s_cmt_slot[lane];
       head_ftq   = n_ftq[cmt_thread*LOG_DEPTH];
       head_slot  = n_slot[cmt_thread*LOG_DEPTH];
-      if (cmt_fire[lane] && n_count[cmt_thread] != 0) begin
+      if (cmt_fire[lane] && earlier[cmt_thread] != 0) begin
         if (head_ftq == cmt_ftq && head_slot == cmt_slot) begin
           exp_retire[lane] = 1'b1;
           if (!n_dead[cmt_thread*LOG_DEPTH] && n_final[cmt_thread*LOG_DEPTH] != s_cmt_taken[lane])
             diverge[n_entry[cmt_thread*LOG_DEPTH]] = 1'b1;
           pop_oldest(cmt_thread);
+          earlier[cmt_thread] = earlier[cmt_thread] - 1'b1;
         end else if (point_younger(cmt_ftq, cmt_slot, head_ftq, head_slot)) begin
           exp_orphan[lane] = 1'b1;
           pop_oldest(cmt_thread);
+          earlier[cmt_thread] = earlier[cmt_thread] - 1'b1;
         end
       end
     end
@@ -658,26 +664,24 @@ module kx_shadow #(
   // --------------------------------------------------------------------------
   // Rewind progress
   // --------------------------------------------------------------------------
-  // One redirect that starts alone is followed. Ready must be high once its
-  // bound has passed, unless the log room rule or a debug read holds it low.
-  logic watch;
-  logic [7:0] budget;
+  // Each redirect adds its own bound to what is left of the bound before
+  // it, which covers a rewind that waits behind the other thread and one
+  // merged into its own thread. Ready must be high once nothing is left,
+  // unless the log room rule or a debug read holds it low.
+  localparam BUDGET_W = 12;
+  logic [BUDGET_W-1:0] budget;
   logic [1:0] resv[0:THREADS-1];
   logic [1:0] p_thread_valid[0:THREADS-1];
   logic dbg_access;
   assign dbg_access = s_apb_psel && s_apb_paddr[11:2] == (12'h034 >> 2) && !s_apb_pwrite;
 
+  wire [BUDGET_W-1:0] budget_base = (budget != 0) ? budget - 1'b1 : '0;
+  wire [BUDGET_W-1:0] budget_own = BUDGET_W'(((removed + LOG_BANKS - 1) >> $clog2(LOG_BANKS)) + 2);
+  wire [  BUDGET_W:0] budget_sum = budget_base + budget_own;
   always @(posedge clk) begin
-    if (!active) begin
-      watch <= 1'b0;
-    end else if (rdr_fire) begin
-      watch  <= !obs_busy && !watch;
-      budget <= ((removed + LOG_BANKS - 1) >> $clog2(LOG_BANKS)) + 2;
-    end else if (watch && budget != 0) begin
-      budget <= budget - 1'b1;
-    end else begin
-      watch <= 1'b0;
-    end
+    if (!active) budget <= '0;
+    else if (rdr_fire) budget <= budget_sum[BUDGET_W] ? '1 : budget_sum[BUDGET_W-1:0];
+    else budget <= budget_base;
   end
 
   always @(*) begin
@@ -686,7 +690,7 @@ module kx_shadow #(
   end
   wire [OCC_W+2:0] tight = r_count[s_req_thread] + 2 * (p_thread_valid[s_req_thread][0] +
                                                          p_thread_valid[s_req_thread][1]);
-  assign progress_ok = !active || !watch || budget != 0 || s_req_ready ||
+  assign progress_ok = !active || budget != 0 || s_req_ready ||
                        (tight + 2 > LOG_DEPTH) || dbg_access;
 
   // Pending redirect of each thread and a quiet point after a rewind
