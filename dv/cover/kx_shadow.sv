@@ -405,9 +405,9 @@ module kx_shadow #(
     end
   endtask
 
-  // A retired record whose commit went the other way without a redirect
-  // leaves its entry's counts apart until the entry is reallocated, so such an
-  // entry is left out of the count check.
+  // A retired record whose commit went the other way without a redirect, and
+  // a live orphan, leave their entry's counts apart until the entry is
+  // reallocated, so such an entry is left out of the count check.
   logic [ENTRIES-1:0] diverge, diverged;
   always @(posedge clk) begin
     if (!active) diverged <= '0;
@@ -496,6 +496,7 @@ module kx_shadow #(
           earlier[cmt_thread] = earlier[cmt_thread] - 1'b1;
         end else if (point_younger(cmt_ftq, cmt_slot, head_ftq, head_slot)) begin
           exp_orphan[lane] = 1'b1;
+          if (!n_dead[cmt_thread*LOG_DEPTH]) diverge[n_entry[cmt_thread*LOG_DEPTH]] = 1'b1;
           pop_oldest(cmt_thread);
           earlier[cmt_thread] = earlier[cmt_thread] - 1'b1;
         end
