@@ -17,22 +17,28 @@
 # includes steps 15, 16, 20 and 23 above.
 #
 # wait keeps thread 0 free up to step 10 and lets thread 1, which never
-# requests, redirect in steps 11 to 13 while a rewind of thread 0 runs. The
-# first quiet point after a rewind that waited behind a full one is step 17,
-# so its depth is 18.
+# requests, redirect in steps 11 and 12 while a rewind of thread 0 runs. A
+# single such redirect adds its bound of 2 cycles to what is left of the
+# full rewind's 5, so ready must be back in step 18. The first quiet point
+# after a rewind that waited behind a full one is step 17. Its depth is 19.
 #
-# log and share keep both threads and their inputs free at every step. Their
-# depths of 12 and 11 include the full log and its rewind in step 10, but no
-# quiet point or commit after that rewind.
+# log and share keep both threads and their inputs free at every step. The
+# full log of one thread is rewound in step 11 at the earliest while the
+# other thread holds records, and a redirect of the other thread that
+# removes records waits behind a full rewind in step 11 as well. The depth
+# of 12 of log includes step 11, but no quiet point or commit after it.
+# share runs to depth 11.
 #
-# reach and reach_wait run the cover goals in the scopes of rewind and wait.
-# They are not part of make formal.
+# reach, reach_wait and reach_both run the cover goals in the scopes of
+# rewind, wait and of both threads with one block address and free inputs up
+# to step 12. They are not part of make formal.
 
 [tasks]
 rewind     logset window
 wait       logset bmc
 log        logset bmc
 share      shareset bmc
+reach_both logset cover
 reach      logset cover
 reach_wait logset cover
 
@@ -40,9 +46,10 @@ reach_wait logset cover
 window: mode bmc
 rewind: depth 24
 bmc: mode bmc
-wait: depth 18
+wait: depth 19
 log: depth 12
 share: depth 11
+reach_both: depth 21
 cover: mode cover
 reach: depth 24
 reach_wait: depth 19
@@ -56,11 +63,12 @@ cover: smtbmc yices
 
 [script]
 rewind: read_slang -D FORMAL -D FV_P_FIFO -D FV_P_COUNT -D FV_P_PROGRESS -D FV_RDR_WINDOW=11 -D FV_WINDOW=19 -D FV_FULL_TAIL -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
-wait: read_slang -D FORMAL -D FV_P_COUNT -D FV_P_PROGRESS -D FV_WINDOW=11 -D FV_RDR_WINDOW=14 -D FV_T1_WAIT -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
+wait: read_slang -D FORMAL -D FV_P_COUNT -D FV_P_PROGRESS -D FV_WINDOW=11 -D FV_RDR_WINDOW=13 -D FV_T1_WAIT -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
 log: read_slang -D FORMAL -D FV_P_FIFO -D FV_P_COUNT -D FV_P_PROGRESS -D FV_NO_APB -D FV_NO_FLUSH -D FV_FEW_PC -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
+reach_both: read_slang -D FORMAL -D FV_NO_APB -D FV_NO_FLUSH -D FV_ONE_PC -D FV_WINDOW=13 -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
 share: read_slang -D FORMAL -D FV_P_QUOTA -D FV_P_UNIQUE -D FV_P_ISOLATION -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
 reach: read_slang -D FORMAL -D FV_RDR_WINDOW=11 -D FV_WINDOW=19 -D FV_FULL_TAIL -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
-reach_wait: read_slang -D FORMAL -D FV_WINDOW=11 -D FV_RDR_WINDOW=14 -D FV_T1_WAIT -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
+reach_wait: read_slang -D FORMAL -D FV_WINDOW=11 -D FV_RDR_WINDOW=13 -D FV_T1_WAIT -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
 prep -top kx_fv_top
 memory_map
 opt -fast

@@ -513,6 +513,140 @@ module kx_fv_inv #(
   end
 `endif
 
+  // --------------------------------------------------------------------------
+  // Logs, points and lookups within the harness window
+  // --------------------------------------------------------------------------
+  // Positions are counted from the block before the harness's oldest block
+  // of the thread, so the blocks in flight are 1 to count. Every record, held
+  // point, youngest pointer and request in flight lies within 1 to FTQ_DEPTH
+  // of it, where the modulo order of the design and the shadow is exact and
+  // transitive. The commit results two stages on are those of the shadow.
+`ifdef FV_I_FIFO
+  function automatic integer rel_of(input integer thread, input [FTQ_PTR_W-1:0] ptr);
+    integer distance;
+    begin
+      distance = line_pos(ptr) + 1 - kx_fv_top.oldest[thread];
+      if (distance < 0) distance = distance + 2 * FTQ_DEPTH;
+      if (distance >= 2 * FTQ_DEPTH) distance = distance - 2 * FTQ_DEPTH;
+      rel_of = distance;
+    end
+  endfunction
+
+  integer win_thread, win_index, win_head, win_count, win_rel, win_key, last_key, win_pos;
+  logic win_ok, win_hot;
+  logic [LOG_POS_W-1:0] win_head_pos;
+  logic [REC_W-1:0] win_record;
+  logic [FTQ_PTR_W-1:0] win_ptr;
+  logic win_slot;
+  always @(*) begin
+    win_ok = 1'b1;
+    win_head_pos = '0;
+    win_record = '0;
+    win_ptr = '0;
+    win_slot = 1'b0;
+    win_hot = 1'b0;
+    win_rel = 0;
+    win_key = 0;
+    last_key = 0;
+    win_pos = 0;
+    win_count = 0;
+    for (win_thread = 0; win_thread < `KX_THREADS; win_thread = win_thread + 1) begin
+      win_count = kx_fv_top.count[win_thread];
+      if (kx_fv_top.oldest[win_thread] >= 2 * FTQ_DEPTH || win_count > FTQ_DEPTH) win_ok = 1'b0;
+      win_head_pos = '0;
+      for (win_head = 0; win_head < LOG_DEPTH; win_head = win_head + 1)
+        if (head_hot[win_thread][win_head]) win_head_pos = win_head[LOG_POS_W-1:0];
+
+      // RTL records in order, the shadow ones in flight, the held ones after
+      last_key = 0;
+      for (win_index = 0; win_index < LOG_DEPTH; win_index = win_index + 1) begin
+        if (win_index < occupancy[win_thread]) begin
+          win_record = records[win_thread][((win_head_pos+win_index)%LOG_DEPTH)*REC_W+:REC_W];
+          win_rel = rel_of(win_thread, win_record[R_FTQ+:FTQ_PTR_W]);
+          win_key = 2 * win_rel + win_record[R_SLOT];
+          if (win_key <= last_key) win_ok = 1'b0;
+          last_key = win_key;
+          if (win_rel > FTQ_DEPTH) win_ok = 1'b0;
+          if (win_index < u_fv_props.u_shadow.r_count[win_thread]) begin
+            if (win_rel < 1 || win_rel > win_count) win_ok = 1'b0;
+          end else begin
+            if (win_key <= 2 * win_count + u_spec.hold_slot[win_thread]) win_ok = 1'b0;
+          end
+        end
+      end
+
+      // Shadow records against the harness blocks
+      for (win_index = 0; win_index < LOG_DEPTH; win_index = win_index + 1) begin
+        if (win_index < u_fv_props.u_shadow.r_count[win_thread]) begin
+          win_ptr = u_fv_props.u_shadow.r_ftq[win_thread*LOG_DEPTH+win_index];
+          win_slot = u_fv_props.u_shadow.r_slot[win_thread*LOG_DEPTH+win_index];
+          win_pos = line_pos(win_ptr);
+          win_rel = rel_of(win_thread, win_ptr);
+          if (!kx_fv_top.delivered[win_thread][win_pos]) win_ok = 1'b0;
+          if (kx_fv_top.next_slot[win_thread][win_pos] > {1'b0, win_slot}) win_ok = 1'b0;
+          if (win_slot && !kx_fv_top.last_slot[win_thread][win_pos]) win_ok = 1'b0;
+          if (win_slot && !(kx_fv_top.block_present[win_thread][win_pos][1] &&
+                            (!kx_fv_top.block_present[win_thread][win_pos][0] ||
+                             !kx_fv_top.block_final[win_thread][win_pos][0])))
+            win_ok = 1'b0;
+          if (!win_slot && !kx_fv_top.block_present[win_thread][win_pos][0]) win_ok = 1'b0;
+          if (kx_fv_top.head_done[win_thread] && win_rel == 1) win_ok = 1'b0;
+        end
+      end
+
+      // Held point, youngest pointer and requests in flight
+      win_ptr = u_spec.hold_ftq[win_thread*FTQ_PTR_W+:FTQ_PTR_W];
+      if (u_spec.hold_valid[win_thread] && rel_of(win_thread, win_ptr) != win_count) win_ok = 1'b0;
+      win_ptr = u_spec.u_rewind.young_reg[win_thread*FTQ_PTR_W+:FTQ_PTR_W];
+      if (win_ptr[IDX_W-1:0] >= FTQ_DEPTH) win_ok = 1'b0;
+      if (rel_of(win_thread, win_ptr) < win_count || rel_of(win_thread, win_ptr) > FTQ_DEPTH) win_ok = 1'b0;
+      if (u_pred.p2_valid_reg && u_pred.p2_thread_reg == win_thread) begin
+        win_rel = rel_of(win_thread, u_pred.p2_ftq_reg);
+        if (u_pred.p2_ftq_reg[IDX_W-1:0] >= FTQ_DEPTH) win_ok = 1'b0;
+        if (win_rel < 1 || win_rel > win_count) win_ok = 1'b0;
+        if (2 * win_rel <= last_key) win_ok = 1'b0;
+        if (kx_fv_top.delivered[win_thread][line_pos(u_pred.p2_ftq_reg)]) win_ok = 1'b0;
+      end
+      if (u_pred.p1_valid_reg && u_pred.p1_thread_reg == win_thread) begin
+        win_rel = rel_of(win_thread, u_pred.p1_ftq_reg);
+        if (u_pred.p1_ftq_reg[IDX_W-1:0] >= FTQ_DEPTH) win_ok = 1'b0;
+        if (win_rel < 1 || win_rel > win_count) win_ok = 1'b0;
+        if (2 * win_rel <= last_key) win_ok = 1'b0;
+        if (kx_fv_top.delivered[win_thread][line_pos(u_pred.p1_ftq_reg)]) win_ok = 1'b0;
+        if (u_pred.p2_valid_reg && u_pred.p2_thread_reg == win_thread &&
+            win_rel <= rel_of(win_thread, u_pred.p2_ftq_reg))
+          win_ok = 1'b0;
+      end
+    end
+
+    // Walk state
+    if (u_spec.u_rewind.busy_reg != (|u_spec.hold_valid)) win_ok = 1'b0;
+    if (u_spec.u_rewind.run_reg && !u_spec.hold_valid[u_spec.u_rewind.run_thread_reg]) win_ok = 1'b0;
+    if (u_spec.u_rewind.run_reg && !u_spec.u_rewind.read_reg &&
+        occupancy[u_spec.u_rewind.run_thread_reg] !=
+        u_fv_props.u_shadow.r_count[u_spec.u_rewind.run_thread_reg])
+      win_ok = 1'b0;
+  end
+
+  // Commit results in the C and T2 stages
+  logic obs_ok;
+  always @(*) begin
+    obs_ok = (u_train.c_valid_reg == u_fv_props.u_shadow.exp_valid_q[0]) &&
+             (u_spec.t1_retire_reg == u_fv_props.u_shadow.exp_retire_q[0]) &&
+             (u_spec.t1_orphan_reg == u_fv_props.u_shadow.exp_orphan_q[0]) &&
+             (u_train.t2_valid_reg == u_fv_props.u_shadow.exp_valid_q[1]) &&
+             (u_train.t2_retire_reg == (u_fv_props.u_shadow.exp_retire_q[1] & u_fv_props.u_shadow.exp_valid_q[1])) &&
+             (u_train.t2_orphan_reg == (u_fv_props.u_shadow.exp_orphan_q[1] & u_fv_props.u_shadow.exp_valid_q[1]));
+  end
+
+  always @(*) begin
+    if (live) begin
+      i_window : assert (win_ok);
+      i_results : assert (obs_ok);
+    end
+  end
+`endif
+
 endmodule
 
 bind kx_top kx_fv_inv #(

@@ -170,7 +170,11 @@ module kx_fv_props #(
       r_count_after_retire : cover (quiet && retire_after_full);
       r_ready_after_full : cover (s_req_ready && full_rewind_seen);
       r_pending : cover (redirect_pending != 2'b00);
+      r_full_rewind_other : cover (redirect_event && removed_count == LOG_DEPTH &&
+                                   u_shadow.r_count[!s_rdr_thread] != 0);
       r_wait_behind_full : cover (wait_behind_full);
+      r_wait_with_records : cover (wait_behind_full && removed_count != 0);
+      r_ready_after_wait : cover (s_req_ready && wait_seen);
       r_quiet_after_wait : cover (quiet && wait_seen);
       r_mode_flush : cover (mode_flush != 2'b00);
     end

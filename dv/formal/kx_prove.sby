@@ -8,7 +8,11 @@
 # The other tasks were tried and do not close, so they are left out of make
 # formal. The pdr tasks time out, and fifo_kind, which adds the log
 # invariant of kx_fv_inv.sv, fails in its induction step from a state whose
-# records and redirect points do not lie within one FTQ window.
+# records and redirect points do not lie within one FTQ window. fifo_both
+# adds the window and commit result invariants for both threads with every
+# input free. At depth 3 its induction step was undecided at the time-out,
+# and at depth 1 it fails from a state just after reset in which the shadow
+# log is cleared while the design still holds records.
 
 [tasks]
 prove_quota      quota kind
@@ -18,6 +22,7 @@ unique_pdr       unique_bare pdr
 fifo_pdr         fifo pdr
 count_pdr        count pdr
 fifo_kind        fifo_inv kind
+fifo_both        fifo_both kind
 
 [options]
 mode prove
@@ -25,6 +30,7 @@ quota: depth 4
 unique: depth 3
 isolation: depth 1
 fifo_inv: depth 8
+fifo_both: depth 3
 timeout 1200
 multiclock off
 
@@ -39,6 +45,7 @@ isolation:   read_slang -D FORMAL -D FV_P_ISOLATION -D FV_I_REGS -D FV_I_BLOCK -
 unique_bare: read_slang -D FORMAL -D FV_P_UNIQUE -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
 fifo:        read_slang -D FORMAL -D FV_P_FIFO -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
 fifo_inv:    read_slang -D FORMAL -D FV_P_FIFO -D FV_I_LOG -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
+fifo_both:   read_slang -D FORMAL -D FV_P_FIFO -D FV_I_LOG -D FV_I_FIFO -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
 count:       read_slang -D FORMAL -D FV_P_COUNT -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
 prep -top kx_fv_top
 memory_map
