@@ -398,8 +398,8 @@ with them. The findings and their cover are listed below.
        had a check.
      - Serious
      - kx_top_chk flags every row from the port transactions with a
-       ``KX_PROTOCOL`` warning, and the testbench fails a run on a flag
-       that its test did not announce.
+       ``KX_PROTOCOL`` warning, and the testbench fails a run whose count
+       of warnings of a flag differs from the count that its test states.
      - ``commit_early``, ``rdr_undelivered``, ``cmt_wrong_set``,
        ``rdr_far_point``, ``orphan``, ``flush_random`` and ``regs`` (top
        level)
@@ -422,18 +422,22 @@ with them. The findings and their cover are listed below.
      - A commit in its block's response cycle, and the records beyond 48
        positions after a far redirect point, had no stated outcome.
      - Minor
-     - The commit is an early commit (interface section 6.2), and the
-       removal of those records is stated as unspecified.
-     - ``commit_early`` (top level), ``rdr_undelivered`` avoids the
-       unspecified case
+     - The commit is an early commit (interface section 6.2). A far point
+       removes records youngest first up to the first record that the
+       pointer order does not find younger, and squashes only the blocks
+       that it finds younger (interface section 12).
+     - ``commit_early`` (top level, also in the response cycle, with
+       ``a_log_fifo`` in the coverage build), ``rdr_undelivered`` (top
+       level, through a far point)
    * - 42
      - A redirect point older than a committed slot of its thread, found
        when a formal harness allowed it, left an entry's speculative count
        at 1 where the reference model gives 0.
      - Minor
      - Interface section 6.3 states that a committed slot always survives,
-       and section 12 lists the error as not flagged.
-     - The input rules of ``make formal``; no flag (known issue)
+       and section 12 gives the error the ``redirect_committed`` flag of
+       kx_top_chk.
+     - ``rdr_committed`` (top level), the input rules of ``make formal``
 
 The review also found a stale lint waiver and two misstated timings in the
 microarchitecture (the committed-count read in T1 and the reset of the

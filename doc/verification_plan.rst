@@ -27,7 +27,7 @@ its own with an independent model of the unit.
 All runs use fixed seeds, Verilator's random initial state
 (``--x-initial unique``, ``+verilator+rand+reset+2``) and assertions on. A
 test passes only with its own PASS line, a zero exit code, no simulator
-error and no protocol warning that it did not announce, so a crash, an
+error and exactly the protocol warnings that it states, so a crash, an
 assertion, a watchdog, a time-out or an unintended protocol error is a
 failure.
 
@@ -82,25 +82,26 @@ flag name. Verilator prints it as a line of the form below.
 
    [7315] %Warning: kx_top_chk.sv:585: tb_top.u_dut.u_kx_top_chk: KX_PROTOCOL redirect_far: ...
 
-A run announces each protocol error that it commits on purpose, once, before
-the error is driven. ``EXPECT_PROTOCOL <flag>`` states that the flag must be
-raised at least once in the run, and ``ALLOW_PROTOCOL <flag>`` that it may
-be raised. The run rule of ``dv/tb/tb.mk`` then fails the run on the
-conditions below, giving the offending line as the reason.
+A run states how many protocol errors of each flag it commits on purpose.
+Each line ``EXPECT_PROTOCOL <flag> <count>`` adds ``count`` errors of the
+flag, and a flag that no line names is stated as 0. The run rule of
+``dv/tb/tb.mk`` counts the warnings of each flag and fails the run on the
+conditions below, giving the offending line or count as the reason.
 
-* A ``KX_PROTOCOL`` warning whose flag was not announced earlier in the run.
-* An expected flag that was never raised.
-* An announcement whose flag is not one of the eight of interface
-  section 12, and a line holding ``KX_PROTOCOL`` that does not parse as the
-  warning above.
+* A flag whose count of warnings differs from the sum that the run stated,
+  so an unintended error of a flag that the test commits on purpose is
+  caught as well.
+* An announcement that is not of the form above or names a flag that is
+  not one of the nine of interface section 12, and a line holding
+  ``KX_PROTOCOL`` that does not parse as the warning above.
 * Any simulator error.
 
-The directed error tests print ``EXPECT_PROTOCOL`` at the start of the test
-or at the step that commits the error. The random traffic of the bench
-prints ``ALLOW_PROTOCOL`` where it injects an error, the first time in a
-run: ``flush_kind`` when a random flush draws kind 3, and ``apb_unmapped``
-when a random write draws an unmapped address and at the unmapped read of
-every quiet point. The flags of each test are listed in section 3.1.
+The directed error tests state their counts at the step that commits the
+error or, where the count follows from the model, once the count is known.
+The bench states one error for every accepted flush of kind 3 and for every
+completed APB transfer to an unmapped address, which covers the random
+traffic and the unmapped read of every quiet point. The flags of each test
+are listed in section 3.1.
 
 The APB driver accepts wait states. Every transfer except a read of
 ``DBG_ENTRY`` must complete in its first access cycle. For that read the
@@ -207,14 +208,16 @@ Test                      Purpose
 ``mut_conf_limit``        ``CONF_LIMIT`` of 1 to 3 against main confidences per
                           slot
 ``mut_lane1_full``        A lane 1 commit taking a count past 16,383
-``commit_early``          Commits accepted in the request cycle and one cycle
-                          later, on lane 0, lane 1 and both, for both threads;
-                          the record then leaves by a later commit, a
-                          redirect, a corrected commit or as an orphan
+``commit_early``          Commits accepted in the request cycle, one cycle
+                          later and in the response cycle, on lane 0, lane 1
+                          and both, for both threads; the record then leaves
+                          by a later commit, a redirect, a corrected commit or
+                          as an orphan
 ``rdr_undelivered``       Redirects naming the block in P2, the block in P1 and
                           a pointer that no request carried, with and without
-                          mispredict, for both threads; a reset follows each
-                          redirect at a pointer that no request carried
+                          mispredict, for both threads; the surviving blocks
+                          are committed after every case, also after the far
+                          point of a pointer that no request carried
 ``cmt_wrong_set``         Commits with the record's pointer and slot and a PC of
                           another set, on each lane, with and without an
                           allocation attempt, for both threads
@@ -223,6 +226,10 @@ Test                      Purpose
 ``rdr_far_point``         A redirect at (0, 1) one or two cycles after a redirect
                           at (``FTQ_DEPTH``, 1) that squashed block
                           ``FTQ_DEPTH + 1``, for both threads
+``rdr_committed``         A redirect at slot 0 of a block whose slot 1 has
+                          committed, and one at slot 1 of that block after the
+                          next block committed, for both threads, with no
+                          record younger than either point
 ``workload``              Loop kernels run on Spike, replayed as commits, with
                           the accuracy figures of the requirements
 ========================  ======================================================
@@ -298,45 +305,52 @@ Redirect naming a block without a delivered     ``rdr_undelivered``
 response
 Record entry outside the commit's set           ``cmt_wrong_set``
 ``s_flush_kind`` of 3                           ``flush_random``
-Redirect point more than 48 positions before    ``rdr_far_point``
+Redirect point more than 48 positions before    ``rdr_far_point``, ``rdr_undelivered``
 the youngest accepted request of its thread
+Redirect point older than a committed slot      ``rdr_committed``
 APB access to an unmapped address               ``regs``
 ==============================================  ==================================
 
-Interface section 12 gives the outcome of a commit accepted before its
-block's response, and section 6.2 requires a commit to come after the
-response cycle, so no outcome is specified for a commit in the response
-cycle and ``commit_early`` sends none. In a trial run of such commits the
-design and the model retired no record, while ``a_log_fifo`` of the
-coverage build expected one. This gap is listed in
-``dv/known_failures.txt``.
+Interface section 12 gives the outcome of a commit accepted before or in
+the cycle of its block's response, and ``commit_early`` commits in each of
+those cycles. The coverage build's ``a_log_fifo`` follows the same rule,
+because the shadow log lets a commit see only the records of earlier
+responses.
 
-The flags that each test announces are listed below. Every test that
-reaches a quiet point reads an unmapped address there and so also allows
-``apb_unmapped``, which is not repeated in the table. Every other test announces no flag, so a
-``KX_PROTOCOL`` warning fails it.
+The counts that each test states are listed below. The bench adds one
+``apb_unmapped`` for the unmapped read of every quiet point, which is not
+repeated in the table, and one ``flush_kind`` for every flush of kind 3.
+Every other flag is stated as 0, so a ``KX_PROTOCOL`` warning of it fails
+the run.
 
-======================  ==================================  ==========================
-Test                    Expected                            Allowed
-======================  ==================================  ==========================
-``commit_early``        ``early_commit``, ``orphan``
-``rdr_undelivered``     ``redirect_undelivered``,
-                        ``redirect_far``
-``orphan``              ``orphan``
-``mut_orphan``          ``orphan``
-``cmt_wrong_set``       ``record_set``
-``rdr_far_point``       ``redirect_far``, ``in_flight``
-``regs``                ``apb_unmapped``
-``flush_random``        ``flush_kind``
-Random traffic with     none                                ``flush_kind``,
-flushes or APB writes                                       ``apb_unmapped``
-======================  ==================================  ==========================
+======================  ===============================================================
+Test                    Stated counts
+======================  ===============================================================
+``commit_early``        ``early_commit`` one per early lane (24 in all), ``orphan``
+                        one per record of each block that leaves as an orphan
+``rdr_undelivered``     ``redirect_undelivered`` 24, ``redirect_far`` 8
+``orphan``              ``orphan`` as removed by the model
+``mut_orphan``          ``orphan`` 16
+``cmt_wrong_set``       ``record_set`` 12
+``rdr_far_point``       ``redirect_far`` 4, ``in_flight`` 4
+``rdr_committed``       ``redirect_committed`` 4
+``regs``                ``apb_unmapped`` one per unmapped transfer
+``flush_random``        ``flush_kind`` one per flush of kind 3
+======================  ===============================================================
+
+The rule was checked on a copy of the tree in which ``cmt_wrong_set`` drives
+one wrong-set commit more than it states, and that run failed with
+``record_set raised 13 times, 12 stated``.
 
 A redirect at a pointer that no request carried lies ahead of the youngest
 request, so by the order of interface section 4.2 it is more than 48
-positions before it and also raises ``redirect_far``. Which records lie
-behind such a point after the redirect is not specified, so
-``rdr_undelivered`` resets after each of those cases. In ``rdr_far_point``
+positions before it and also raises ``redirect_far``. In
+``rdr_undelivered`` that order finds the records of A and B not younger
+than the far point, so the removal stops at once and both blocks commit
+their records afterwards, as interface section 12 states. Run with the
+kx_top_chk of the earlier tree, which squashed A and B, the test fails on
+32 unstated ``early_commit`` warnings, and ``rdr_committed`` fails without
+the ``redirect_committed`` flag. In ``rdr_far_point``
 the block accepted beside the first redirect is the 49th block of its
 thread in flight, so the test also expects ``in_flight``. A block beyond
 the 48th is never accepted in ``inflight_limit``, because the full log
@@ -688,9 +702,13 @@ quota          At a quiet point, no thread holds more ways of a set than its
 unique         No thread, domain and tag triple is held by two valid ways of a set
 isolation      A hit matches a valid way of its own thread and domain in its P1 or
                P2 cycle, or an allocation reported in its P1 cycle
-progress       After a redirect that starts alone, ready is high once
-               ``ceil(n / LOG_BANKS) + 2`` cycles have passed, unless the log room
-               rule or a debug read holds it low
+progress       Ready is high in every cycle unless a rewind budget is still running
+               or the log room rule or a debug read holds it low. Each redirect that
+               removes ``n`` records adds ``ceil(n / LOG_BANKS) + 2`` cycles to the
+               budget left from the redirects before it, which is the bound of
+               interface section 6.5 for a rewind that starts alone and for one
+               that waits behind the running rewind of the other thread, and an
+               upper bound for one merged into its own thread's rewind
 =============  ===================================================================
 
 A shadow record takes the entry that matches its slot in the entry state of
@@ -703,7 +721,8 @@ allocation, because the counts then differ by the rules of the specification.
 7.4 Formal proofs
 -----------------
 
-``make formal`` runs SymbiYosys on ``dv/formal/kx_formal.sby`` at the formal
+``make formal`` runs SymbiYosys on ``dv/formal/kx_formal.sby`` and
+``dv/formal/kx_prove.sby`` at the formal
 size of interface section 14 (2 sets, ``FTQ_DEPTH`` 3, ``LOG_DEPTH`` 6,
 ``LOG_BANKS`` 2). The harness ``dv/formal/kx_fv_top.sv`` drives every input of
 kx_top from free values through a front-end model that keeps the input
@@ -732,10 +751,10 @@ Task          Properties          Depth  Inputs
                                          commits of its block, only after a
                                          redirect that squashed a full FTQ; every
                                          input idle from step 19
-``wait``      count, progress     18     As ``rewind`` through step 10; in steps
-                                         11 to 13 only redirects of thread 1,
+``wait``      count, progress     19     As ``rewind`` through step 10; in steps
+                                         11 and 12 only redirects of thread 1,
                                          which never requests; every input idle
-                                         from step 14
+                                         from step 13
 ``log``       log_fifo, count,    12     Both threads, no flush and no APB access;
               progress                   two blocks, one per set, with both slots in
                                          one 4-byte word
@@ -770,35 +789,55 @@ the time-out.
 
 The ``wait`` task reaches a rewind that waits behind a full rewind of the
 other thread (interface section 6.5, second paragraph). A redirect of
-thread 1 in step 11, 12 or 13 arrives while the full rewind of thread 0 from
-step 10 runs (goal ``r_wait_behind_full``, first in step 11), and the first
-quiet point after both rewinds is step 17 (goal ``r_quiet_after_wait``), so
-its depth of 18 compares the counts there. Thread 1 never requests, so its
-waiting rewind removes no record. With redirects of thread 1 allowed from
-step 2 on, a run to depth 18 had decided 17 steps when it was stopped after
-693 s, so they are kept to steps 11 to 13.
+thread 1 in step 11 or 12 arrives while the full rewind of thread 0 from
+step 10 runs (goal ``r_wait_behind_full``, first in step 11). The full
+rewind leaves 4 of its 5 budget cycles in step 11, and the waiting redirect
+adds its own bound of 2, so ready must be high in step 18 after a single
+waiting redirect of either step. The first quiet point after both rewinds
+is step 17 (goal ``r_quiet_after_wait``). The depth of 19 includes both
+steps. Thread 1 never requests, so its waiting rewind removes no record. A
+second waiting redirect moves the ready check to step 20, past the depth.
+With redirects of thread 1 in steps 11 to 13 the run to depth 19 took
+696 s, with redirects from step 2 on a run to depth 18 had decided 17 steps
+when it was stopped after 693 s, so they are kept to steps 11 and 12.
 
 The ``log`` and ``share`` tasks check both threads with free inputs at every
-step, to depths 12 and 11. Both depths include the full log and its rewind
-in step 10, but no quiet point or commit after that rewind. ``share`` at
-depth 12 did not decide step 11 within the time-out.
+step, to depths 12 and 11. The shortest trace that rewinds the full log of
+one thread while the other thread holds records has that redirect in step
+11 (goal ``r_full_rewind_other``), and a redirect of the other thread that
+removes records and waits behind a full rewind is also first reached in
+step 11 (goal ``r_wait_with_records``). The depth of 12 of ``log`` includes
+step 11, so log order, count and progress are checked in every trace up to
+and including both cases, but no quiet point, ready check or commit after
+them is. ``share`` at depth 12 did not decide step 11 within the time-out.
+
+The checks after those cases need a deeper run with both threads. With one
+block address, free inputs through step 11 and idle inputs after it, all
+three properties took 27, 117 and 358 s for steps 12, 13 and 14 alone, and
+progress alone took 9, 27, 59 and 260 s for steps 12 to 15 with free inputs
+through step 12. The ready check of a waiting rewind that removes records
+falls in step 19 and the quiet point after it in step 17, so neither run
+can reach them within the time-out, and they were stopped.
 
 The steps above were found by the tasks ``reach`` (scope of ``rewind``,
-depth 24) and ``reach_wait`` (scope of ``wait``, depth 19), which run the
-cover goals of ``dv/formal/kx_fv_props.sv`` with smtbmc and yices and are
-not part of ``make formal``. Every goal is reached by one of them except
-``r_mode_flush``, which needs an APB write that neither scope has. The
-goals of a waiting rewind lie outside the scope of ``reach``, and those of a
-commit after a full rewind outside that of ``reach_wait``.
+depth 24), ``reach_wait`` (scope of ``wait``, depth 19) and ``reach_both``
+(both threads, one block address, no flush and no APB access, free inputs
+through step 12, depth 21), which run the cover goals of
+``dv/formal/kx_fv_props.sv`` with smtbmc and yices and are not part of
+``make formal``. The scope of ``reach_both`` lies within that of ``log``.
+``reach_both`` reached both goals of step 11, and a ready and a quiet point
+after a waiting rewind in step 17, in 428 s. Every goal is reached by one
+of the three except ``r_mode_flush``, which needs an APB write that none of
+the scopes has. The goals of a commit after a full rewind lie only in the
+scope of ``reach``.
 
 The scopes leave several cases open. A full rewind, its count check and
-the commit after it are reached for thread 0 and one block address only.
-No task has a full rewind of one thread while the other thread holds
-records, because ``log``, the only task with records of both threads, is
-too short for it, and no waiting rewind removes a record. The progress
-property follows only a redirect that starts alone and stops following it
-at a second redirect, so the bound of a waiting rewind is not checked, and a
-waiting rewind that never ends would not fail ``wait``. No task reaches an
+the commit after it are checked for thread 0 and one block address only. A
+full rewind of one thread while the other thread holds records and a
+waiting rewind that removes records are reached by ``log`` in step 11, and
+the ready bound and the counts after them are not checked. The ready bound
+of a waiting rewind is checked in ``wait`` for a single waiting redirect
+that removes no record. No task reaches an
 orphan. An orphan is kept out by the commit rule above, because after an
 orphan removal the speculative count stays advanced by the removed record
 while the committed count does not move, so the count invariant of interface
@@ -850,7 +889,24 @@ as the shadow records of its thread, followed by records younger than the
 held redirect point, passed a bounded run to depth 14, but its induction
 step fails at depths 3 and 8 from states whose records and redirect points
 do not lie within one FTQ window and whose rewind state no invariant yet
-constrains. These tried tasks are not part of ``make formal``.
+constrains.
+
+The task ``fifo_both`` tried log_fifo by k-induction with both threads and
+every input free, flush and APB included. Beside the log invariant it
+asserts that every record, held point, youngest pointer and request in P1
+and P2 lies within ``FTQ_DEPTH`` positions after the block before the
+harness's oldest block, with records in strict order, shadow records on
+blocks in flight that are delivered, not yet committed and on their final
+path, held records younger than the held point, a running walk only for a
+thread with a held point, and the C and T2 commit results equal to those of
+the shadow. Its base case passed at depth 3, and its induction step at
+depth 3 was still undecided at the time-out of 1,200 s. At depth 1 the
+induction step failed in 469 s from a state in which both shadow logs are
+emptied with no redirect and no commit, which only the shadow's reset in the
+first cycle after reset does, while the design logs still hold records. No
+invariant ties that cycle to the reset state. After these two attempts
+log_fifo and count are left as bounded proofs. These tried tasks are not
+part of ``make formal``.
 
 7.5 Mutants
 -----------
@@ -1055,11 +1111,10 @@ The checks below are partial or skipped, each for the stated reason.
   reset cycle and the access phase in the first cycle. A setup phase in the
   first cycle followed by an access phase in the second is not driven,
   because the specification leaves open whether that transfer completes.
-* An announced flag holds for the whole run, and the run rule does not
-  compare the number of warnings with the errors that the test drove. A
-  random run that allows ``flush_kind`` or ``apb_unmapped`` therefore does
-  not catch an unintended error of the same flag, and a directed test does
-  not catch an extra error of a flag that it expects.
+* The run rule compares the number of warnings of each flag with the
+  count that the run states, not the cycles in which they fall, so an
+  unintended error that replaces an intended one of the same flag is not
+  caught.
 * A missed workload figure is printed as a miss and does not fail the
   replay, which passes when the design matched the model.
 * The kx_spec unit testbench does not compile ``kx_spec_chk``, which binds
@@ -1074,11 +1129,15 @@ The checks below are partial or skipped, each for the stated reason.
   P1 or P2 cycle or an allocation is reported in the P1 cycle, which is
   weaker than a check of the entry that the lookup read.
 * Quota, unique and isolation are proved for all depths (section 7.4),
-  while log_fifo, count and progress are bounded proofs. A full rewind, its ready bound and a commit after it are
-  reached for thread 0 and one block address only, with the inputs after
-  step 10 narrowed to one new block. A rewind waiting behind a full rewind is
-  reached only for a thread 1 without records, and its ready bound is not
-  checked.
+  while log_fifo, count and progress are bounded proofs, two attempts at a
+  k-induction proof of log_fifo with both threads having failed. A full
+  rewind, its ready bound and a commit after it are checked for thread 0
+  and one block address only, with the inputs after step 10 narrowed to one
+  new block. A full rewind of one thread while the other holds records, and
+  a waiting rewind that removes records, are reached with both threads and
+  free inputs in step 11 but not followed to a ready check or a quiet point.
+  The ready bound of a waiting rewind is checked only for one waiting
+  redirect that removes no record.
 * Two mutant rows are waived and none is proved equivalent (section 7.5).
   The rows that name a test at ``TB_SIZE=small`` are killed at that size,
   while ``make test`` runs the same tests at full size. Row 22 runs
