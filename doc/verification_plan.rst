@@ -744,17 +744,17 @@ these tasks.
 ============  ==================  =====  ==========================================
 Task          Properties          Depth  Inputs
 ============  ==================  =====  ==========================================
-``rewind``    log_fifo, count,    24     Thread 0 only, no flush and no APB access;
-              progress                   one block address with both slots in one
+``rewind``    log_fifo, count     24     Thread 0 only, no flush and no APB access;
+                                         one block address with both slots in one
                                          4-byte word; redirects free through step
                                          10; from step 11 one request and the
                                          commits of its block, only after a
                                          redirect that squashed a full FTQ; every
                                          input idle from step 19
-``wait``      count, progress     19     As ``rewind`` through step 10; in steps
-                                         11 and 12 only redirects of thread 1,
-                                         which never requests; every input idle
-                                         from step 13
+``wait``      count, progress     19     As ``rewind`` through step 10; in step
+                                         11 only redirects of thread 1, which
+                                         never requests; every input idle from
+                                         step 12
 ``log``       log_fifo, count,    12     Both threads, no flush and no APB access;
               progress                   two blocks, one per set, with both slots in
                                          one 4-byte word
@@ -777,8 +777,12 @@ and commits in step 18, and its commit result is compared with the shadow
 log in step 20 (goal ``r_retire_after_full``). The counts are compared again
 at the quiet point in step 23 (goal ``r_count_after_retire``).
 
-The ``rewind`` task therefore runs to depth 24, which includes steps 15, 16,
-20 and 23. Its inputs narrow after step 10 to the traces that squash a full
+The ``rewind`` task therefore runs to depth 24, which includes steps 15, 20
+and 23. It leaves out the progress property, which ``wait`` checks for the
+same full rewind in step 16. With progress, which now holds ready high in
+every cycle outside the rewind budgets, ``rewind`` passed in 606 s on a
+lightly loaded machine and timed out after 1,203 s in a ``make formal`` run
+on a heavily loaded one. Its inputs narrow after step 10 to the traces that squash a full
 FTQ and then commit one new block. With any number of requests in that tail
 the run had decided 21 steps when it was stopped after 1,130 s, and without
 the squash condition it had decided 17 steps after 636 s. A trace whose
@@ -789,17 +793,18 @@ the time-out.
 
 The ``wait`` task reaches a rewind that waits behind a full rewind of the
 other thread (interface section 6.5, second paragraph). A redirect of
-thread 1 in step 11 or 12 arrives while the full rewind of thread 0 from
-step 10 runs (goal ``r_wait_behind_full``, first in step 11). The full
-rewind leaves 4 of its 5 budget cycles in step 11, and the waiting redirect
-adds its own bound of 2, so ready must be high in step 18 after a single
-waiting redirect of either step. The first quiet point after both rewinds
-is step 17 (goal ``r_quiet_after_wait``). The depth of 19 includes both
-steps. Thread 1 never requests, so its waiting rewind removes no record. A
-second waiting redirect moves the ready check to step 20, past the depth.
-With redirects of thread 1 in steps 11 to 13 the run to depth 19 took
-696 s, with redirects from step 2 on a run to depth 18 had decided 17 steps
-when it was stopped after 693 s, so they are kept to steps 11 and 12.
+thread 1 in step 11 arrives while the full rewind of thread 0 from step 10
+runs (goal ``r_wait_behind_full``). The full rewind leaves 4 of its 5
+budget cycles in step 11, and the waiting redirect adds its own bound of 2,
+so ready must be high in step 18. Without that redirect, the ready check of
+the full rewind alone falls in step 16. The first quiet point after both
+rewinds is step 17 (goal ``r_quiet_after_wait``). The depth of 19 includes
+all three steps. Thread 1 never requests, so its waiting rewind removes no
+record. With redirects of thread 1 in steps 11 to 13 the run to depth 19
+took 696 s on a lightly loaded machine and 1,034 s on a heavily loaded one,
+close to the time-out, and with redirects from step 2 on a run to depth 18
+had decided 17 steps when it was stopped after 693 s, so they are kept to
+step 11.
 
 The ``log`` and ``share`` tasks check both threads with free inputs at every
 step, to depths 12 and 11. The shortest trace that rewinds the full log of
@@ -836,8 +841,8 @@ the commit after it are checked for thread 0 and one block address only. A
 full rewind of one thread while the other thread holds records and a
 waiting rewind that removes records are reached by ``log`` in step 11, and
 the ready bound and the counts after them are not checked. The ready bound
-of a waiting rewind is checked in ``wait`` for a single waiting redirect
-that removes no record. No task reaches an
+of a waiting rewind is checked in ``wait`` for one waiting redirect, in
+step 11, that removes no record. No task reaches an
 orphan. An orphan is kept out by the commit rule above, because after an
 orphan removal the speculative count stays advanced by the removed record
 while the committed count does not move, so the count invariant of interface
@@ -1137,7 +1142,7 @@ The checks below are partial or skipped, each for the stated reason.
   a waiting rewind that removes records, are reached with both threads and
   free inputs in step 11 but not followed to a ready check or a quiet point.
   The ready bound of a waiting rewind is checked only for one waiting
-  redirect that removes no record.
+  redirect, in step 11, that removes no record.
 * Two mutant rows are waived and none is proved equivalent (section 7.5).
   The rows that name a test at ``TB_SIZE=small`` are killed at that size,
   while ``make test`` runs the same tests at full size. Row 22 runs

@@ -14,13 +14,15 @@
 # rewind keeps redirects free up to step 10. From step 11 it allows only one
 # request and the commits of its block, and only after a redirect that
 # squashed a full FTQ, and every input is idle from step 19. Its depth of 24
-# includes steps 15, 16, 20 and 23 above.
+# includes steps 15, 20 and 23 above.
 #
 # wait keeps thread 0 free up to step 10 and lets thread 1, which never
-# requests, redirect in steps 11 and 12 while a rewind of thread 0 runs. A
-# single such redirect adds its bound of 2 cycles to what is left of the
-# full rewind's 5, so ready must be back in step 18. The first quiet point
-# after a rewind that waited behind a full one is step 17. Its depth is 19.
+# requests, redirect in step 11 while a rewind of thread 0 runs. That
+# redirect adds its bound of 2 cycles to the 4 that are left of the full
+# rewind's 5, so ready must be back in step 18. A full rewind alone has its
+# ready check in step 16. The first quiet point after a rewind that waited
+# behind a full one is step 17. Its depth is 19, and it carries the progress
+# property that rewind leaves out.
 #
 # log and share keep both threads and their inputs free at every step. The
 # full log of one thread is rewound in step 11 at the earliest while the
@@ -62,13 +64,13 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-rewind: read_slang -D FORMAL -D FV_P_FIFO -D FV_P_COUNT -D FV_P_PROGRESS -D FV_RDR_WINDOW=11 -D FV_WINDOW=19 -D FV_FULL_TAIL -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
-wait: read_slang -D FORMAL -D FV_P_COUNT -D FV_P_PROGRESS -D FV_WINDOW=11 -D FV_RDR_WINDOW=13 -D FV_T1_WAIT -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
+rewind: read_slang -D FORMAL -D FV_P_FIFO -D FV_P_COUNT -D FV_RDR_WINDOW=11 -D FV_WINDOW=19 -D FV_FULL_TAIL -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
+wait: read_slang -D FORMAL -D FV_P_COUNT -D FV_P_PROGRESS -D FV_WINDOW=11 -D FV_RDR_WINDOW=12 -D FV_T1_WAIT -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
 log: read_slang -D FORMAL -D FV_P_FIFO -D FV_P_COUNT -D FV_P_PROGRESS -D FV_NO_APB -D FV_NO_FLUSH -D FV_FEW_PC -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
 reach_both: read_slang -D FORMAL -D FV_NO_APB -D FV_NO_FLUSH -D FV_ONE_PC -D FV_WINDOW=13 -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
 share: read_slang -D FORMAL -D FV_P_QUOTA -D FV_P_UNIQUE -D FV_P_ISOLATION -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
 reach: read_slang -D FORMAL -D FV_RDR_WINDOW=11 -D FV_WINDOW=19 -D FV_FULL_TAIL -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
-reach_wait: read_slang -D FORMAL -D FV_WINDOW=11 -D FV_RDR_WINDOW=13 -D FV_T1_WAIT -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
+reach_wait: read_slang -D FORMAL -D FV_WINDOW=11 -D FV_RDR_WINDOW=12 -D FV_T1_WAIT -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
 prep -top kx_fv_top
 memory_map
 opt -fast
