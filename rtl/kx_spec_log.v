@@ -108,6 +108,21 @@ module kx_spec_log #(
     end
   endfunction
 
+  // Index wrap of the generate loops, on constants only
+  function automatic integer wrap;
+    input integer value;
+    input integer size;
+    begin
+      wrap = value;
+      while (wrap < 0) begin
+        wrap = wrap + size;
+      end
+      while (wrap >= size) begin
+        wrap = wrap - size;
+      end
+    end
+  endfunction
+
   function automatic kill_hit;
     input [ENTRY_W-1:0] entry;
     input [DOM_W-1:0] domain;
@@ -217,6 +232,25 @@ module kx_spec_log #(
   reg [  LOG_DEPTH-1:0] window_next;
   reg [  LOG_BANKS-1:0] top_bank_next;
 
+  // Window and top bank of each shift, rotated by shift - LOG_BANKS
+  wire [LOG_DEPTH*SHIFTS-1:0] window_moved;
+  wire [LOG_BANKS*SHIFTS-1:0] top_bank_moved;
+
+  genvar move_pos;
+  genvar move_shift;
+  generate
+    for (move_shift = 0; move_shift < SHIFTS; move_shift = move_shift + 1) begin : gen_move
+      for (move_pos = 0; move_pos < LOG_DEPTH; move_pos = move_pos + 1) begin : gen_window
+        assign window_moved[move_pos*SHIFTS+move_shift] =
+            window_reg[wrap(move_pos - move_shift + LOG_BANKS, LOG_DEPTH)];
+      end
+      for (move_pos = 0; move_pos < LOG_BANKS; move_pos = move_pos + 1) begin : gen_top_bank
+        assign top_bank_moved[move_pos*SHIFTS+move_shift] =
+            top_bank_reg[wrap(move_pos - move_shift, LOG_BANKS)];
+      end
+    end
+  endgenerate
+
   always @* begin : pointer_select
     integer shift;
     integer rets;
@@ -240,11 +274,11 @@ module kx_spec_log #(
       end
       for (pos_index = 0; pos_index < LOG_DEPTH; pos_index = pos_index + 1) begin
         window_next[pos_index] = window_next[pos_index] || (shift_hot[shift] &&
-            window_reg[(pos_index-shift+LOG_BANKS+LOG_DEPTH)%LOG_DEPTH]);
+            window_moved[pos_index*SHIFTS+shift]);
       end
       for (bank_index = 0; bank_index < LOG_BANKS; bank_index = bank_index + 1) begin
         top_bank_next[bank_index] = top_bank_next[bank_index] || (shift_hot[shift] &&
-            top_bank_reg[(bank_index-shift+2*LOG_BANKS)%LOG_BANKS]);
+            top_bank_moved[bank_index*SHIFTS+shift]);
       end
     end
   end
@@ -370,20 +404,37 @@ module kx_spec_log #(
     end
   endgenerate
 
+  // Bank that holds record r when top_reg sits in bank b
+  wire [LOG_BANKS*LOG_BANKS*REC_W-1:0] bank_rec_moved;
+  wire [      LOG_BANKS*LOG_BANKS-1:0] bank_dead_moved;
+
+  genvar move_rec;
+  generate
+    for (move_rec = 0; move_rec < LOG_BANKS; move_rec = move_rec + 1) begin : gen_rotate
+      for (move_pos = 0; move_pos < LOG_BANKS; move_pos = move_pos + 1) begin : gen_bank_source
+        localparam MOVED = move_rec * LOG_BANKS + move_pos;
+        localparam SOURCE = wrap(move_pos - move_rec, LOG_BANKS);
+
+        assign bank_rec_moved[MOVED*REC_W+:REC_W] = bank_rec[SOURCE*REC_W+:REC_W];
+        assign bank_dead_moved[MOVED] = bank_dead[SOURCE];
+      end
+    end
+  endgenerate
+
   always @* begin : bank_rotate
     integer rec_index;
     integer bank_index;
-    integer source;
+    integer moved;
 
     grp_rec_rotated  = {(LOG_BANKS * REC_W) {1'b0}};
     grp_dead_rotated = {LOG_BANKS{1'b0}};
     for (rec_index = 0; rec_index < LOG_BANKS; rec_index = rec_index + 1) begin
       for (bank_index = 0; bank_index < LOG_BANKS; bank_index = bank_index + 1) begin
-        source = (bank_index - rec_index + LOG_BANKS) % LOG_BANKS;
+        moved = rec_index * LOG_BANKS + bank_index;
         grp_rec_rotated[rec_index*REC_W+:REC_W] = grp_rec_rotated[rec_index*REC_W+:REC_W] |
-            ({REC_W{top_bank_reg[bank_index]}} & bank_rec[source*REC_W+:REC_W]);
+            ({REC_W{top_bank_reg[bank_index]}} & bank_rec_moved[moved*REC_W+:REC_W]);
         grp_dead_rotated[rec_index] = grp_dead_rotated[rec_index] ||
-                                      (top_bank_reg[bank_index] && bank_dead[source]);
+                                      (top_bank_reg[bank_index] && bank_dead_moved[moved]);
       end
     end
   end
