@@ -313,7 +313,9 @@ below use ``SET_W = $clog2(SETS)``, ``ENTRY_W = SET_W + 2``,
 ``LOG_CNT_W = $clog2(LOG_DEPTH + 1)``. The fixed widths are those of
 ``kx_params.vh`` (``DOM_W`` 4, ``TAG_W`` 12, ``CNT_W`` 14, ``CONF_W`` 3,
 ``AGE_W`` 3, ``USE_W`` 8). Every unit includes ``kx_params.vh``, and
-``kx_func.vh`` where it needs the folds, ``adv`` or pointer order.
+``kx_func.vh`` where it needs the folds, ``adv`` or pointer order. The
+offsets of the undo record fields are defined in ``kx_record.vh`` only, and
+every file that packs or unpacks a record includes it.
 
 4 Unit interfaces
 =================

@@ -601,7 +601,8 @@ The units of the report are listed below.
 Unit        Files
 ==========  ==============================================================
 kx_table    ``rtl/kx_table.v``
-kx_spec     ``rtl/kx_spec.v``, ``rtl/kx_spec_log.v``, ``rtl/kx_spec_rewind.v``
+kx_spec     ``rtl/kx_spec.v``, ``rtl/kx_spec_log.v``, ``rtl/kx_spec_rewind.v``,
+            ``rtl/kx_record.vh``
 kx_pred     ``rtl/kx_pred.v``
 kx_train    ``rtl/kx_train.v``, ``rtl/kx_train_lane.v``,
             ``rtl/kx_train_select.v``, ``rtl/kx_train_sub.v``,

@@ -35,3 +35,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/kx_top.v" -match "*'tokens'*"
 // Readers of the written rows register their own set match, so the
 // registered write sets are read by the bound table checker only.
 lint_off -rule UNUSEDSIGNAL -file "*/kx_top.v" -match "*'wq_set'*"
+
+// ----------------------------------------------------------------------------
+// kx_record.vh
+// ----------------------------------------------------------------------------
+// Every includer gets the whole layout, and kx_spec_rewind reads the FTQ
+// pointer and slot through the bank keys of kx_spec_log, not by offset.
+lint_off -rule UNUSEDPARAM -file "*/kx_record.vh" -match "*'R_FTQ'*"

@@ -92,15 +92,7 @@ module kx_spec_rewind #(
   // --------------------------------------------------------------------------
   // Record layout
   // --------------------------------------------------------------------------
-  localparam R_DOM = 0;
-  localparam R_FDIR = R_DOM + DOM_W;
-  localparam R_CONF = R_FDIR + 1;
-  localparam R_OVR = R_CONF + 1;
-  localparam R_MAIN = R_OVR + 1;
-  localparam R_LOOP = R_MAIN + 1;
-  localparam R_OLD = R_LOOP + 1;
-  localparam R_GEN = R_OLD + CNT_W;
-  localparam R_ENTRY = R_GEN + 1;
+  `include "kx_record.vh"
 
   `include "kx_func.vh"
 

@@ -397,8 +397,7 @@ module kx_fv_inv #(
   localparam LOG_CNT_W = $clog2(LOG_DEPTH + 1);
 
   // Record layout of kx_spec
-  localparam R_SLOT = DOM_W + 5 + `KX_CNT_W + 1 + ENTRY_W;
-  localparam R_FTQ = R_SLOT + 1;
+  `include "kx_record.vh"
   localparam REC_W = R_FTQ + FTQ_PTR_W;
 
   function automatic integer line_pos(input [FTQ_PTR_W-1:0] ptr);

@@ -86,22 +86,11 @@ module kx_spec_chk #(
   localparam ENTRY_W = $clog2(SETS) + 2;
   localparam FTQ_PTR_W = $clog2(FTQ_DEPTH) + 1;
   localparam CNT_W = `KX_CNT_W;
-  localparam DOM_W = `KX_DOM_W;
   localparam POS_W = $clog2(LOG_DEPTH);
   localparam LOG_CNT_W = $clog2(LOG_DEPTH + 1);
   localparam CYCLE_W = 16;
 
-  localparam R_DOM = 0;
-  localparam R_FDIR = R_DOM + DOM_W;
-  localparam R_CONF = R_FDIR + 1;
-  localparam R_OVR = R_CONF + 1;
-  localparam R_MAIN = R_OVR + 1;
-  localparam R_LOOP = R_MAIN + 1;
-  localparam R_OLD = R_LOOP + 1;
-  localparam R_GEN = R_OLD + CNT_W;
-  localparam R_ENTRY = R_GEN + 1;
-  localparam R_SLOT = R_ENTRY + ENTRY_W;
-  localparam R_FTQ = R_SLOT + 1;
+  `include "kx_record.vh"
 
   initial begin
     assert_record_width :
