@@ -372,6 +372,9 @@ Port                   Width                  Dir  Meaning
                                                    ``ent_age`` (observation)
 =====================  =====================  ===  ==================================
 
+Each ``wq_*`` port is driven by the register of the same name with the
+``_reg`` suffix (``wq_valid_reg`` drives ``wq_valid``).
+
 The next state of an entry is the training write (if any, lane 1 over
 lane 0 on one set), and then, when the value left is valid and matches the
 flush, valid cleared and gen inverted. kx_train applies that flush to the

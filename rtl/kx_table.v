@@ -51,19 +51,19 @@ module kx_table #(
     input wire [           `KX_LANES*`KX_WAYS-1:0] tw_invert,
 
     // Training writes of the last cycle, before its flush
-    output reg [                    `KX_LANES-1:0] wq_valid,
-    output reg [       `KX_LANES*$clog2(SETS)-1:0] wq_set,
-    output reg [           `KX_LANES*`KX_WAYS-1:0] wq_row_valid,
-    output reg [           `KX_LANES*`KX_WAYS-1:0] wq_row_thread,
-    output reg [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] wq_row_domain,
-    output reg [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] wq_row_tag,
-    output reg [           `KX_LANES*`KX_WAYS-1:0] wq_row_dir,
-    output reg [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] wq_row_trip,
-    output reg [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] wq_row_conf,
-    output reg [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] wq_row_age,
-    output reg [           `KX_LANES*`KX_WAYS-1:0] wq_row_gen,
-    output reg [           `KX_LANES*`KX_WAYS-1:0] wq_alloc,
-    output reg [           `KX_LANES*`KX_WAYS-1:0] wq_invert,
+    output wire [                    `KX_LANES-1:0] wq_valid,
+    output wire [       `KX_LANES*$clog2(SETS)-1:0] wq_set,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_valid,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_thread,
+    output wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] wq_row_domain,
+    output wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] wq_row_tag,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_dir,
+    output wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] wq_row_trip,
+    output wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] wq_row_conf,
+    output wire [ `KX_LANES*`KX_WAYS*`KX_AGE_W-1:0] wq_row_age,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_gen,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] wq_alloc,
+    output wire [           `KX_LANES*`KX_WAYS-1:0] wq_invert,
 
     // Decoded flush
     input wire [`KX_THREADS-1:0] fl_threads,
@@ -268,27 +268,56 @@ module kx_table #(
   // --------------------------------------------------------------------------
   // Written rows of the last cycle
   // --------------------------------------------------------------------------
+  reg [           `KX_LANES-1:0] wq_valid_reg;
+  reg [     `KX_LANES*SET_W-1:0] wq_set_reg;
+  reg [      `KX_LANES*WAYS-1:0] wq_row_valid_reg;
+  reg [      `KX_LANES*WAYS-1:0] wq_row_thread_reg;
+  reg [ `KX_LANES*DOM_ROW_W-1:0] wq_row_domain_reg;
+  reg [ `KX_LANES*TAG_ROW_W-1:0] wq_row_tag_reg;
+  reg [      `KX_LANES*WAYS-1:0] wq_row_dir_reg;
+  reg [ `KX_LANES*CNT_ROW_W-1:0] wq_row_trip_reg;
+  reg [`KX_LANES*CONF_ROW_W-1:0] wq_row_conf_reg;
+  reg [ `KX_LANES*AGE_ROW_W-1:0] wq_row_age_reg;
+  reg [      `KX_LANES*WAYS-1:0] wq_row_gen_reg;
+  reg [      `KX_LANES*WAYS-1:0] wq_alloc_reg;
+  reg [      `KX_LANES*WAYS-1:0] wq_invert_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      wq_valid <= {`KX_LANES{1'b0}};
+      wq_valid_reg <= {`KX_LANES{1'b0}};
     end else begin
-      wq_valid <= tw_valid;
+      wq_valid_reg <= tw_valid;
     end
   end
 
   always @(posedge clk) begin
-    wq_set        <= tw_set;
-    wq_row_valid  <= tw_row_valid;
-    wq_row_thread <= tw_row_thread;
-    wq_row_domain <= tw_row_domain;
-    wq_row_tag    <= tw_row_tag;
-    wq_row_dir    <= tw_row_dir;
-    wq_row_trip   <= tw_row_trip;
-    wq_row_conf   <= tw_row_conf;
-    wq_row_age    <= tw_row_age;
-    wq_row_gen    <= tw_row_gen;
-    wq_alloc      <= tw_alloc;
-    wq_invert     <= tw_invert;
+    wq_set_reg        <= tw_set;
+    wq_row_valid_reg  <= tw_row_valid;
+    wq_row_thread_reg <= tw_row_thread;
+    wq_row_domain_reg <= tw_row_domain;
+    wq_row_tag_reg    <= tw_row_tag;
+    wq_row_dir_reg    <= tw_row_dir;
+    wq_row_trip_reg   <= tw_row_trip;
+    wq_row_conf_reg   <= tw_row_conf;
+    wq_row_age_reg    <= tw_row_age;
+    wq_row_gen_reg    <= tw_row_gen;
+    wq_alloc_reg      <= tw_alloc;
+    wq_invert_reg     <= tw_invert;
   end
+
+
+  assign wq_valid      = wq_valid_reg;
+  assign wq_set        = wq_set_reg;
+  assign wq_row_valid  = wq_row_valid_reg;
+  assign wq_row_thread = wq_row_thread_reg;
+  assign wq_row_domain = wq_row_domain_reg;
+  assign wq_row_tag    = wq_row_tag_reg;
+  assign wq_row_dir    = wq_row_dir_reg;
+  assign wq_row_trip   = wq_row_trip_reg;
+  assign wq_row_conf   = wq_row_conf_reg;
+  assign wq_row_age    = wq_row_age_reg;
+  assign wq_row_gen    = wq_row_gen_reg;
+  assign wq_alloc      = wq_alloc_reg;
+  assign wq_invert     = wq_invert_reg;
 
 endmodule

@@ -53,7 +53,7 @@ read_sdc $sdc
 # Each side is a list of {pin pattern} or {port pattern} terms. A flop is
 # named by its register, so CLK pins start a group and D pins end it. The
 # training recurrence runs from the T2 registers and from the table's write
-# copies (wq_*) back into the table.
+# copies (wq_*_reg) back into the table.
 set count_flops {pin u_spec.spec_reg*/D}
 set p2_flops    {{pin u_pred.p2_*/CLK} {pin u_pred.fwd_*/CLK}}
 set groups [list \
@@ -65,9 +65,9 @@ set groups [list \
   [list t2_spec     {{pin u_train.t2_*/CLK}}         {{pin u_spec.*/D}}] \
   [list t2_pred     {{pin u_train.t2_*/CLK}}         {{pin u_pred.p2_*/D}}] \
   [list t2_train    {{pin u_train.t2_*/CLK}}         {{pin u_train.t2_*/D}}] \
-  [list wq_table    {{pin u_table.wq_*/CLK}}         {{pin u_table.*/D}}] \
-  [list wq_spec     {{pin u_table.wq_*/CLK}}         {{pin u_spec.*/D}}] \
-  [list wq_rsp      {{pin u_table.wq_*/CLK}}         {{port m_rsp_*}}] \
+  [list wq_table    {{pin u_table.wq_*_reg*/CLK}}    {{pin u_table.*/D}}] \
+  [list wq_spec     {{pin u_table.wq_*_reg*/CLK}}    {{pin u_spec.*/D}}] \
+  [list wq_rsp      {{pin u_table.wq_*_reg*/CLK}}    {{port m_rsp_*}}] \
   [list retire      {{port s_cmt_*}}                 {{pin u_spec.*/D}}] \
   [list log_tail    {{pin u_spec.gen_log*/CLK}}      {{pin u_spec.gen_log*tail_reg*/D}}] \
   [list rewind_read {{pin u_spec.gen_log*/CLK}}      {{pin u_spec.u_rewind.*/D}}] \
