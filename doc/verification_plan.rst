@@ -671,9 +671,10 @@ that shows a read held by lane 1 commits and requests.
 
 The properties below are checked from the ports and the observation nets
 only. Each is a flag of ``kx_shadow``, asserted as concurrent SVA in
-``kx_cover`` (prefix ``a_``) in every instrumented top-level run at full size,
-and as an immediate assertion in ``dv/formal/kx_fv_props.sv`` (prefix ``p_``)
-in the formal runs.
+``kx_cover`` in every instrumented top-level run at full size, and as an
+immediate assertion in ``dv/formal/kx_fv_props.sv`` in the formal runs. Both
+carry the property name with the prefix ``a_`` (``a_log_fifo``), the prefix
+of every assertion label in the checkers, and cover labels carry ``c_``.
 
 =============  ===================================================================
 Property       Statement
@@ -747,17 +748,17 @@ Task          Properties          Depth  Inputs
 A full log needs an allocation first. The shortest trace requests a block in
 step 2, commits its mispredicted backward branch in step 5, and responds to
 three blocks with two hits each in steps 8 to 10, so a redirect in step 10
-rewinds a full log of 6 records (cover goal ``r_full_rewind``). Its rewind
+rewinds a full log of 6 records (cover goal ``c_full_rewind``). Its rewind
 takes 3 walk cycles, ready is high again in step 15, and step 15 is also the
 first quiet point after it, four cycles after the last traffic, at which the
-counts are compared (goals ``r_ready_after_full`` and
-``r_count_after_full``). The progress bound of a full rewind is 5 cycles
+counts are compared (goals ``c_ready_after_full`` and
+``c_count_after_full``). The progress bound of a full rewind is 5 cycles
 counted from step 11, so its check falls in step 16. A full rewind removes
 every record of its thread, so the next commit that retires a record needs
 a new request. The shortest one is accepted in step 15, responds in step 17
 and commits in step 18, and its commit result is compared with the shadow
-log in step 20 (goal ``r_retire_after_full``). The counts are compared again
-at the quiet point in step 23 (goal ``r_count_after_retire``).
+log in step 20 (goal ``c_retire_after_full``). The counts are compared again
+at the quiet point in step 23 (goal ``c_count_after_retire``).
 
 The ``rewind`` task therefore runs to depth 24, which includes steps 15, 16,
 20 and 23. Its inputs narrow after step 10 to the traces that squash a full
@@ -772,8 +773,8 @@ the time-out.
 The ``wait`` task reaches a rewind that waits behind a full rewind of the
 other thread (interface section 6.5, second paragraph). A redirect of
 thread 1 in step 11, 12 or 13 arrives while the full rewind of thread 0 from
-step 10 runs (goal ``r_wait_behind_full``, first in step 11), and the first
-quiet point after both rewinds is step 17 (goal ``r_quiet_after_wait``), so
+step 10 runs (goal ``c_wait_behind_full``, first in step 11), and the first
+quiet point after both rewinds is step 17 (goal ``c_quiet_after_wait``), so
 its depth of 18 compares the counts there. Thread 1 never requests, so its
 waiting rewind removes no record. With redirects of thread 1 allowed from
 step 2 on, a run to depth 18 had decided 17 steps when it was stopped after
@@ -788,7 +789,7 @@ The steps above were found by the tasks ``reach`` (scope of ``rewind``,
 depth 24) and ``reach_wait`` (scope of ``wait``, depth 19), which run the
 cover goals of ``dv/formal/kx_fv_props.sv`` with smtbmc and yices and are
 not part of ``make formal``. Every goal is reached by one of them except
-``r_mode_flush``, which needs an APB write that neither scope has. The
+``c_mode_flush``, which needs an APB write that neither scope has. The
 goals of a waiting rewind lie outside the scope of ``reach``, and those of a
 commit after a full rewind outside that of ``reach_wait``.
 
@@ -804,12 +805,12 @@ orphan. An orphan is kept out by the commit rule above, because after an
 orphan removal the speculative count stays advanced by the removed record
 while the committed count does not move, so the count invariant of interface
 section 6.1 does not hold for that entry. Before that rule, a windowed run
-failed ``p_count`` in step 14 on a commit of slot 1 whose slot 0 had gone
+failed ``a_count`` in step 14 on a commit of slot 1 whose slot 0 had gone
 taken.
 
 The rule that a redirect never squashes a committed slot also covers the
 block before the oldest. Before it did, a run with thread 1 redirects failed
-``p_count`` in step 16 on a redirect that named slot 0 of that block after
+``a_count`` in step 16 on a redirect that named slot 0 of that block after
 its slot 1 had committed. Such a point does not name the last surviving slot
 (interface section 6.3), so the input is outside the rules. kx_top then left
 the speculative count at 1 where the reference model gives 0.

@@ -75,9 +75,9 @@ module kx_fv_inv #(
 `ifdef FV_I_REGS
   always @(*) begin
     if (live) begin
-      i_ctrl_active : assert (ctrl_active == u_fv_props.ctrl_value[5:4]);
-      i_quota : assert (quota == {u_fv_props.quota_value[6:4], u_fv_props.quota_value[2:0]});
-      i_domain : assert (dom_reg == u_fv_props.domain_value);
+      a_ctrl_active : assert (ctrl_active == u_fv_props.ctrl_value[5:4]);
+      a_quota : assert (quota == {u_fv_props.quota_value[6:4], u_fv_props.quota_value[2:0]});
+      a_domain : assert (dom_reg == u_fv_props.domain_value);
     end
   end
 `endif
@@ -97,9 +97,9 @@ module kx_fv_inv #(
           assume (u_fv_props.u_shadow.block_domain[1][index] == '0);
         end
         if (live) begin
-          i_block_domain0 : assert (u_iso.blk_dom0_reg[index*DOM_W+:DOM_W] ==
+          a_block_domain0 : assert (u_iso.blk_dom0_reg[index*DOM_W+:DOM_W] ==
                                     u_fv_props.u_shadow.block_domain[0][index]);
-          i_block_domain1 : assert (u_iso.blk_dom1_reg[index*DOM_W+:DOM_W] ==
+          a_block_domain1 : assert (u_iso.blk_dom1_reg[index*DOM_W+:DOM_W] ==
                                     u_fv_props.u_shadow.block_domain[1][index]);
         end
       end
@@ -130,7 +130,7 @@ module kx_fv_inv #(
               (active_last[0] ? cap(quota_last[5:3]) : 3'd4);
   end
   always @(*) begin
-    if (live) i_mode_flush : assert (mode_flush == ((active_last & ~ctrl_active) | drop));
+    if (live) a_mode_flush : assert (mode_flush == ((active_last & ~ctrl_active) | drop));
   end
 
   // cd_quota is the effective quota of two cycles earlier, the bound that
@@ -150,7 +150,7 @@ module kx_fv_inv #(
     end
   end
   always @(*) begin
-    if (live) i_held : assert (held_ok);
+    if (live) a_held : assert (held_ok);
   end
 
   // Rows that a T2 commit queries hold both threads within its quotas,
@@ -172,7 +172,7 @@ module kx_fv_inv #(
     end
   end
   always @(*) begin
-    if (live) i_row_quota : assert (row_ok);
+    if (live) a_row_quota : assert (row_ok);
   end
 `endif
 
@@ -222,7 +222,7 @@ module kx_fv_inv #(
     end
   end
   always @(*) begin
-    if (live) i_rows_unique : assert (rows_ok);
+    if (live) a_rows_unique : assert (rows_ok);
   end
 `endif
 
@@ -260,7 +260,7 @@ module kx_fv_inv #(
     end
   end
   always @(*) begin
-    if (live) i_lookup : assert (lookup_ok);
+    if (live) a_lookup : assert (lookup_ok);
   end
 `endif
 
@@ -317,15 +317,15 @@ module kx_fv_inv #(
     end
   end
   always @(*) begin
-    if (live) i_commit : assert (commit_ok);
+    if (live) a_commit : assert (commit_ok);
   end
 
   // Harness pointers in range
   always @(*) begin
     if (live) begin
-      i_oldest : assert (kx_fv_top.oldest[0] < 2 * FTQ_DEPTH &&
+      a_oldest : assert (kx_fv_top.oldest[0] < 2 * FTQ_DEPTH &&
                          kx_fv_top.oldest[1] < 2 * FTQ_DEPTH);
-      i_count : assert (kx_fv_top.count[0] <= FTQ_DEPTH && kx_fv_top.count[1] <= FTQ_DEPTH);
+      a_count : assert (kx_fv_top.count[0] <= FTQ_DEPTH && kx_fv_top.count[1] <= FTQ_DEPTH);
     end
   end
 `endif
@@ -380,7 +380,7 @@ module kx_fv_inv #(
     end
   end
   always @(*) begin
-    if (live) i_write : assert (write_ok);
+    if (live) a_write : assert (write_ok);
   end
 `endif
 
@@ -508,7 +508,7 @@ module kx_fv_inv #(
     end
   end
   always @(*) begin
-    if (live) i_log : assert (log_ok);
+    if (live) a_log : assert (log_ok);
   end
 `endif
 

@@ -102,22 +102,22 @@ module kx_fv_props #(
   always @(*) begin
     if (active) begin
 `ifdef FV_P_FIFO
-      p_log_fifo : assert (fifo_ok);
+      a_log_fifo : assert (fifo_ok);
 `endif
 `ifdef FV_P_COUNT
-      p_count : assert (count_ok);
+      a_count : assert (count_ok);
 `endif
 `ifdef FV_P_PROGRESS
-      p_progress : assert (progress_ok);
+      a_progress : assert (progress_ok);
 `endif
 `ifdef FV_P_QUOTA
-      p_quota : assert (quota_ok);
+      a_quota : assert (quota_ok);
 `endif
 `ifdef FV_P_UNIQUE
-      p_unique : assert (unique_ok);
+      a_unique : assert (unique_ok);
 `endif
 `ifdef FV_P_ISOLATION
-      p_isolation : assert (isolation_ok);
+      a_isolation : assert (isolation_ok);
 `endif
     end
   end
@@ -161,18 +161,18 @@ module kx_fv_props #(
 
   always @(*) begin
     if (active) begin
-      r_log_full : cover (log_full[0]);
-      r_full_rewind : cover (redirect_event && removed_count == LOG_DEPTH);
-      r_quiet_after_rewind : cover (quiet_after_rewind);
-      r_count_after_full : cover (quiet && full_rewind_seen);
-      r_commit_after_full : cover (obs_cmt_valid != 2'b00 && full_rewind_done);
-      r_retire_after_full : cover (retire_now && full_rewind_done);
-      r_count_after_retire : cover (quiet && retire_after_full);
-      r_ready_after_full : cover (s_req_ready && full_rewind_seen);
-      r_pending : cover (redirect_pending != 2'b00);
-      r_wait_behind_full : cover (wait_behind_full);
-      r_quiet_after_wait : cover (quiet && wait_seen);
-      r_mode_flush : cover (mode_flush != 2'b00);
+      c_log_full : cover (log_full[0]);
+      c_full_rewind : cover (redirect_event && removed_count == LOG_DEPTH);
+      c_quiet_after_rewind : cover (quiet_after_rewind);
+      c_count_after_full : cover (quiet && full_rewind_seen);
+      c_commit_after_full : cover (obs_cmt_valid != 2'b00 && full_rewind_done);
+      c_retire_after_full : cover (retire_now && full_rewind_done);
+      c_count_after_retire : cover (quiet && retire_after_full);
+      c_ready_after_full : cover (s_req_ready && full_rewind_seen);
+      c_pending : cover (redirect_pending != 2'b00);
+      c_wait_behind_full : cover (wait_behind_full);
+      c_quiet_after_wait : cover (quiet && wait_seen);
+      c_mode_flush : cover (mode_flush != 2'b00);
     end
   end
 

@@ -83,13 +83,13 @@ module kx_pred_chk #(
   // --------------------------------------------------------------------------
   // Reset hold and ready
   // --------------------------------------------------------------------------
-  assert_ready_in_reset :
+  a_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_req_ready);
 
-  assert_ready_after_reset :
+  a_ready_after_reset :
   assert property (@(posedge clk) !rst_n |=> !s_req_ready);
 
-  assert_ready_in_rewind :
+  a_ready_in_rewind :
   assert property (@(posedge clk) disable iff (!rst_n) rewind_busy |-> !s_req_ready);
 
   // --------------------------------------------------------------------------
@@ -132,17 +132,17 @@ module kx_pred_chk #(
   // --------------------------------------------------------------------------
   // Debug read
   // --------------------------------------------------------------------------
-  assert_ready_in_debug_hold :
+  a_ready_in_debug_hold :
   assert property (@(posedge clk) disable iff (!rst_n) dbg_hold |-> !s_req_ready);
 
-  assert_p1_busy_after_accept :
+  a_p1_busy_after_accept :
   assert property (@(posedge clk) disable iff (!rst_n) p1_busy == stage1_valid);
 
-  assert_debug_count_read :
+  a_debug_count_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       !p1_busy |-> (cr_set[SET_W+:SET_W] == dbg_set));
 
-  assert_slot1_count_read :
+  a_slot1_count_read :
   assert property (@(posedge clk) disable iff (!rst_n) p1_valid_reg |-> (cr_set == p1_set_reg));
 
   // --------------------------------------------------------------------------
@@ -154,23 +154,23 @@ module kx_pred_chk #(
   wire held_p2 = stage2_valid && !stage2_squash && (stage2_thread == s_req_thread);
   wire [LOG_CNT_W+1:0] records_needed = 2 + (held_p1 ? 2 : 0) + (held_p2 ? 2 : 0);
 
-  assert_ready_room :
+  a_ready_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_req_ready |-> ({2'b00, free_selected} >= records_needed));
 
   // --------------------------------------------------------------------------
   // Response timing and squash
   // --------------------------------------------------------------------------
-  assert_response_delivered :
+  a_response_delivered :
   assert property (@(posedge clk) disable iff (!rst_n)
       (stage2_valid && !stage2_squash) |->
       (m_rsp_valid && (m_rsp_thread == stage2_thread) && (m_rsp_ftq == stage2_ftq)));
 
-  assert_response_origin :
+  a_response_origin :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_rsp_valid |-> (stage2_valid && !stage2_squash));
 
-  assert_squash_silent :
+  a_squash_silent :
   assert property (@(posedge clk) disable iff (!rst_n)
       (stage2_valid && stage2_squash) |-> (!m_rsp_valid && (pq_valid == '0)));
 
@@ -192,47 +192,47 @@ module kx_pred_chk #(
       wire [CNT_W-1:0] new_count = pq_new[slot*CNT_W+:CNT_W];
       wire             final_dir = pq_override[slot] ? pq_loop_dir[slot] : pq_main_dir[slot];
 
-      assert_hit_present :
+      a_hit_present :
       assert property (@(posedge clk) disable iff (!rst_n)
           (m_rsp_valid && m_rsp_hit[slot]) |-> p2_present_reg[slot]);
 
-      assert_override_hit :
+      a_override_hit :
       assert property (@(posedge clk) disable iff (!rst_n)
           (m_rsp_valid && m_rsp_override[slot]) |-> m_rsp_hit[slot]);
 
-      assert_loop_dir_hit :
+      a_loop_dir_hit :
       assert property (@(posedge clk) disable iff (!rst_n)
           (m_rsp_valid && m_rsp_loop_dir[slot]) |-> m_rsp_hit[slot]);
 
       // Records for live hits only, and for every live hit
-      assert_record_live_hit :
+      a_record_live_hit :
       assert property (@(posedge clk) disable iff (!rst_n)
           pq_valid[slot] |-> (m_rsp_valid && m_rsp_hit[slot] && live[slot]));
 
-      assert_live_hit_record :
+      a_live_hit_record :
       assert property (@(posedge clk) disable iff (!rst_n)
           (m_rsp_valid && m_rsp_hit[slot] && live[slot]) |-> pq_valid[slot]);
 
-      assert_record_fields :
+      a_record_fields :
       assert property (@(posedge clk) disable iff (!rst_n)
           pq_valid[slot] |-> ((pq_loop_dir[slot] == m_rsp_loop_dir[slot]) &&
                               (pq_override[slot] == m_rsp_override[slot]) &&
                               (pq_main_dir[slot] == s_main_dir[slot])));
 
       // The count advances when the final direction continues the loop
-      assert_bump_value :
+      a_bump_value :
       assert property (@(posedge clk) disable iff (!rst_n) pq_valid[slot] |-> (new_count == kx_adv(
           old_count, final_dir == sub_dir[slot]
       )));
 
       // The registered advance of a forwarded bump
-      assert_forward_next :
+      a_forward_next :
       assert property (@(posedge clk) disable iff (!rst_n)
           fwd_next_reg[slot*CNT_W+:CNT_W] == kx_adv(
           fwd_count_reg[slot*CNT_W+:CNT_W], 1'b1
       ));
 
-      assert_landed_requested :
+      a_landed_requested :
       assert property (@(posedge clk) disable iff (!rst_n) pq_landed[slot] |-> pq_valid[slot]);
 
       // Isolation on the selected way
@@ -243,12 +243,12 @@ module kx_pred_chk #(
       wire [WAYS*DOM_W-1:0] row_domain = lk_domain[slot*WAYS*DOM_W+:WAYS*DOM_W];
       wire [WAYS*TAG_W-1:0] row_tag = lk_tag[slot*WAYS*TAG_W+:WAYS*TAG_W];
 
-      assert_hit_set :
+      a_hit_set :
       assert property (@(posedge clk) disable iff (!rst_n)
           (p1_valid_reg && p1_hit[slot]) |->
           (entry[ENTRY_W-1:`KX_WAY_W] == p1_set_reg[slot*SET_W+:SET_W]));
 
-      assert_hit_owner :
+      a_hit_owner :
       assert property (@(posedge clk) disable iff (!rst_n)
           (p1_valid_reg && p1_hit[slot]) |->
           (row_valid[way] && (row_thread[way] == p1_thread_reg) &&

@@ -93,7 +93,7 @@ module kx_spec_chk #(
   `include "kx_record.vh"
 
   initial begin
-    assert_record_width :
+    a_record_width :
     assert (REC_W == R_FTQ + FTQ_PTR_W)
     else $fatal(1, "REC_W %0d does not match the record layout", REC_W);
   end
@@ -115,7 +115,7 @@ module kx_spec_chk #(
   // --------------------------------------------------------------------------
   // First cycle after reset
   // --------------------------------------------------------------------------
-  assert_first_cycle_ignored :
+  a_first_cycle_ignored :
   assert property (@(posedge clk) disable iff (!rst_n)
       !in_ready |=> (!rewind_busy && (occ0 == '0) && (occ1 == '0) && (t1_retire == '0)));
 
@@ -133,7 +133,7 @@ module kx_spec_chk #(
   assign pop1 = LOG_CNT_W'($countones(pop_mask1));
 
   // The walk pops a run of records from the tail
-  assert_pop_run :
+  a_pop_run :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((pop_mask0 & (pop_mask0 + 1'b1)) == '0) && ((pop_mask1 & (pop_mask1 + 1'b1)) == '0));
 
@@ -150,32 +150,32 @@ module kx_spec_chk #(
     end
   end
 
-  assert_head_onehot :
+  a_head_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(head_hot0) && $onehot(head_hot1));
 
   // Precomputed neighbour of the tail
-  assert_pointer_copies :
+  a_pointer_copies :
   assert property (@(posedge clk) disable iff (!rst_n) (pos_step(
       top0, 1
   ) == tail0) && (pos_step(
       top1, 1
   ) == tail1));
 
-  assert_occ_range :
+  a_occ_range :
   assert property (@(posedge clk) disable iff (!rst_n) (occ0 <= LOG_DEPTH) && (occ1 <= LOG_DEPTH));
 
-  assert_pointers :
+  a_pointers :
   assert property (@(posedge clk) disable iff (!rst_n) (pos_step(
       head0, int'(occ0) % LOG_DEPTH
   ) == tail0) && (pos_step(
       head1, int'(occ1) % LOG_DEPTH
   ) == tail1));
 
-  assert_no_append_full :
+  a_no_append_full :
   assert property (@(posedge clk) disable iff (!rst_n)
       (int'(occ0) + int'(app_num0) <= LOG_DEPTH) && (int'(occ1) + int'(app_num1) <= LOG_DEPTH));
 
-  assert_retire_nonempty :
+  a_retire_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n)
       (int'(ret0) + int'(pop0) <= int'(occ0)) && (int'(ret1) + int'(pop1) <= int'(occ1)));
 
@@ -188,7 +188,7 @@ module kx_spec_chk #(
     return window;
   endfunction
 
-  assert_window_copies :
+  a_window_copies :
   assert property (@(posedge clk) disable iff (!rst_n) (window0 == window_of(
       top0
   )) && (window1 == window_of(
@@ -204,7 +204,7 @@ module kx_spec_chk #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assert_ftq_index :
+  a_ftq_index :
   assert property (@(posedge clk) disable iff (!rst_n) (!rdr_valid || index_ok(
       rdr_ftq
   )) && (!(|pq_valid) || index_ok(
@@ -215,11 +215,11 @@ module kx_spec_chk #(
       cmt_ftq[FTQ_PTR_W+:FTQ_PTR_W]
   )));
 
-  assert_no_append_walk :
+  a_no_append_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
       run |-> (run_thread ? (app1 == '0) : (app0 == '0)));
 
-  assert_pop_walk :
+  a_pop_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((pop0 != '0) |-> (run && !run_thread)) and ((pop1 != '0) |-> (run && run_thread)));
 
@@ -253,7 +253,7 @@ module kx_spec_chk #(
 
   assign budget = CYCLE_W'((int'(removed) + LOG_BANKS - 1) / LOG_BANKS + 2);
 
-  assert_rewind_budget :
+  a_rewind_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
       (rewind_busy && alone && !rdr_valid) |-> (busy_cycles < budget));
 
@@ -291,7 +291,7 @@ module kx_spec_chk #(
     end
   end
 
-  assert_fdir_point :
+  a_fdir_point :
   assert property (@(posedge clk) disable iff (!rst_n) fdir_ok)
   else
     $error(
@@ -401,7 +401,7 @@ module kx_spec_chk #(
     end
   end
 
-  assert_count_invariant :
+  a_count_invariant :
   assert property (@(posedge clk) disable iff (!rst_n)
       (finish_seen && !run && (t1_retire == '0) && (t2_kill_valid == '0) && (t2_alloc_valid == '0) &&
        !fl_valid) |-> count_ok)

@@ -64,7 +64,7 @@ module kx_table_chk #(
     for (lane = 0; lane < `KX_LANES; lane = lane + 1) begin : g_lane
       wire [SET_W:0] set = {1'b0, tw_set[lane*SET_W+:SET_W]};
 
-      assert_write_set_range :
+      a_write_set_range :
       assert property (@(posedge clk) disable iff (!rst_n)
           tw_valid[lane] |-> (set < SETS[SET_W:0]));
     end
@@ -87,7 +87,7 @@ module kx_table_chk #(
                             (ent_domain[ENTRY_A*DOM_W+:DOM_W] == ent_domain[ENTRY_B*DOM_W+:DOM_W]);
           wire same_tag = (ent_tag[ENTRY_A*TAG_W+:TAG_W] == ent_tag[ENTRY_B*TAG_W+:TAG_W]);
 
-          assert_unique_triple :
+          a_unique_triple :
           assert property (@(posedge clk) disable iff (!rst_n)
               !(ent_valid[ENTRY_A] && ent_valid[ENTRY_B] && same_owner && same_tag));
         end
@@ -142,11 +142,11 @@ module kx_table_chk #(
 
         // A flush leaves no matching valid entry, also over a row written in
         // the same cycle.
-        assert_flush_clears :
+        a_flush_clears :
         assert property (@(posedge clk) disable iff (!rst_n) !(ent_valid[ENTRY] && owner_flushed));
 
         // Without a write or a flush, valid and generation hold
-        assert_entry_holds :
+        a_entry_holds :
         assert property (@(posedge clk) disable iff (!rst_n) ($past(
             rst_n
         ) && !written && !flush_seen) |-> ($stable(
@@ -156,7 +156,7 @@ module kx_table_chk #(
         )));
 
         // A flush that clears a valid entry inverts its generation
-        assert_flush_generation :
+        a_flush_generation :
         assert property (@(posedge clk) disable iff (!rst_n) ($past(
             rst_n
         ) && !written && flush_seen && $fell(
@@ -202,10 +202,10 @@ module kx_table_chk #(
                          (ent_conf[entry*CONF_W+:CONF_W] == wq_row_conf[FIELD*CONF_W+:CONF_W]) &&
                          (ent_age[entry*AGE_W+:AGE_W] == wq_row_age[FIELD*AGE_W+:AGE_W]);
 
-      assert_copy_state :
+      a_copy_state :
       assert property (@(posedge clk) disable iff (!rst_n) current |-> same_state);
 
-      assert_copy_fields :
+      a_copy_fields :
       assert property (@(posedge clk) disable iff (!rst_n)
           current && ent_valid[entry] |-> same_fields);
     end
