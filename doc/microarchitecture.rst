@@ -557,6 +557,26 @@ Port                     Width               Dir  Meaning
 The candidate and token ports between kx_train and kx_share belong to the
 training pipeline and are listed with kx_share.
 
+kx_train is built from the modules below, each with one job. kx_train itself
+holds the lane 0 query, the row writes, the count writes and kills, and the
+observation outputs.
+
+=====================  =====================================================
+Module                 Contents
+=====================  =====================================================
+``kx_train_stage``     C and T1 stages and every T2 register of the pipeline
+``kx_train_sub``       T2 substitution of the rows written in the T1 cycle
+``kx_train_lane``      Learning, allocation and flush of one lane's row
+``kx_train_lane1``     Lane 1 once for every lane 0 outcome, then the select
+``kx_train_try``       Lane 1 for one lane 0 outcome
+``kx_train_select``    One-hot select of the outcome results
+``kx_train_useful``    Usefulness counters and override counts
+=====================  =====================================================
+
+The T2 registers are outputs of ``kx_train_stage`` (``u_stage``) and keep
+their register names in kx_train, where the bound checker and the formal
+harness read them. The C stage registers are read in ``u_stage``.
+
 4.5 kx_share
 ------------
 

@@ -604,9 +604,10 @@ kx_table    ``rtl/kx_table.v``
 kx_spec     ``rtl/kx_spec.v``, ``rtl/kx_spec_log.v``, ``rtl/kx_spec_rewind.v``,
             ``rtl/kx_record.vh``
 kx_pred     ``rtl/kx_pred.v``
-kx_train    ``rtl/kx_train.v``, ``rtl/kx_train_lane.v``,
-            ``rtl/kx_train_select.v``, ``rtl/kx_train_sub.v``,
-            ``rtl/kx_train_try.v``
+kx_train    ``rtl/kx_train.v``, ``rtl/kx_train_stage.v``,
+            ``rtl/kx_train_sub.v``, ``rtl/kx_train_lane.v``,
+            ``rtl/kx_train_lane1.v``, ``rtl/kx_train_try.v``,
+            ``rtl/kx_train_select.v``, ``rtl/kx_train_useful.v``
 kx_share    ``rtl/kx_share.v``
 kx_iso      ``rtl/kx_iso.v``
 kx_regs     ``rtl/kx_regs.v``

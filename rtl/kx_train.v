@@ -138,7 +138,6 @@ module kx_train #(
 
   localparam SET_W = $clog2(SETS);
   localparam ENTRY_W = SET_W + 2;
-  localparam FTQ_PTR_W = $clog2(FTQ_DEPTH) + 1;
   localparam LANES = `KX_LANES;
   localparam WAYS = `KX_WAYS;
   localparam WAY_W = `KX_WAY_W;
@@ -147,13 +146,6 @@ module kx_train #(
   localparam CNT_W = `KX_CNT_W;
   localparam CONF_W = `KX_CONF_W;
   localparam AGE_W = `KX_AGE_W;
-  localparam USE_W = `KX_USE_W;
-  localparam PC_W = `KX_PC_W;
-  localparam THREADS_USE_W = `KX_THREADS * USE_W;
-  localparam [USE_W-1:0] USE_MAX = {1'b0, {USE_W - 1{1'b1}}};
-  localparam [USE_W-1:0] USE_MIN = {1'b1, {USE_W - 1{1'b0}}};
-
-  `include "kx_func.vh"
 
   // --------------------------------------------------------------------------
   // Unused inputs
@@ -166,274 +158,156 @@ module kx_train #(
   };
 
   // --------------------------------------------------------------------------
-  // C stage
+  // T2 registers of kx_train_stage
   // --------------------------------------------------------------------------
-  // Inputs are ignored in the first cycle after reset.
-  reg run_reg;
-  reg [LANES-1:0] c_valid_reg;
-  reg [LANES-1:0] c_thread_reg;
-  reg [LANES-1:0] c_taken_reg;
-  reg [LANES-1:0] c_backward_reg;
-  reg [LANES-1:0] c_main_dir_reg;
-  reg [LANES*SET_W-1:0] c_set_reg;
-  reg [LANES*TAG_W-1:0] c_tag_reg;
-  reg c_train_en_reg;
+  wire [LANES-1:0] t2_valid_reg;
+  wire [LANES-1:0] t2_retire_reg;
+  wire [LANES-1:0] t2_orphan_reg;
+  wire [LANES-1:0] t2_rec_ok_reg;
+  wire [LANES-1:0] t2_gen_ok_reg;
+  wire [LANES-1:0] t2_rec_gen_reg;
+  wire [LANES-1:0] t2_useful_up_reg;
+  wire [LANES-1:0] t2_useful_down_reg;
+  wire [LANES-1:0] t2_ovr_reg;
+  wire [LANES-1:0] t2_ovr_ok_reg;
+  wire [LANES-1:0] t2_thread_reg;
+  wire [LANES-1:0] t2_taken_reg;
+  wire [LANES-1:0] t2_age_rise_reg;
+  wire [LANES-1:0] t2_attempt_enable_reg;
+  wire [LANES*SET_W-1:0] t2_set_reg;
+  wire [LANES*TAG_W-1:0] t2_tag_reg;
+  wire [LANES*DOM_W-1:0] t2_domain_reg;
+  wire [LANES*ENTRY_W-1:0] t2_rec_entry_reg;
+  wire [LANES*CNT_W-1:0] t2_count_reg;
+  wire [LANES*CNT_W-1:0] t2_rec_trip_reg;
+  wire [LANES*CONF_W-1:0] t2_rec_conf_reg;
+  wire [LANES-1:0] t2_count_full_reg;
+  wire [LANES-1:0] t2_count_zero_reg;
+  wire t2_count_almost_reg;
+  wire [LANES*WAYS-1:0] t2_way_match_reg;
+  wire [LANES*LANES-1:0] t2_row_hit_reg;
+  wire [LANES*LANES-1:0] t2_row_take_reg;
+  wire [LANES*LANES-1:0] t2_count_hit_reg;
+  wire t2_same_set_reg;
+  wire t2_same_entry_reg;
+  wire t2_same_triple_reg;
 
-  wire [LANES-1:0] cmt_accept = run_reg ? s_cmt_valid : {LANES{1'b0}};
+  wire [LANES*WAYS-1:0] t2_row_valid_reg;
+  wire [LANES*WAYS-1:0] t2_row_thread_reg;
+  wire [LANES*WAYS*DOM_W-1:0] t2_row_domain_reg;
+  wire [LANES*WAYS*TAG_W-1:0] t2_row_tag_reg;
+  wire [LANES*WAYS-1:0] t2_row_dir_reg;
+  wire [LANES*WAYS*CNT_W-1:0] t2_row_trip_reg;
+  wire [LANES*WAYS*CONF_W-1:0] t2_row_conf_reg;
+  wire [LANES*WAYS*AGE_W-1:0] t2_row_age_reg;
+  wire [LANES*WAYS-1:0] t2_row_gen_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      run_reg        <= 1'b0;
-      c_valid_reg    <= {LANES{1'b0}};
-      c_train_en_reg <= 1'b0;
-    end else begin
-      run_reg        <= 1'b1;
-      c_valid_reg    <= cmt_accept;
-      c_train_en_reg <= ctrl_train_en;
-    end
-  end
+  wire [`KX_THREADS-1:0] t2_fl_threads_reg;
+  wire t2_fl_dom_valid_reg;
+  wire [DOM_W-1:0] t2_fl_domain_reg;
 
-  genvar lane;
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_c
-      always @(posedge clk) begin
-        c_thread_reg[lane]           <= s_cmt_thread[lane];
-        c_taken_reg[lane]            <= s_cmt_taken[lane];
-        c_backward_reg[lane]         <= s_cmt_backward[lane];
-        c_main_dir_reg[lane]         <= s_cmt_main_dir[lane];
-        c_set_reg[lane*SET_W+:SET_W] <= kx_fold_set(s_cmt_pc[lane*PC_W+:PC_W]);
-        c_tag_reg[lane*TAG_W+:TAG_W] <= kx_fold_tag(s_cmt_pc[lane*PC_W+:PC_W]);
-      end
-    end
-  endgenerate
-
-  // --------------------------------------------------------------------------
-  // T2 registers
-  // --------------------------------------------------------------------------
-  reg [LANES-1:0] t2_valid_reg;
-  reg [LANES-1:0] t2_retire_reg;
-  reg [LANES-1:0] t2_orphan_reg;
-  reg [LANES-1:0] t2_rec_ok_reg;
-  reg [LANES-1:0] t2_gen_ok_reg;
-  reg [LANES-1:0] t2_rec_gen_reg;
-  reg [LANES-1:0] t2_useful_up_reg;
-  reg [LANES-1:0] t2_useful_down_reg;
-  reg [LANES-1:0] t2_ovr_reg;
-  reg [LANES-1:0] t2_ovr_ok_reg;
-  reg [LANES-1:0] t2_thread_reg;
-  reg [LANES-1:0] t2_taken_reg;
-  reg [LANES-1:0] t2_age_rise_reg;
-  reg [LANES-1:0] t2_attempt_enable_reg;
-  reg [LANES*SET_W-1:0] t2_set_reg;
-  reg [LANES*TAG_W-1:0] t2_tag_reg;
-  reg [LANES*DOM_W-1:0] t2_domain_reg;
-  reg [LANES*ENTRY_W-1:0] t2_rec_entry_reg;
-  reg [LANES*CNT_W-1:0] t2_count_reg;
-  reg [LANES*CNT_W-1:0] t2_rec_trip_reg;
-  reg [LANES*CONF_W-1:0] t2_rec_conf_reg;
-  reg [LANES-1:0] t2_count_full_reg;
-  reg [LANES-1:0] t2_count_zero_reg;
-  reg t2_count_almost_reg;
-  reg [LANES*WAYS-1:0] t2_way_match_reg;
-  reg [LANES*LANES-1:0] t2_row_hit_reg;
-  reg [LANES*LANES-1:0] t2_row_take_reg;
-  reg [LANES*LANES-1:0] t2_count_hit_reg;
-  reg t2_same_set_reg;
-  reg t2_same_entry_reg;
-  reg t2_same_triple_reg;
-
-  reg [LANES*WAYS-1:0] t2_row_valid_reg;
-  reg [LANES*WAYS-1:0] t2_row_thread_reg;
-  reg [LANES*WAYS*DOM_W-1:0] t2_row_domain_reg;
-  reg [LANES*WAYS*TAG_W-1:0] t2_row_tag_reg;
-  reg [LANES*WAYS-1:0] t2_row_dir_reg;
-  reg [LANES*WAYS*CNT_W-1:0] t2_row_trip_reg;
-  reg [LANES*WAYS*CONF_W-1:0] t2_row_conf_reg;
-  reg [LANES*WAYS*AGE_W-1:0] t2_row_age_reg;
-  reg [LANES*WAYS-1:0] t2_row_gen_reg;
-
-  reg [`KX_THREADS-1:0] t2_fl_threads_reg;
-  reg t2_fl_dom_valid_reg;
-  reg [DOM_W-1:0] t2_fl_domain_reg;
-
-  // Committed count writes of the last T2
-  reg [LANES-1:0] t2_last_we_reg;
-  reg [LANES*CNT_W-1:0] t2_last_count_reg;
-  reg [LANES-1:0] t2_last_full_reg;
-  reg [LANES-1:0] t2_last_zero_reg;
-  reg [LANES-1:0] t2_last_almost_reg;
+  wire [LANES-1:0] t2_last_we_reg;
+  wire [LANES*CNT_W-1:0] t2_last_count_reg;
+  wire [LANES-1:0] t2_last_full_reg;
+  wire [LANES-1:0] t2_last_zero_reg;
+  wire [LANES-1:0] t2_last_almost_reg;
 
   // --------------------------------------------------------------------------
-  // T1 stage
+  // C and T1 stages
   // --------------------------------------------------------------------------
-  // Lane 1's read port serves the debug read in every cycle without a lane 1
-  // commit in T1.
-  assign tr_commit = c_valid_reg;
-  assign tr_set = {c_valid_reg[1] ? c_set_reg[SET_W+:SET_W] : dbg_set, c_set_reg[0+:SET_W]};
+  wire [LANES-1:0] cmt_accept;
 
-  wire [       LANES-1:0] t1_rec_ok;
-  wire [       LANES-1:0] t1_gen_ok;
-  wire [       LANES-1:0] t1_useful_up;
-  wire [       LANES-1:0] t1_useful_down;
-  wire [       LANES-1:0] t1_ovr;
-  wire [       LANES-1:0] t1_ovr_ok;
-  wire [       LANES-1:0] t1_age_rise;
-  wire [       LANES-1:0] t1_attempt_enable;
-  wire [  LANES*WAYS-1:0] t1_way_match;
-  wire [ LANES*LANES-1:0] t1_row_hit;
-  wire [ LANES*LANES-1:0] t1_count_hit;
-  wire [ LANES*CNT_W-1:0] t1_rec_trip;
-  wire [LANES*CONF_W-1:0] t1_rec_conf;
-
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_t1
-      wire [ENTRY_W-1:0] rec_entry = t1_rec_entry[lane*ENTRY_W+:ENTRY_W];
-      wire [  SET_W-1:0] rec_set = rec_entry[ENTRY_W-1:WAY_W];
-      wire [  WAY_W-1:0] rec_way = rec_entry[WAY_W-1:0];
-      wire [   WAYS-1:0] row_gen = tr_gen[lane*WAYS+:WAYS];
-      wire [  SET_W-1:0] cmt_set = c_set_reg[lane*SET_W+:SET_W];
-      wire               retire = c_valid_reg[lane] && t1_retire[lane];
-      wire               loop_right = (t1_rec_loop_dir[lane] == c_taken_reg[lane]);
-      wire               main_right = (t1_rec_main_dir[lane] == c_taken_reg[lane]);
-      wire               disagree = (t1_rec_loop_dir[lane] != t1_rec_main_dir[lane]);
-
-      // Record entry outside the commit's set is treated as dead. The
-      // generation test on the read row is used only without a substitution.
-      assign t1_rec_ok[lane] = retire && !t1_rec_dead[lane] && (rec_set == cmt_set);
-      assign t1_gen_ok[lane] = (row_gen[rec_way] == t1_rec_gen[lane]);
-      wire [ WAYS*CNT_W-1:0] row_trip = tr_trip[lane*WAYS*CNT_W+:WAYS*CNT_W];
-      wire [WAYS*CONF_W-1:0] row_conf = tr_conf[lane*WAYS*CONF_W+:WAYS*CONF_W];
-
-      assign t1_rec_trip[lane*CNT_W+:CNT_W] = row_trip[rec_way*CNT_W+:CNT_W];
-      assign t1_rec_conf[lane*CONF_W+:CONF_W] = row_conf[rec_way*CONF_W+:CONF_W];
-
-      assign t1_useful_up[lane] = retire && t1_rec_confident[lane] && disagree && loop_right;
-      assign t1_useful_down[lane] = retire && t1_rec_confident[lane] && disagree && !loop_right;
-      assign t1_ovr[lane] = retire && t1_rec_override[lane];
-      assign t1_ovr_ok[lane] = retire && t1_rec_override[lane] && loop_right;
-      assign t1_age_rise[lane] = t1_rec_override[lane] && loop_right && !main_right;
-
-      assign t1_attempt_enable[lane] = c_backward_reg[lane] &&
-                                       (c_main_dir_reg[lane] != c_taken_reg[lane]) &&
-                                       c_train_en_reg;
-
-      genvar way;
-      for (way = 0; way < WAYS; way = way + 1) begin : g_match
-        assign t1_way_match[lane*WAYS+way] =
-            (tr_thread[lane*WAYS+way] == c_thread_reg[lane]) &&
-            (tr_domain[(lane*WAYS+way)*DOM_W+:DOM_W] == t1_domain[lane*DOM_W+:DOM_W]) &&
-            (tr_tag[(lane*WAYS+way)*TAG_W+:TAG_W] == c_tag_reg[lane*TAG_W+:TAG_W]);
-      end
-
-      // Set and entry matches against this cycle's T2 writes
-      genvar writer;
-      for (writer = 0; writer < LANES; writer = writer + 1) begin : g_hit
-        assign t1_row_hit[lane*LANES+writer] = (t2_set_reg[writer*SET_W+:SET_W] == cmt_set);
-        assign t1_count_hit[lane*LANES+writer] =
-            (t2_rec_entry_reg[writer*ENTRY_W+:ENTRY_W] == rec_entry);
-      end
-    end
-  endgenerate
-
-  // Count compares ahead of T2, so the overflow and inversion tests do not
-  // start the T2 chain
-  wire [LANES-1:0] t1_count_full;
-  wire [LANES-1:0] t1_count_zero = {
-    t1_commit_count[CNT_W+:CNT_W] == {CNT_W{1'b0}}, t1_commit_count[0+:CNT_W] == {CNT_W{1'b0}}
-  };
-  wire t1_count_almost = (t1_commit_count[0+:CNT_W] == `KX_CNT_MAX - 1'b1);
-
-  assign t1_count_full[0] = (t1_commit_count[0+:CNT_W] == `KX_CNT_MAX);
-  assign t1_count_full[1] = (t1_commit_count[CNT_W+:CNT_W] == `KX_CNT_MAX);
-
-  // Lane pair relations
-  wire t1_same_set = (c_set_reg[0+:SET_W] == c_set_reg[SET_W+:SET_W]);
-  wire t1_same_entry = (t1_rec_entry[0+:ENTRY_W] == t1_rec_entry[ENTRY_W+:ENTRY_W]);
-  wire t1_same_triple = (c_thread_reg[0] == c_thread_reg[1]) &&
-                        (t1_domain[0+:DOM_W] == t1_domain[DOM_W+:DOM_W]) &&
-                        (c_tag_reg[0+:TAG_W] == c_tag_reg[TAG_W+:TAG_W]);
-
-  // Limit compares of the written counts, registered with them
-  wire [LANES-1:0] last_full;
-  wire [LANES-1:0] last_almost;
-  wire [LANES-1:0] last_zero;
-
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_last
-      assign last_full[lane]   = (t2_ccnt_value[lane*CNT_W+:CNT_W] == `KX_CNT_MAX);
-      assign last_almost[lane] = (t2_ccnt_value[lane*CNT_W+:CNT_W] == `KX_CNT_MAX - 1'b1);
-      assign last_zero[lane]   = (t2_ccnt_value[lane*CNT_W+:CNT_W] == {CNT_W{1'b0}});
-    end
-  endgenerate
-
-  // --------------------------------------------------------------------------
-  // T1 to T2 registers
-  // --------------------------------------------------------------------------
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      t2_valid_reg        <= {LANES{1'b0}};
-      t2_retire_reg       <= {LANES{1'b0}};
-      t2_orphan_reg       <= {LANES{1'b0}};
-      t2_rec_ok_reg       <= {LANES{1'b0}};
-      t2_ovr_reg          <= {LANES{1'b0}};
-      t2_ovr_ok_reg       <= {LANES{1'b0}};
-      t2_fl_threads_reg   <= {`KX_THREADS{1'b0}};
-      t2_fl_dom_valid_reg <= 1'b0;
-      t2_last_we_reg      <= {LANES{1'b0}};
-    end else begin
-      t2_valid_reg        <= c_valid_reg;
-      t2_retire_reg       <= c_valid_reg & t1_retire;
-      t2_orphan_reg       <= c_valid_reg & t1_orphan;
-      t2_rec_ok_reg       <= t1_rec_ok;
-      t2_ovr_reg          <= t1_ovr;
-      t2_ovr_ok_reg       <= t1_ovr_ok;
-      t2_fl_threads_reg   <= fl_threads;
-      t2_fl_dom_valid_reg <= fl_dom_valid;
-      t2_last_we_reg      <= t2_ccnt_we;
-    end
-  end
-
-  always @(posedge clk) begin
-    t2_gen_ok_reg         <= t1_gen_ok;
-    t2_rec_gen_reg        <= t1_rec_gen;
-    t2_useful_up_reg      <= t1_useful_up;
-    t2_useful_down_reg    <= t1_useful_down;
-    t2_thread_reg         <= c_thread_reg;
-    t2_taken_reg          <= c_taken_reg;
-    t2_age_rise_reg       <= t1_age_rise;
-    t2_attempt_enable_reg <= t1_attempt_enable;
-    t2_set_reg            <= c_set_reg;
-    t2_tag_reg            <= c_tag_reg;
-    t2_domain_reg         <= t1_domain;
-    t2_rec_entry_reg      <= t1_rec_entry;
-    t2_count_reg          <= t1_commit_count;
-    t2_rec_trip_reg       <= t1_rec_trip;
-    t2_rec_conf_reg       <= t1_rec_conf;
-    t2_count_full_reg     <= t1_count_full;
-    t2_count_zero_reg     <= t1_count_zero;
-    t2_count_almost_reg   <= t1_count_almost;
-    t2_way_match_reg      <= t1_way_match;
-    t2_row_hit_reg        <= t1_row_hit;
-    t2_row_take_reg       <= t1_row_hit & {LANES{t2_valid_reg}};
-    t2_count_hit_reg      <= t1_count_hit;
-    t2_same_set_reg       <= t1_same_set;
-    t2_same_entry_reg     <= t1_same_entry;
-    t2_same_triple_reg    <= t1_same_triple;
-    t2_row_valid_reg      <= tr_valid;
-    t2_row_thread_reg     <= tr_thread;
-    t2_row_domain_reg     <= tr_domain;
-    t2_row_tag_reg        <= tr_tag;
-    t2_row_dir_reg        <= tr_dir;
-    t2_row_trip_reg       <= tr_trip;
-    t2_row_conf_reg       <= tr_conf;
-    t2_row_age_reg        <= tr_age;
-    t2_row_gen_reg        <= tr_gen;
-    t2_fl_domain_reg      <= fl_domain;
-    t2_last_count_reg     <= t2_ccnt_value;
-    t2_last_full_reg      <= last_full;
-    t2_last_zero_reg      <= last_zero;
-    t2_last_almost_reg    <= last_almost;
-  end
+  kx_train_stage #(
+      .SETS     (SETS),
+      .FTQ_DEPTH(FTQ_DEPTH)
+  ) u_stage (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s_cmt_valid          (s_cmt_valid),
+      .s_cmt_thread         (s_cmt_thread),
+      .s_cmt_pc             (s_cmt_pc),
+      .s_cmt_taken          (s_cmt_taken),
+      .s_cmt_backward       (s_cmt_backward),
+      .s_cmt_main_dir       (s_cmt_main_dir),
+      .ctrl_train_en        (ctrl_train_en),
+      .cmt_accept           (cmt_accept),
+      .t1_domain            (t1_domain),
+      .t1_retire            (t1_retire),
+      .t1_orphan            (t1_orphan),
+      .t1_rec_entry         (t1_rec_entry),
+      .t1_rec_gen           (t1_rec_gen),
+      .t1_rec_loop_dir      (t1_rec_loop_dir),
+      .t1_rec_main_dir      (t1_rec_main_dir),
+      .t1_rec_override      (t1_rec_override),
+      .t1_rec_confident     (t1_rec_confident),
+      .t1_rec_dead          (t1_rec_dead),
+      .t1_commit_count      (t1_commit_count),
+      .tr_commit            (tr_commit),
+      .tr_set               (tr_set),
+      .tr_valid             (tr_valid),
+      .tr_thread            (tr_thread),
+      .tr_domain            (tr_domain),
+      .tr_tag               (tr_tag),
+      .tr_dir               (tr_dir),
+      .tr_trip              (tr_trip),
+      .tr_conf              (tr_conf),
+      .tr_gen               (tr_gen),
+      .tr_age               (tr_age),
+      .t2_ccnt_we           (t2_ccnt_we),
+      .t2_ccnt_value        (t2_ccnt_value),
+      .fl_threads           (fl_threads),
+      .fl_dom_valid         (fl_dom_valid),
+      .fl_domain            (fl_domain),
+      .dbg_set              (dbg_set),
+      .t2_valid_reg         (t2_valid_reg),
+      .t2_retire_reg        (t2_retire_reg),
+      .t2_orphan_reg        (t2_orphan_reg),
+      .t2_rec_ok_reg        (t2_rec_ok_reg),
+      .t2_gen_ok_reg        (t2_gen_ok_reg),
+      .t2_rec_gen_reg       (t2_rec_gen_reg),
+      .t2_useful_up_reg     (t2_useful_up_reg),
+      .t2_useful_down_reg   (t2_useful_down_reg),
+      .t2_ovr_reg           (t2_ovr_reg),
+      .t2_ovr_ok_reg        (t2_ovr_ok_reg),
+      .t2_thread_reg        (t2_thread_reg),
+      .t2_taken_reg         (t2_taken_reg),
+      .t2_age_rise_reg      (t2_age_rise_reg),
+      .t2_attempt_enable_reg(t2_attempt_enable_reg),
+      .t2_set_reg           (t2_set_reg),
+      .t2_tag_reg           (t2_tag_reg),
+      .t2_domain_reg        (t2_domain_reg),
+      .t2_rec_entry_reg     (t2_rec_entry_reg),
+      .t2_count_reg         (t2_count_reg),
+      .t2_rec_trip_reg      (t2_rec_trip_reg),
+      .t2_rec_conf_reg      (t2_rec_conf_reg),
+      .t2_count_full_reg    (t2_count_full_reg),
+      .t2_count_zero_reg    (t2_count_zero_reg),
+      .t2_count_almost_reg  (t2_count_almost_reg),
+      .t2_way_match_reg     (t2_way_match_reg),
+      .t2_row_hit_reg       (t2_row_hit_reg),
+      .t2_row_take_reg      (t2_row_take_reg),
+      .t2_count_hit_reg     (t2_count_hit_reg),
+      .t2_same_set_reg      (t2_same_set_reg),
+      .t2_same_entry_reg    (t2_same_entry_reg),
+      .t2_same_triple_reg   (t2_same_triple_reg),
+      .t2_row_valid_reg     (t2_row_valid_reg),
+      .t2_row_thread_reg    (t2_row_thread_reg),
+      .t2_row_domain_reg    (t2_row_domain_reg),
+      .t2_row_tag_reg       (t2_row_tag_reg),
+      .t2_row_dir_reg       (t2_row_dir_reg),
+      .t2_row_trip_reg      (t2_row_trip_reg),
+      .t2_row_conf_reg      (t2_row_conf_reg),
+      .t2_row_age_reg       (t2_row_age_reg),
+      .t2_row_gen_reg       (t2_row_gen_reg),
+      .t2_fl_threads_reg    (t2_fl_threads_reg),
+      .t2_fl_dom_valid_reg  (t2_fl_dom_valid_reg),
+      .t2_fl_domain_reg     (t2_fl_domain_reg),
+      .t2_last_we_reg       (t2_last_we_reg),
+      .t2_last_count_reg    (t2_last_count_reg),
+      .t2_last_full_reg     (t2_last_full_reg),
+      .t2_last_zero_reg     (t2_last_zero_reg),
+      .t2_last_almost_reg   (t2_last_almost_reg)
+  );
 
   // --------------------------------------------------------------------------
   // T2 substitution of the T1 cycle's writes
@@ -531,6 +405,7 @@ module kx_train #(
   wire [LANES-1:0] trip_equal;
   wire [LANES-1:0] count_ge_trip;
 
+  genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_compare
       assign trip_equal[lane] = (in_count[lane*CNT_W+:CNT_W] == in_rec_trip[lane*CNT_W+:CNT_W]);
@@ -559,7 +434,6 @@ module kx_train #(
   wire [       WAYS-1:0] write_gen1;
 
   localparam OUTCOMES = WAYS + 2;
-  localparam CHOICES = WAYS + 1;
 
   wire [       OUTCOMES*WAYS-1:0] lane0_alt_valid;
   wire [       OUTCOMES*WAYS-1:0] lane0_alt_thread;
@@ -675,293 +549,125 @@ module kx_train #(
   // --------------------------------------------------------------------------
   // Lane 1 on the state that lane 0 leaves
   // --------------------------------------------------------------------------
-  // Lane 1 runs once for every lane 0 outcome (allocation of a way, ageing or
-  // neither), and lane 0's one-hot outcome then selects one result. Only a
-  // select follows lane 0's pick, instead of a second candidate query and
-  // pick.
-  wire [WAY_W-1:0] rec1_way = t2_rec_entry_reg[ENTRY_W+:WAY_W];
-  wire [SET_W-1:0] rec1_set = t2_rec_entry_reg[ENTRY_W+WAY_W+:SET_W];
-  wire rec1_in_set0 = (rec1_set == t2_set_reg[0+:SET_W]);
+  wire [       WAYS-1:0] lane1_valid;
+  wire [       WAYS-1:0] lane1_thread;
+  wire [ WAYS*DOM_W-1:0] lane1_domain;
+  wire [ WAYS*TAG_W-1:0] lane1_tag;
+  wire [       WAYS-1:0] lane1_dir;
+  wire [ WAYS*CNT_W-1:0] lane1_trip;
+  wire [WAYS*CONF_W-1:0] lane1_conf;
+  wire [ WAYS*AGE_W-1:0] lane1_age;
+  wire [       WAYS-1:0] lane1_gen;
+  wire [       WAYS-1:0] lane1_alloc_ways;
+  wire                   lane1_live;
 
-  wire lane1_chained = lane_learn_we[0] && t2_same_entry_reg;
-  wire [CNT_W-1:0] count0 = in_count[0+:CNT_W];
-  wire [CNT_W-1:0] trip0 = in_rec_trip[0+:CNT_W];
-  wire [CONF_W-1:0] conf0 = in_rec_conf[0+:CONF_W];
+  wire                   share_row = t2_same_set_reg && t2_valid_reg[0];
 
-  // Lane 1 on lane 0's learned entry, derived from lane 0's own compares
-  wire [CNT_W-1:0] chain_count = stay0 ? in_count_inc[0+:CNT_W] : {CNT_W{1'b0}};
-  wire [CNT_W-1:0] chain_count_inc = stay0 ? in_count_inc2 : {{CNT_W - 1{1'b0}}, 1'b1};
-  wire [CNT_W-1:0] chain_trip = (stay0 || trip_equal[0]) ? trip0 : count0;
-  wire [CONF_W-1:0] chain_conf = stay0 ? (count_ge_trip[0] ? {CONF_W{1'b0}} : conf0) :
-                                 !trip_equal[0] ? {CONF_W{1'b0}} :
-                                 (conf0 == `KX_CONF_MAX) ? conf0 : conf0 + 1'b1;
-  wire chain_zero = trip_equal[0] ? trip_zero0 : count_zero[0];
-  wire chain_equal = stay0 ? trip_plus0 : chain_zero;
-  wire chain_ge = stay0 ? (count_ge_trip[0] || trip_plus0) : chain_zero;
-
-  wire [CNT_W-1:0] lane1_count = lane1_chained ? chain_count : in_count[CNT_W+:CNT_W];
-  wire [CNT_W-1:0] lane1_count_inc = lane1_chained ? chain_count_inc : in_count_inc[CNT_W+:CNT_W];
-  wire [CNT_W-1:0] lane1_rec_trip = lane1_chained ? chain_trip : in_rec_trip[CNT_W+:CNT_W];
-  wire [CONF_W-1:0] lane1_rec_conf = lane1_chained ? chain_conf : in_rec_conf[CONF_W+:CONF_W];
-  wire lane1_equal = lane1_chained ? chain_equal : trip_equal[1];
-  wire lane1_ge = lane1_chained ? chain_ge : count_ge_trip[1];
-
-  // Lane 0 leaves the count full only by a continuing step from one below
-  wire lane1_count_full = lane1_chained ? (stay0 && in_count_almost) : in_count_full[1];
-  wire lane1_count_zero = lane1_chained ? !stay0 : count_zero[1];
-
-  wire share_row = t2_same_set_reg && t2_valid_reg[0];
-
-
-  wire [OUTCOMES*WAYS-1:0] try_valid;
-  wire [OUTCOMES*WAYS-1:0] try_thread;
-  wire [OUTCOMES*WAYS*DOM_W-1:0] try_domain;
-  wire [OUTCOMES*WAYS*TAG_W-1:0] try_tag;
-  wire [OUTCOMES*WAYS-1:0] try_dir;
-  wire [OUTCOMES*WAYS*CNT_W-1:0] try_trip;
-  wire [OUTCOMES*WAYS*CONF_W-1:0] try_conf;
-  wire [OUTCOMES*WAYS*AGE_W-1:0] try_age;
-  wire [OUTCOMES*WAYS-1:0] try_gen;
-  wire [OUTCOMES*WAYS-1:0] try_flushed_valid;
-  wire [OUTCOMES*WAYS-1:0] try_flushed_gen;
-  wire [OUTCOMES*WAYS-1:0] try_state_valid;
-  wire [OUTCOMES*WAYS-1:0] try_state_gen;
-  wire [OUTCOMES*WAYS-1:0] try_share_valid;
-  wire [OUTCOMES*WAYS-1:0] try_share_owner;
-  wire [OUTCOMES-1:0] try_attempt;
-  wire [OUTCOMES-1:0] try_learn_we;
-  wire [OUTCOMES*CNT_W-1:0] try_learn_count;
-  wire [OUTCOMES-1:0] try_inval;
-  wire [OUTCOMES-1:0] try_invert;
-  wire [OUTCOMES-1:0] try_alloc;
-  wire [OUTCOMES*WAY_W-1:0] try_alloc_way;
-  wire [OUTCOMES-1:0] try_kill_valid;
-  wire [OUTCOMES*WAY_W-1:0] try_kill_way;
-  wire [OUTCOMES-1:0] try_live;
-  wire [OUTCOMES*WAYS-1:0] try_alloc_ways;
-
-  genvar try;
-  generate
-    for (try = 0; try < OUTCOMES; try = try + 1) begin : g_lane1
-      localparam CHOICE = (try < CHOICES) ? try : WAYS;
-
-      wire [4*WAYS-1:0] query_valid;
-      wire [  WAYS-1:0] query_owner;
-
-      kx_train_try #(
-          .TRY(try)
-      ) u_try (
-          .share_row        (share_row),
-          .lane0_valid      (lane0_alt_valid[try*WAYS+:WAYS]),
-          .lane0_thread     (lane0_alt_thread[try*WAYS+:WAYS]),
-          .lane0_domain     (lane0_alt_domain[try*WAYS*DOM_W+:WAYS*DOM_W]),
-          .lane0_tag        (lane0_alt_tag[try*WAYS*TAG_W+:WAYS*TAG_W]),
-          .lane0_dir        (lane0_alt_dir[try*WAYS+:WAYS]),
-          .lane0_trip       (lane0_alt_trip[try*WAYS*CNT_W+:WAYS*CNT_W]),
-          .lane0_conf       (lane0_alt_conf[try*WAYS*CONF_W+:WAYS*CONF_W]),
-          .lane0_age        (lane0_alt_age[try*WAYS*AGE_W+:WAYS*AGE_W]),
-          .lane0_gen        (lane0_alt_gen[try*WAYS+:WAYS]),
-          .lane0_read_valid (in_row_valid[0+:WAYS]),
-          .lane0_overflow   (lane0_overflow),
-          .lane0_renew      (lane_inval[0] || lane_invert[0]),
-          .lane0_rec_ways   (rec0_ways),
-          .own_valid        (in_row_valid[WAYS+:WAYS]),
-          .own_thread       (in_row_thread[WAYS+:WAYS]),
-          .own_domain       (in_row_domain[WAYS*DOM_W+:WAYS*DOM_W]),
-          .own_tag          (in_row_tag[WAYS*TAG_W+:WAYS*TAG_W]),
-          .own_dir          (in_row_dir[WAYS+:WAYS]),
-          .own_trip         (in_row_trip[WAYS*CNT_W+:WAYS*CNT_W]),
-          .own_conf         (in_row_conf[WAYS*CONF_W+:WAYS*CONF_W]),
-          .own_age          (in_row_age[WAYS*AGE_W+:WAYS*AGE_W]),
-          .own_gen          (in_row_gen[WAYS+:WAYS]),
-          .own_match        (in_way_match[WAYS+:WAYS]),
-          .same_triple      (t2_same_triple_reg),
-          .same_entry       (t2_same_entry_reg),
-          .rec_in_set0      (rec1_in_set0),
-          .cmt_valid        (t2_valid_reg[1]),
-          .cmt_thread       (t2_thread_reg[1]),
-          .cmt_domain       (t2_domain_reg[DOM_W+:DOM_W]),
-          .cmt_tag          (t2_tag_reg[TAG_W+:TAG_W]),
-          .attempt_enable   (t2_attempt_enable_reg[1]),
-          .rec_live_in      (in_live[1]),
-          .rec_way          (rec1_way),
-          .rec_ways         (rec1_ways),
-          .rec_count        (lane1_count),
-          .rec_count_inc    (lane1_count_inc),
-          .rec_count_full   (lane1_count_full),
-          .rec_count_zero   (lane1_count_zero),
-          .rec_stay         (in_rec_stay[1]),
-          .rec_age_rise     (t2_age_rise_reg[1]),
-          .rec_trip         (lane1_rec_trip),
-          .rec_conf         (lane1_rec_conf),
-          .trip_equal       (lane1_equal),
-          .count_ge_trip    (lane1_ge),
-          .query_valid      (query_valid),
-          .query_owner      (query_owner),
-          .query_mask       (cq_mask[(2+CHOICE*4)*WAYS+:4*WAYS]),
-          .token_ready      (tk_ready1[(try==WAYS)?0 : 1]),
-          .held_fl_threads  (t2_fl_threads_reg),
-          .held_fl_dom_valid(t2_fl_dom_valid_reg),
-          .held_fl_domain   (t2_fl_domain_reg),
-          .now_fl_threads   (fl_threads),
-          .now_fl_dom_valid (fl_dom_valid),
-          .now_fl_domain    (fl_domain),
-          .live             (try_live[try]),
-          .row_valid        (try_valid[try*WAYS+:WAYS]),
-          .row_thread       (try_thread[try*WAYS+:WAYS]),
-          .row_domain       (try_domain[try*WAYS*DOM_W+:WAYS*DOM_W]),
-          .row_tag          (try_tag[try*WAYS*TAG_W+:WAYS*TAG_W]),
-          .row_dir          (try_dir[try*WAYS+:WAYS]),
-          .row_trip         (try_trip[try*WAYS*CNT_W+:WAYS*CNT_W]),
-          .row_conf         (try_conf[try*WAYS*CONF_W+:WAYS*CONF_W]),
-          .row_age          (try_age[try*WAYS*AGE_W+:WAYS*AGE_W]),
-          .row_gen          (try_gen[try*WAYS+:WAYS]),
-          .flushed_valid    (try_flushed_valid[try*WAYS+:WAYS]),
-          .flushed_gen      (try_flushed_gen[try*WAYS+:WAYS]),
-          .state_valid      (try_state_valid[try*WAYS+:WAYS]),
-          .state_gen        (try_state_gen[try*WAYS+:WAYS]),
-          .share_valid      (try_share_valid[try*WAYS+:WAYS]),
-          .share_owner      (try_share_owner[try*WAYS+:WAYS]),
-          .share_attempt    (try_attempt[try]),
-          .learn_we         (try_learn_we[try]),
-          .learn_count      (try_learn_count[try*CNT_W+:CNT_W]),
-          .inval            (try_inval[try]),
-          .invert           (try_invert[try]),
-          .alloc            (try_alloc[try]),
-          .alloc_way        (try_alloc_way[try*WAY_W+:WAY_W]),
-          .alloc_ways       (try_alloc_ways[try*WAYS+:WAYS]),
-          .kill_valid       (try_kill_valid[try]),
-          .kill_way         (try_kill_way[try*WAY_W+:WAY_W])
-      );
-
-      // Outcomes 4 and 5 leave lane 1 the same row and share one query set
-      if (try < CHOICES) begin : g_query
-        assign cq_thread[2+try*4+:4] = {4{t2_thread_reg[1]}};
-        assign cq_valid[(2+try*4)*WAYS+:4*WAYS] = query_valid;
-        assign cq_owner[(2+try*4)*WAYS+:4*WAYS] = {4{query_owner}};
-      end else begin : g_shared
-        wire unused_query = ^{query_valid, query_owner};
-      end
-    end
-  endgenerate
+  kx_train_lane1 #(
+      .SETS(SETS)
+  ) u_lane1 (
+      .share_row        (share_row),
+      .lane0_alt_valid  (lane0_alt_valid),
+      .lane0_alt_thread (lane0_alt_thread),
+      .lane0_alt_domain (lane0_alt_domain),
+      .lane0_alt_tag    (lane0_alt_tag),
+      .lane0_alt_dir    (lane0_alt_dir),
+      .lane0_alt_trip   (lane0_alt_trip),
+      .lane0_alt_conf   (lane0_alt_conf),
+      .lane0_alt_age    (lane0_alt_age),
+      .lane0_alt_gen    (lane0_alt_gen),
+      .lane0_outcome    (lane0_outcome),
+      .lane0_read_valid (in_row_valid[0+:WAYS]),
+      .lane0_overflow   (lane0_overflow),
+      .lane0_learn_we   (lane_learn_we[0]),
+      .lane0_inval      (lane_inval[0]),
+      .lane0_invert     (lane_invert[0]),
+      .rec0_ways        (rec0_ways),
+      .lane0_set        (t2_set_reg[0+:SET_W]),
+      .in_count         (in_count),
+      .in_count_inc     (in_count_inc),
+      .in_count_inc2    (in_count_inc2),
+      .in_rec_trip      (in_rec_trip),
+      .in_rec_conf      (in_rec_conf),
+      .in_count_almost  (in_count_almost),
+      .count_zero       (count_zero),
+      .trip_equal       (trip_equal),
+      .count_ge_trip    (count_ge_trip),
+      .trip_plus0       (trip_plus0),
+      .trip_zero0       (trip_zero0),
+      .stay0            (stay0),
+      .own_valid        (in_row_valid[WAYS+:WAYS]),
+      .own_thread       (in_row_thread[WAYS+:WAYS]),
+      .own_domain       (in_row_domain[WAYS*DOM_W+:WAYS*DOM_W]),
+      .own_tag          (in_row_tag[WAYS*TAG_W+:WAYS*TAG_W]),
+      .own_dir          (in_row_dir[WAYS+:WAYS]),
+      .own_trip         (in_row_trip[WAYS*CNT_W+:WAYS*CNT_W]),
+      .own_conf         (in_row_conf[WAYS*CONF_W+:WAYS*CONF_W]),
+      .own_age          (in_row_age[WAYS*AGE_W+:WAYS*AGE_W]),
+      .own_gen          (in_row_gen[WAYS+:WAYS]),
+      .own_match        (in_way_match[WAYS+:WAYS]),
+      .own_count_full   (in_count_full[1]),
+      .own_live         (in_live[1]),
+      .own_stay         (in_rec_stay[1]),
+      .same_triple      (t2_same_triple_reg),
+      .same_entry       (t2_same_entry_reg),
+      .rec_entry        (t2_rec_entry_reg[ENTRY_W+:ENTRY_W]),
+      .rec1_ways        (rec1_ways),
+      .cmt_valid        (t2_valid_reg[1]),
+      .cmt_thread       (t2_thread_reg[1]),
+      .cmt_domain       (t2_domain_reg[DOM_W+:DOM_W]),
+      .cmt_tag          (t2_tag_reg[TAG_W+:TAG_W]),
+      .attempt_enable   (t2_attempt_enable_reg[1]),
+      .age_rise         (t2_age_rise_reg[1]),
+      .cq_thread        (cq_thread[QUERIES-1:2]),
+      .cq_valid         (cq_valid[QUERIES*WAYS-1:2*WAYS]),
+      .cq_owner         (cq_owner[QUERIES*WAYS-1:2*WAYS]),
+      .cq_mask          (cq_mask[QUERIES*WAYS-1:2*WAYS]),
+      .tk_ready1        (tk_ready1),
+      .share_valid      (cd_valid[WAYS+:WAYS]),
+      .share_owner      (cd_owner[WAYS+:WAYS]),
+      .share_attempt    (tk_attempt[1]),
+      .held_fl_threads  (t2_fl_threads_reg),
+      .held_fl_dom_valid(t2_fl_dom_valid_reg),
+      .held_fl_domain   (t2_fl_domain_reg),
+      .fl_threads       (fl_threads),
+      .fl_dom_valid     (fl_dom_valid),
+      .fl_domain        (fl_domain),
+      .row_valid_out    (lane1_valid),
+      .row_thread_out   (lane1_thread),
+      .row_domain_out   (lane1_domain),
+      .row_tag_out      (lane1_tag),
+      .row_dir_out      (lane1_dir),
+      .row_trip_out     (lane1_trip),
+      .row_conf_out     (lane1_conf),
+      .row_age_out      (lane1_age),
+      .row_gen_out      (lane1_gen),
+      .next_valid       (tw_next_valid[WAYS+:WAYS]),
+      .next_gen         (tw_next_gen[WAYS+:WAYS]),
+      .write_valid      (write_valid1),
+      .write_gen        (write_gen1),
+      .alloc_ways       (lane1_alloc_ways),
+      .live             (lane1_live),
+      .learn_we         (lane_learn_we[1]),
+      .learn_count      (lane_learn_count[CNT_W+:CNT_W]),
+      .inval            (lane_inval[1]),
+      .invert           (lane_invert[1]),
+      .alloc            (lane_alloc[1]),
+      .alloc_way        (lane_alloc_way[WAY_W+:WAY_W]),
+      .kill_valid       (lane_kill_valid[1]),
+      .kill_way         (lane_kill_way[WAY_W+:WAY_W])
+  );
 
   // Lane 1's grants come from the outcome's bucket state, not from tk_grant
   wire unused_tries = ^tk_grant;
-
-  // Lane 0 outcome selects lane 1
-  localparam ROW_BITS = WAYS * (3 + DOM_W + TAG_W + CNT_W + CONF_W + AGE_W);
-  localparam RESULT_W = ROW_BITS + 4 * WAYS + CNT_W + 2 * WAY_W + 7;
-
-  wire [OUTCOMES*RESULT_W-1:0] try_results;
-
-  generate
-    for (try = 0; try < OUTCOMES; try = try + 1) begin : g_result
-      assign try_results[try*RESULT_W+:RESULT_W] = {
-        try_valid[try*WAYS+:WAYS],
-        try_thread[try*WAYS+:WAYS],
-        try_domain[try*WAYS*DOM_W+:WAYS*DOM_W],
-        try_tag[try*WAYS*TAG_W+:WAYS*TAG_W],
-        try_dir[try*WAYS+:WAYS],
-        try_trip[try*WAYS*CNT_W+:WAYS*CNT_W],
-        try_conf[try*WAYS*CONF_W+:WAYS*CONF_W],
-        try_age[try*WAYS*AGE_W+:WAYS*AGE_W],
-        try_gen[try*WAYS+:WAYS],
-        try_share_valid[try*WAYS+:WAYS],
-        try_share_owner[try*WAYS+:WAYS],
-        try_alloc_ways[try*WAYS+:WAYS],
-        try_live[try],
-        try_attempt[try],
-        try_learn_we[try],
-        try_learn_count[try*CNT_W+:CNT_W],
-        try_inval[try],
-        try_invert[try],
-        try_alloc[try],
-        try_alloc_way[try*WAY_W+:WAY_W],
-        try_kill_valid[try],
-        try_kill_way[try*WAY_W+:WAY_W]
-      };
-    end
-  endgenerate
-
-  wire [RESULT_W-1:0] lane1_result;
-
-  kx_train_select #(
-      .WIDTH  (RESULT_W),
-      .CHOICES(OUTCOMES)
-  ) u_lane1_select (
-      .select(lane0_outcome),
-      .data  (try_results),
-      .result(lane1_result)
-  );
-
-  wire [WAYS-1:0] lane1_valid;
-  wire [WAYS-1:0] lane1_thread;
-  wire [WAYS*DOM_W-1:0] lane1_domain;
-  wire [WAYS*TAG_W-1:0] lane1_tag;
-  wire [WAYS-1:0] lane1_dir;
-  wire [WAYS*CNT_W-1:0] lane1_trip;
-  wire [WAYS*CONF_W-1:0] lane1_conf;
-  wire [WAYS*AGE_W-1:0] lane1_age;
-  wire [WAYS-1:0] lane1_gen;
-  wire [WAYS-1:0] lane1_alloc_ways;
-  wire lane1_live;
-
-  assign {
-    lane1_valid,
-    lane1_thread,
-    lane1_domain,
-    lane1_tag,
-    lane1_dir,
-    lane1_trip,
-    lane1_conf,
-    lane1_age,
-    lane1_gen,
-    cd_valid[WAYS+:WAYS],
-    cd_owner[WAYS+:WAYS],
-    lane1_alloc_ways,
-    lane1_live,
-    tk_attempt[1],
-    lane_learn_we[1],
-    lane_learn_count[CNT_W+:CNT_W],
-    lane_inval[1],
-    lane_invert[1],
-    lane_alloc[1],
-    lane_alloc_way[WAY_W+:WAY_W],
-    lane_kill_valid[1],
-    lane_kill_way[WAY_W+:WAY_W]
-  } = lane1_result;
 
   assign cd_thread = t2_thread_reg;
   assign tk_commit = t2_valid_reg;
   assign tk_thread = t2_thread_reg;
 
   // --------------------------------------------------------------------------
-  // Row writes with the flushes
+  // Row writes
   // --------------------------------------------------------------------------
-  // The T1 snapshot and a substituted row predate the flushes of the T1 and
-  // T2 cycles, which are younger than these commits, so each lane applies
-  // them to its own row. Lane 1's rows then wait only for lane 0's outcome.
-  wire [OUTCOMES*4*WAYS-1:0] try_flush_rows;
-
-  generate
-    for (try = 0; try < OUTCOMES; try = try + 1) begin : g_try_rows
-      assign try_flush_rows[try*4*WAYS+:4*WAYS] = {
-        try_state_valid[try*WAYS+:WAYS],
-        try_state_gen[try*WAYS+:WAYS],
-        try_flushed_valid[try*WAYS+:WAYS],
-        try_flushed_gen[try*WAYS+:WAYS]
-      };
-    end
-  endgenerate
-
-  kx_train_select #(
-      .WIDTH  (4 * WAYS),
-      .CHOICES(OUTCOMES)
-  ) u_write_select (
-      .select(lane0_outcome),
-      .data  (try_flush_rows),
-      .result({tw_next_valid[WAYS+:WAYS], tw_next_gen[WAYS+:WAYS], write_valid1, write_gen1})
-  );
 
   // Ways allocated in each written row. Lane 1's row carries lane 0's
   // allocation too when both lanes write one set.
@@ -979,8 +685,9 @@ module kx_train #(
     lane1_invert_ways | (share_row ? lane0_invert_ways : {WAYS{1'b0}}), lane0_invert_ways
   };
 
-  // Rows before the flush are read by the bound checker only
-  wire unused_rows = ^{lane0_valid, lane1_valid, lane0_gen, lane1_gen};
+  // Rows before the flush and the accepted commits are read by the bound
+  // checker only
+  wire unused_rows = ^{lane0_valid, lane1_valid, lane0_gen, lane1_gen, cmt_accept};
 
   assign tw_valid      = t2_valid_reg;
   assign tw_set        = t2_set_reg;
@@ -1013,58 +720,22 @@ module kx_train #(
   assign t2_invert_valid = lane_invert;
 
   // --------------------------------------------------------------------------
-  // Usefulness
+  // Usefulness and override counts
   // --------------------------------------------------------------------------
-  reg     [THREADS_USE_W-1:0] useful_reg;
-  reg     [THREADS_USE_W-1:0] useful_after;
-  reg     [        USE_W-1:0] useful_value;
-  integer                     thread_index;
-  integer                     lane_index;
-
-  // Lane 0 then lane 1, each saturating on its own
-  always @* begin
-    useful_after = useful_reg;
-    for (thread_index = 0; thread_index < `KX_THREADS; thread_index = thread_index + 1) begin
-      useful_value = useful_reg[thread_index*USE_W+:USE_W];
-      for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
-        if (t2_valid_reg[lane_index] && (t2_thread_reg[lane_index] == thread_index[0])) begin
-          if (t2_useful_up_reg[lane_index] && (useful_value != USE_MAX)) begin
-            useful_value = useful_value + 1'b1;
-          end
-          if (t2_useful_down_reg[lane_index] && (useful_value != USE_MIN)) begin
-            useful_value = useful_value - 1'b1;
-          end
-        end
-      end
-      useful_after[thread_index*USE_W+:USE_W] = useful_value;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      useful_reg <= {THREADS_USE_W{1'b0}};
-    end else begin
-      useful_reg <= useful_after;
-    end
-  end
-
-  assign useful_next = useful_after;
-  assign useful      = useful_reg;
-
-  // --------------------------------------------------------------------------
-  // Override counts
-  // --------------------------------------------------------------------------
-  wire [1:0] ovr_lane0_t0 = {1'b0, t2_ovr_reg[0] && !t2_thread_reg[0]};
-  wire [1:0] ovr_lane1_t0 = {1'b0, t2_ovr_reg[1] && !t2_thread_reg[1]};
-  wire [1:0] ovr_lane0_t1 = {1'b0, t2_ovr_reg[0] && t2_thread_reg[0]};
-  wire [1:0] ovr_lane1_t1 = {1'b0, t2_ovr_reg[1] && t2_thread_reg[1]};
-  wire [1:0] ok_lane0_t0 = {1'b0, t2_ovr_ok_reg[0] && !t2_thread_reg[0]};
-  wire [1:0] ok_lane1_t0 = {1'b0, t2_ovr_ok_reg[1] && !t2_thread_reg[1]};
-  wire [1:0] ok_lane0_t1 = {1'b0, t2_ovr_ok_reg[0] && t2_thread_reg[0]};
-  wire [1:0] ok_lane1_t1 = {1'b0, t2_ovr_ok_reg[1] && t2_thread_reg[1]};
-
-  assign ovr_inc = {ovr_lane0_t1 + ovr_lane1_t1, ovr_lane0_t0 + ovr_lane1_t0};
-  assign ovr_ok_inc = {ok_lane0_t1 + ok_lane1_t1, ok_lane0_t0 + ok_lane1_t0};
+  kx_train_useful u_useful (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cmt_valid  (t2_valid_reg),
+      .cmt_thread (t2_thread_reg),
+      .useful_up  (t2_useful_up_reg),
+      .useful_down(t2_useful_down_reg),
+      .ovr        (t2_ovr_reg),
+      .ovr_ok     (t2_ovr_ok_reg),
+      .useful_next(useful_next),
+      .useful     (useful),
+      .ovr_inc    (ovr_inc),
+      .ovr_ok_inc (ovr_ok_inc)
+  );
 
   // --------------------------------------------------------------------------
   // Observation

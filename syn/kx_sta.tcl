@@ -61,10 +61,10 @@ set groups [list \
   [list p2_rsp      $p2_flops                        {{port m_rsp_*}}] \
   [list main_rsp    {{port s_main_*}}                {{port m_rsp_*}}] \
   [list main_count  {{port s_main_*}}                [list $count_flops]] \
-  [list t2_table    {{pin u_train.t2_*/CLK}}         {{pin u_table.*/D}}] \
-  [list t2_spec     {{pin u_train.t2_*/CLK}}         {{pin u_spec.*/D}}] \
-  [list t2_pred     {{pin u_train.t2_*/CLK}}         {{pin u_pred.p2_*/D}}] \
-  [list t2_train    {{pin u_train.t2_*/CLK}}         {{pin u_train.t2_*/D}}] \
+  [list t2_table    {{pin u_train.u_stage.t2_*/CLK}} {{pin u_table.*/D}}] \
+  [list t2_spec     {{pin u_train.u_stage.t2_*/CLK}} {{pin u_spec.*/D}}] \
+  [list t2_pred     {{pin u_train.u_stage.t2_*/CLK}} {{pin u_pred.p2_*/D}}] \
+  [list t2_train    {{pin u_train.u_stage.t2_*/CLK}} {{pin u_train.u_stage.t2_*/D}}] \
   [list wq_table    {{pin u_table.wq_*_reg*/CLK}}    {{pin u_table.*/D}}] \
   [list wq_spec     {{pin u_table.wq_*_reg*/CLK}}    {{pin u_spec.*/D}}] \
   [list wq_rsp      {{pin u_table.wq_*_reg*/CLK}}    {{port m_rsp_*}}] \

@@ -289,15 +289,15 @@ module kx_fv_inv #(
       commit_thread = u_fv_props.u_shadow.c_thread[0][commit_lane];
       commit_pc = u_fv_props.u_shadow.c_pc[0][commit_lane*PC_W+:PC_W];
       commit_index = u_fv_props.u_shadow.c_ftq[0][commit_lane*FTQ_PTR_W+:IDX_W];
-      if (u_train.c_valid_reg[commit_lane]) begin
+      if (u_train.u_stage.c_valid_reg[commit_lane]) begin
         if (commit_index >= FTQ_DEPTH) commit_ok = 1'b0;
         if (u_fv_props.u_shadow.c_ftq[0][commit_lane*FTQ_PTR_W+:FTQ_PTR_W] !=
             head_ptr(kx_fv_top.oldest[commit_thread]))
           commit_ok = 1'b0;
         if (kx_fv_top.count[commit_thread] == 0) commit_ok = 1'b0;
-        if (u_train.c_thread_reg[commit_lane] != commit_thread) commit_ok = 1'b0;
-        if (u_train.c_set_reg[commit_lane*SET_W+:SET_W] != kx_fold_set(commit_pc)) commit_ok = 1'b0;
-        if (u_train.c_tag_reg[commit_lane*TAG_W+:TAG_W] != kx_fold_tag(commit_pc)) commit_ok = 1'b0;
+        if (u_train.u_stage.c_thread_reg[commit_lane] != commit_thread) commit_ok = 1'b0;
+        if (u_train.u_stage.c_set_reg[commit_lane*SET_W+:SET_W] != kx_fold_set(commit_pc)) commit_ok = 1'b0;
+        if (u_train.u_stage.c_tag_reg[commit_lane*TAG_W+:TAG_W] != kx_fold_tag(commit_pc)) commit_ok = 1'b0;
         if (u_iso.t1_domain_reg[commit_lane*DOM_W+:DOM_W] !=
             u_fv_props.u_shadow.block_domain[commit_thread][commit_index])
           commit_ok = 1'b0;
