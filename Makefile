@@ -12,10 +12,17 @@ ELAB_YS    := syn/kx_elab.ys
 VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
+VERIBLE    ?= verible-verilog-format
 
 VLT_LINT   := $(VERILATOR) --lint-only -Wall --top-module $(TOP)
 
-.PHONY: all lint elab test test-model test-unit test-top test-known test-workload test-workload-full ci ci-lint ci-elab clean
+# Verible's default style is the house style. The same flags format and check.
+# Verible takes more than one file only with --inplace, which --verify turns
+# into a check that writes nothing.
+FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2
+FORMAT_FILES := $(wildcard rtl/*.v rtl/*.vh rtl/chk/*.sv dv/cover/*.sv dv/formal/*.sv)
+
+.PHONY: all lint format elab test test-model test-unit test-top test-known test-workload test-workload-full ci ci-lint ci-elab clean
 
 all: lint elab
 
@@ -24,15 +31,19 @@ all: lint elab
 # ----------------------------------------------------------------------------
 # Every run goes ahead after a failure so that one pass reports them all.
 # Verilator -Wall fails on any warning that no waiver in $(LINT_VLT) covers,
-# and slang runs with -Werror.
+# slang runs with -Werror, and a file that Verible would change fails.
 lint:
 	@mkdir -p $(BUILD)/lint
 	@status=0; \
+	$(VERIBLE) $(FORMAT_FLAGS) --verify --inplace $(FORMAT_FILES) || { echo "FAIL format, run make format"; status=1; }; \
 	$(VLT_LINT) --Mdir $(BUILD)/lint/rtl $(LINT_VLT) -f $(RTL_F) || status=1; \
 	$(VLT_LINT) --Mdir $(BUILD)/lint/chk --assert $(LINT_VLT) -f $(RTL_F) -f $(CHK_F) || status=1; \
 	$(SLANG) -Werror --top $(TOP) -f $(RTL_F) || status=1; \
 	$(SLANG) -Werror --top $(TOP) -f $(RTL_F) -f $(CHK_F) || status=1; \
 	exit $$status
+
+format:
+	$(VERIBLE) $(FORMAT_FLAGS) --inplace $(FORMAT_FILES)
 
 # ----------------------------------------------------------------------------
 # Elaboration

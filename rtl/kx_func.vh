@@ -40,7 +40,7 @@ endfunction
 // ----------------------------------------------------------------------------
 function automatic [`KX_CNT_W-1:0] kx_adv;
   input [`KX_CNT_W-1:0] count;
-  input                 taken;
+  input taken;
   begin
     if (!taken) begin
       kx_adv = {`KX_CNT_W{1'b0}};
@@ -70,10 +70,10 @@ endfunction
 // ----------------------------------------------------------------------------
 function automatic kx_flush_hit;
   input [`KX_THREADS-1:0] flush_threads;
-  input                   flush_dom_valid;
-  input [  `KX_DOM_W-1:0] flush_domain;
-  input                   owner_thread;
-  input [  `KX_DOM_W-1:0] owner_domain;
+  input flush_dom_valid;
+  input [`KX_DOM_W-1:0] flush_domain;
+  input owner_thread;
+  input [`KX_DOM_W-1:0] owner_domain;
   begin
     kx_flush_hit = flush_threads[owner_thread] ||
                    (flush_dom_valid && (owner_domain == flush_domain));

@@ -145,9 +145,9 @@ module kx_iso #(
   // --------------------------------------------------------------------------
   // A mode-change flush of the last cycle's register write is merged with
   // the flush port, because both are ordered first in this cycle.
-  wire       port_flush = live_reg && s_flush_valid;
-  wire       flush_all = port_flush && (s_flush_kind == `KX_FLUSH_ALL);
-  wire       flush_thread = port_flush && (s_flush_kind == `KX_FLUSH_THREAD);
+  wire port_flush = live_reg && s_flush_valid;
+  wire flush_all = port_flush && (s_flush_kind == `KX_FLUSH_ALL);
+  wire flush_thread = port_flush && (s_flush_kind == `KX_FLUSH_THREAD);
   wire [1:0] port_threads = {
     flush_all || (flush_thread && s_flush_thread), flush_all || (flush_thread && !s_flush_thread)
   };

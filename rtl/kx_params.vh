@@ -5,6 +5,10 @@
 `ifndef KX_PARAMS_VH
 `define KX_PARAMS_VH
 
+// Verible does not align macro values, so the tables below are left out of
+// formatting to keep their columns.
+// verilog_format: off
+
 // ----------------------------------------------------------------------------
 // Default sizes (overridden as parameters of kx_top for formal and layout)
 // ----------------------------------------------------------------------------
@@ -80,5 +84,7 @@
 // Debug read
 // ----------------------------------------------------------------------------
 `define KX_DBG_WAIT        16
+
+// verilog_format: on
 
 `endif

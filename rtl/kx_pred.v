@@ -135,50 +135,50 @@ module kx_pred #(
   // --------------------------------------------------------------------------
   // Pipeline state
   // --------------------------------------------------------------------------
-  reg                     ready_en_reg;
+  reg                        ready_en_reg;
 
-  reg                     p1_busy_reg;
-  reg                     p1_valid_reg;
-  reg                     p1_thread_reg;
-  reg [    FTQ_PTR_W-1:0] p1_ftq_reg;
-  reg [        DOM_W-1:0] p1_domain_reg;
-  reg [        SLOTS-1:0] p1_present_reg;
-  reg [  SLOTS*SET_W-1:0] p1_set_reg;
-  reg [  SLOTS*TAG_W-1:0] p1_tag_reg;
-  reg                     p1_en_reg;
-  reg                     p1_ovr_en_reg;
-  reg [       CONF_W-1:0] p1_conf_limit_reg;
+  reg                        p1_busy_reg;
+  reg                        p1_valid_reg;
+  reg                        p1_thread_reg;
+  reg [       FTQ_PTR_W-1:0] p1_ftq_reg;
+  reg [           DOM_W-1:0] p1_domain_reg;
+  reg [           SLOTS-1:0] p1_present_reg;
+  reg [     SLOTS*SET_W-1:0] p1_set_reg;
+  reg [     SLOTS*TAG_W-1:0] p1_tag_reg;
+  reg                        p1_en_reg;
+  reg                        p1_ovr_en_reg;
+  reg [          CONF_W-1:0] p1_conf_limit_reg;
 
-  reg                     p2_valid_reg;
-  reg                     p2_thread_reg;
-  reg [    FTQ_PTR_W-1:0] p2_ftq_reg;
-  reg [        DOM_W-1:0] p2_domain_reg;
-  reg [        SLOTS-1:0] p2_present_reg;
-  reg [        SLOTS-1:0] p2_hit_reg;
-  reg [SLOTS*ENTRY_W-1:0] p2_entry_reg;
-  reg [        SLOTS-1:0] p2_gen_reg;
-  reg [        SLOTS-1:0] p2_dir_reg;
-  reg [  SLOTS*CNT_W-1:0] p2_trip_reg;
-  reg [  SLOTS*CNT_W-1:0] p2_count_reg;
-  reg [        SLOTS-1:0] p2_confident_reg;
-  reg                     p2_en_reg;
-  reg                     p2_ovr_ok_reg;
-  reg [(1<<MCONF_W)-1:0] p2_low_reg;
-  reg                     p2_dead_reg;
-  reg [  SLOTS*TAG_W-1:0] p2_tag_reg;
+  reg                        p2_valid_reg;
+  reg                        p2_thread_reg;
+  reg [       FTQ_PTR_W-1:0] p2_ftq_reg;
+  reg [           DOM_W-1:0] p2_domain_reg;
+  reg [           SLOTS-1:0] p2_present_reg;
+  reg [           SLOTS-1:0] p2_hit_reg;
+  reg [   SLOTS*ENTRY_W-1:0] p2_entry_reg;
+  reg [           SLOTS-1:0] p2_gen_reg;
+  reg [           SLOTS-1:0] p2_dir_reg;
+  reg [     SLOTS*CNT_W-1:0] p2_trip_reg;
+  reg [     SLOTS*CNT_W-1:0] p2_count_reg;
+  reg [           SLOTS-1:0] p2_confident_reg;
+  reg                        p2_en_reg;
+  reg                        p2_ovr_ok_reg;
+  reg [    (1<<MCONF_W)-1:0] p2_low_reg;
+  reg                        p2_dead_reg;
+  reg [     SLOTS*TAG_W-1:0] p2_tag_reg;
   reg [SLOTS*WAYS*CNT_W-1:0] p2_row_count_reg;
-  reg [SLOTS*LANES-1:0] p2_row_hit_reg;
-  reg                     p2_same_set_reg;
-  reg                     p2_same_way_reg;
-  reg [        SLOTS-1:0] p2_stored_loop_reg;
-  reg                     p2_next_stop_reg;
-  reg [   WAYS*CNT_W-1:0] p2_row_next_reg;
+  reg [     SLOTS*LANES-1:0] p2_row_hit_reg;
+  reg                        p2_same_set_reg;
+  reg                        p2_same_way_reg;
+  reg [           SLOTS-1:0] p2_stored_loop_reg;
+  reg                        p2_next_stop_reg;
+  reg [      WAYS*CNT_W-1:0] p2_row_next_reg;
 
-  reg [        SLOTS-1:0] fwd_valid_reg;
-  reg [SLOTS*ENTRY_W-1:0] fwd_entry_reg;
-  reg [        SLOTS-1:0] fwd_gen_reg;
-  reg [  SLOTS*CNT_W-1:0] fwd_count_reg;
-  reg [  SLOTS*CNT_W-1:0] fwd_next_reg;
+  reg [           SLOTS-1:0] fwd_valid_reg;
+  reg [   SLOTS*ENTRY_W-1:0] fwd_entry_reg;
+  reg [           SLOTS-1:0] fwd_gen_reg;
+  reg [     SLOTS*CNT_W-1:0] fwd_count_reg;
+  reg [     SLOTS*CNT_W-1:0] fwd_next_reg;
 
   // --------------------------------------------------------------------------
   // Ready
@@ -333,8 +333,9 @@ module kx_pred #(
 
   generate
     for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin : g_row_next
-      assign p1_row_next[way_index*CNT_W+:CNT_W] =
-          kx_adv(cr_spec[(WAYS+way_index)*CNT_W+:CNT_W], 1'b1);
+      assign p1_row_next[way_index*CNT_W+:CNT_W] = kx_adv(
+          cr_spec[(WAYS+way_index)*CNT_W+:CNT_W], 1'b1
+      );
     end
   endgenerate
 
@@ -377,29 +378,29 @@ module kx_pred #(
 
   always @(posedge clk) begin
     if (p1_valid_reg) begin
-      p2_thread_reg     <= p1_thread_reg;
-      p2_ftq_reg        <= p1_ftq_reg;
-      p2_domain_reg     <= p1_domain_reg;
-      p2_present_reg    <= p1_present_reg;
-      p2_hit_reg        <= p1_hit;
-      p2_entry_reg      <= p1_entry;
-      p2_gen_reg        <= p1_gen;
-      p2_dir_reg        <= p1_dir;
-      p2_trip_reg       <= p1_trip;
-      p2_count_reg      <= p1_count;
-      p2_confident_reg  <= p1_confident;
-      p2_en_reg         <= p1_en_reg;
-      p2_ovr_ok_reg     <= p1_ovr_en_reg && p1_useful_ok;
-      p2_low_reg        <= p1_low;
-      p2_dead_reg       <= p1_dead;
-      p2_tag_reg        <= p1_tag_reg;
-      p2_row_count_reg  <= cr_spec;
-      p2_row_hit_reg    <= p1_row_hit;
-      p2_same_set_reg   <= (p1_set_reg[0+:SET_W] == p1_set_reg[SET_W+:SET_W]);
-      p2_same_way_reg   <= (p1_entry[0+:WAY_W] == p1_entry[ENTRY_W+:WAY_W]);
+      p2_thread_reg      <= p1_thread_reg;
+      p2_ftq_reg         <= p1_ftq_reg;
+      p2_domain_reg      <= p1_domain_reg;
+      p2_present_reg     <= p1_present_reg;
+      p2_hit_reg         <= p1_hit;
+      p2_entry_reg       <= p1_entry;
+      p2_gen_reg         <= p1_gen;
+      p2_dir_reg         <= p1_dir;
+      p2_trip_reg        <= p1_trip;
+      p2_count_reg       <= p1_count;
+      p2_confident_reg   <= p1_confident;
+      p2_en_reg          <= p1_en_reg;
+      p2_ovr_ok_reg      <= p1_ovr_en_reg && p1_useful_ok;
+      p2_low_reg         <= p1_low;
+      p2_dead_reg        <= p1_dead;
+      p2_tag_reg         <= p1_tag_reg;
+      p2_row_count_reg   <= cr_spec;
+      p2_row_hit_reg     <= p1_row_hit;
+      p2_same_set_reg    <= (p1_set_reg[0+:SET_W] == p1_set_reg[SET_W+:SET_W]);
+      p2_same_way_reg    <= (p1_entry[0+:WAY_W] == p1_entry[ENTRY_W+:WAY_W]);
       p2_stored_loop_reg <= p1_stored_loop;
-      p2_next_stop_reg  <= p1_next_stop;
-      p2_row_next_reg   <= p1_row_next;
+      p2_next_stop_reg   <= p1_next_stop;
+      p2_row_next_reg    <= p1_row_next;
     end
   end
 
@@ -414,29 +415,29 @@ module kx_pred #(
   // select among them.
   localparam CANDIDATES = 1 + LANES * WAYS;
 
-  wire [        SLOTS-1:0] sub_hit;
-  wire [SLOTS*ENTRY_W-1:0] sub_entry;
-  wire [        SLOTS-1:0] sub_gen;
-  wire [        SLOTS-1:0] sub_confident;
-  wire [  SLOTS*CNT_W-1:0] sub_count;
-  wire [  SLOTS*CNT_W-1:0] sub_count_inc;
-  wire [        SLOTS-1:0] sub_dir;
-  wire [        SLOTS-1:0] sub_loop;
-  wire [        SLOTS-1:0] sub_chain_loop;
-  wire [  SLOTS*CNT_W-1:0] sub_chain_inc;
+  wire [           SLOTS-1:0] sub_hit;
+  wire [   SLOTS*ENTRY_W-1:0] sub_entry;
+  wire [           SLOTS-1:0] sub_gen;
+  wire [           SLOTS-1:0] sub_confident;
+  wire [     SLOTS*CNT_W-1:0] sub_count;
+  wire [     SLOTS*CNT_W-1:0] sub_count_inc;
+  wire [           SLOTS-1:0] sub_dir;
+  wire [           SLOTS-1:0] sub_loop;
+  wire [           SLOTS-1:0] sub_chain_loop;
+  wire [     SLOTS*CNT_W-1:0] sub_chain_inc;
   wire [SLOTS*CANDIDATES-1:0] sub_pick;
 
-  wire [CNT_W-1:0] bump_0 = fwd_count_reg[0+:CNT_W];
-  wire [CNT_W-1:0] bump_1 = fwd_count_reg[CNT_W+:CNT_W];
-  wire [CNT_W-1:0] bump_0_inc = fwd_next_reg[0+:CNT_W];
-  wire [CNT_W-1:0] bump_1_inc = fwd_next_reg[CNT_W+:CNT_W];
+  wire [           CNT_W-1:0] bump_0 = fwd_count_reg[0+:CNT_W];
+  wire [           CNT_W-1:0] bump_1 = fwd_count_reg[CNT_W+:CNT_W];
+  wire [           CNT_W-1:0] bump_0_inc = fwd_next_reg[0+:CNT_W];
+  wire [           CNT_W-1:0] bump_1_inc = fwd_next_reg[CNT_W+:CNT_W];
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_sub
       wire use_1 = p2_row_hit_reg[slot*LANES+1];
       wire use_0 = p2_row_hit_reg[slot*LANES+0] && !use_1;
       wire [SET_W-1:0] set = p2_entry_reg[slot*ENTRY_W+WAY_W+:SET_W];
-      wire [ WAYS*CNT_W-1:0] read_count = p2_row_count_reg[slot*WAYS*CNT_W+:WAYS*CNT_W];
+      wire [WAYS*CNT_W-1:0] read_count = p2_row_count_reg[slot*WAYS*CNT_W+:WAYS*CNT_W];
 
       // Candidate 0 is the P1 result, candidate 1 + lane * WAYS + way a way
       // of a written row
@@ -503,7 +504,7 @@ module kx_pred #(
           assign trip   = p2_trip_reg[slot*CNT_W+:CNT_W];
           assign stored = p2_count_reg[slot*CNT_W+:CNT_W];
         end else begin : g_written
-          assign trip   = wq_row_trip[FIELD*CNT_W+:CNT_W];
+          assign trip = wq_row_trip[FIELD*CNT_W+:CNT_W];
           assign stored = wq_alloc[FIELD] ? {CNT_W{1'b0}} :
                           wq_invert[FIELD] ? INVERT_COUNT : read_count[FIELD_WAY*CNT_W+:CNT_W];
         end
@@ -559,8 +560,9 @@ module kx_pred #(
                            (from_bump_0 && (bump_0_inc == trip)) || (from_stored && stored_stop);
 
           assign cand_chain_loop[cand] = cand_dir[cand] ? (trip != {CNT_W{1'b0}}) : next_stop;
-          assign cand_chain_inc[cand*CNT_W+:CNT_W] =
-              kx_adv(cand_count_inc[cand*CNT_W+:CNT_W], 1'b1);
+          assign cand_chain_inc[cand*CNT_W+:CNT_W] = kx_adv(
+              cand_count_inc[cand*CNT_W+:CNT_W], 1'b1
+          );
         end else begin : g_no_chain
           assign cand_chain_loop[cand] = 1'b0;
           assign cand_chain_inc[cand*CNT_W+:CNT_W] = {CNT_W{1'b0}};
@@ -568,39 +570,39 @@ module kx_pred #(
       end
 
       // One-hot select among the candidates
-      reg [WAY_W-1:0] way_sel;
-      reg             gen_sel;
-      reg             dir_sel;
-      reg             chain_loop_sel;
-      reg [CNT_W-1:0] chain_inc_sel;
-      reg             confident_sel;
-      reg [CNT_W-1:0] count_sel;
-      reg [CNT_W-1:0] count_inc_sel;
-      reg             loop_sel;
-      integer         index;
+      reg     [WAY_W-1:0] way_sel;
+      reg                 gen_sel;
+      reg                 dir_sel;
+      reg                 chain_loop_sel;
+      reg     [CNT_W-1:0] chain_inc_sel;
+      reg                 confident_sel;
+      reg     [CNT_W-1:0] count_sel;
+      reg     [CNT_W-1:0] count_inc_sel;
+      reg                 loop_sel;
+      integer             index;
 
       always @* begin
-        way_sel       = {WAY_W{1'b0}};
-        gen_sel       = 1'b0;
-        dir_sel       = 1'b0;
+        way_sel        = {WAY_W{1'b0}};
+        gen_sel        = 1'b0;
+        dir_sel        = 1'b0;
         chain_loop_sel = 1'b0;
-        chain_inc_sel = {CNT_W{1'b0}};
-        confident_sel = 1'b0;
-        count_sel     = {CNT_W{1'b0}};
-        count_inc_sel = {CNT_W{1'b0}};
-        loop_sel      = 1'b0;
+        chain_inc_sel  = {CNT_W{1'b0}};
+        confident_sel  = 1'b0;
+        count_sel      = {CNT_W{1'b0}};
+        count_inc_sel  = {CNT_W{1'b0}};
+        loop_sel       = 1'b0;
         for (index = 0; index < CANDIDATES; index = index + 1) begin
-          way_sel       = way_sel | ({WAY_W{pick[index]}} & cand_way[index*WAY_W+:WAY_W]);
-          gen_sel       = gen_sel | (pick[index] & cand_gen[index]);
-          dir_sel       = dir_sel | (pick[index] & cand_dir[index]);
+          way_sel = way_sel | ({WAY_W{pick[index]}} & cand_way[index*WAY_W+:WAY_W]);
+          gen_sel = gen_sel | (pick[index] & cand_gen[index]);
+          dir_sel = dir_sel | (pick[index] & cand_dir[index]);
           chain_loop_sel = chain_loop_sel | (pick[index] & cand_chain_loop[index]);
           chain_inc_sel = chain_inc_sel |
                           ({CNT_W{pick[index]}} & cand_chain_inc[index*CNT_W+:CNT_W]);
           confident_sel = confident_sel | (pick[index] & cand_confident[index]);
-          count_sel     = count_sel | ({CNT_W{pick[index]}} & cand_count[index*CNT_W+:CNT_W]);
+          count_sel = count_sel | ({CNT_W{pick[index]}} & cand_count[index*CNT_W+:CNT_W]);
           count_inc_sel = count_inc_sel |
                           ({CNT_W{pick[index]}} & cand_count_inc[index*CNT_W+:CNT_W]);
-          loop_sel      = loop_sel | (pick[index] & cand_loop[index]);
+          loop_sel = loop_sel | (pick[index] & cand_loop[index]);
         end
       end
 
@@ -636,7 +638,7 @@ module kx_pred #(
 
   wire [SLOTS*CNT_W-1:0] count;
   wire [SLOTS*CNT_W-1:0] count_inc;
-  wire [      SLOTS-1:0] loop_dir;
+  wire [SLOTS-1:0] loop_dir;
 
   assign count[0+:CNT_W]         = sub_count[0+:CNT_W];
   assign count_inc[0+:CNT_W]     = sub_count_inc[0+:CNT_W];

@@ -215,12 +215,12 @@ module kx_spec_log #(
     end
   end
 
-  reg [      POS_W-1:0] tail_next;
-  reg [      POS_W-1:0] top_next;
-  reg [3*LOG_CNT_W-1:0] occ_by_ret;
-  reg [  LOG_CNT_W-1:0] occ_delta;
-  reg [  LOG_DEPTH-1:0] window_next;
-  reg [  LOG_BANKS-1:0] top_bank_next;
+  reg  [           POS_W-1:0] tail_next;
+  reg  [           POS_W-1:0] top_next;
+  reg  [     3*LOG_CNT_W-1:0] occ_by_ret;
+  reg  [       LOG_CNT_W-1:0] occ_delta;
+  reg  [       LOG_DEPTH-1:0] window_next;
+  reg  [       LOG_BANKS-1:0] top_bank_next;
 
   // Window and top bank of each shift, rotated by shift - LOG_BANKS
   wire [LOG_DEPTH*SHIFTS-1:0] window_moved;
@@ -231,12 +231,14 @@ module kx_spec_log #(
   generate
     for (move_shift = 0; move_shift < SHIFTS; move_shift = move_shift + 1) begin : gen_move
       for (move_pos = 0; move_pos < LOG_DEPTH; move_pos = move_pos + 1) begin : gen_window
-        assign window_moved[move_pos*SHIFTS+move_shift] =
-            window_reg[wrap(move_pos - move_shift + LOG_BANKS, LOG_DEPTH)];
+        assign window_moved[move_pos*SHIFTS+move_shift] = window_reg[wrap(
+            move_pos-move_shift+LOG_BANKS, LOG_DEPTH
+        )];
       end
       for (move_pos = 0; move_pos < LOG_BANKS; move_pos = move_pos + 1) begin : gen_top_bank
-        assign top_bank_moved[move_pos*SHIFTS+move_shift] =
-            top_bank_reg[wrap(move_pos - move_shift, LOG_BANKS)];
+        assign top_bank_moved[move_pos*SHIFTS+move_shift] = top_bank_reg[wrap(
+            move_pos-move_shift, LOG_BANKS
+        )];
       end
     end
   endgenerate

@@ -229,74 +229,74 @@ module kx_top #(
   wire [      `KX_THREADS*QUOTA_W-1:0] cd_quota;
   localparam QUERIES = 2 + 4 * (WAYS + 1);
 
-  wire [                  QUERIES-1:0] cq_thread;
-  wire [             QUERIES*WAYS-1:0] cq_valid;
-  wire [             QUERIES*WAYS-1:0] cq_owner;
-  wire [             QUERIES*WAYS-1:0] cq_mask;
-  wire [                `KX_LANES-1:0] tk_commit;
-  wire [                `KX_LANES-1:0] tk_thread;
-  wire [                `KX_LANES-1:0] tk_attempt;
-  wire [                `KX_LANES-1:0] tk_grant;
-  wire [        `KX_LANES*TOKEN_W-1:0] tk_level;
-  wire [                          1:0] tk_ready1;
-  wire [      `KX_THREADS*TOKEN_W-1:0] tokens;
-  wire [        `KX_THREADS*OCC_W-1:0] occupancy;
+  wire [              QUERIES-1:0] cq_thread;
+  wire [         QUERIES*WAYS-1:0] cq_valid;
+  wire [         QUERIES*WAYS-1:0] cq_owner;
+  wire [         QUERIES*WAYS-1:0] cq_mask;
+  wire [            `KX_LANES-1:0] tk_commit;
+  wire [            `KX_LANES-1:0] tk_thread;
+  wire [            `KX_LANES-1:0] tk_attempt;
+  wire [            `KX_LANES-1:0] tk_grant;
+  wire [    `KX_LANES*TOKEN_W-1:0] tk_level;
+  wire [                      1:0] tk_ready1;
+  wire [  `KX_THREADS*TOKEN_W-1:0] tokens;
+  wire [    `KX_THREADS*OCC_W-1:0] occupancy;
 
   // --------------------------------------------------------------------------
   // Status and usefulness
   // --------------------------------------------------------------------------
-  wire                                 rewind_busy;
-  wire [              `KX_THREADS-1:0] pending;
-  wire [    `KX_THREADS*LOG_CNT_W-1:0] log_free;
-  wire [    `KX_THREADS*LOG_CNT_W-1:0] log_occ;
-  wire [    `KX_THREADS*`KX_USE_W-1:0] useful_next;
-  wire [    `KX_THREADS*`KX_USE_W-1:0] useful;
-  wire [            `KX_THREADS*2-1:0] ovr_inc;
-  wire [            `KX_THREADS*2-1:0] ovr_ok_inc;
+  wire                             rewind_busy;
+  wire [          `KX_THREADS-1:0] pending;
+  wire [`KX_THREADS*LOG_CNT_W-1:0] log_free;
+  wire [`KX_THREADS*LOG_CNT_W-1:0] log_occ;
+  wire [`KX_THREADS*`KX_USE_W-1:0] useful_next;
+  wire [`KX_THREADS*`KX_USE_W-1:0] useful;
+  wire [        `KX_THREADS*2-1:0] ovr_inc;
+  wire [        `KX_THREADS*2-1:0] ovr_ok_inc;
 
   // --------------------------------------------------------------------------
   // Entry state
   // --------------------------------------------------------------------------
-  wire [                  ENTRIES-1:0] ent_valid;
-  wire [                  ENTRIES-1:0] ent_thread;
-  wire [                  ENTRIES-1:0] ent_gen;
-  wire [        ENTRIES*`KX_DOM_W-1:0] ent_domain;
-  wire [        ENTRIES*`KX_TAG_W-1:0] ent_tag;
-  wire [                  ENTRIES-1:0] ent_dir;
-  wire [        ENTRIES*`KX_CNT_W-1:0] ent_trip;
-  wire [       ENTRIES*`KX_CONF_W-1:0] ent_conf;
-  wire [        ENTRIES*`KX_AGE_W-1:0] ent_age;
-  wire [        ENTRIES*`KX_CNT_W-1:0] ent_spec;
-  wire [        ENTRIES*`KX_CNT_W-1:0] ent_commit;
+  wire [              ENTRIES-1:0] ent_valid;
+  wire [              ENTRIES-1:0] ent_thread;
+  wire [              ENTRIES-1:0] ent_gen;
+  wire [    ENTRIES*`KX_DOM_W-1:0] ent_domain;
+  wire [    ENTRIES*`KX_TAG_W-1:0] ent_tag;
+  wire [              ENTRIES-1:0] ent_dir;
+  wire [    ENTRIES*`KX_CNT_W-1:0] ent_trip;
+  wire [   ENTRIES*`KX_CONF_W-1:0] ent_conf;
+  wire [    ENTRIES*`KX_AGE_W-1:0] ent_age;
+  wire [    ENTRIES*`KX_CNT_W-1:0] ent_spec;
+  wire [    ENTRIES*`KX_CNT_W-1:0] ent_commit;
 
   // --------------------------------------------------------------------------
   // Observation nets
   // --------------------------------------------------------------------------
   // Read by bound monitors and checkers only.
-  wire [                `KX_LANES-1:0] obs_cmt_valid;
-  wire [                `KX_LANES-1:0] obs_cmt_retire;
-  wire [                `KX_LANES-1:0] obs_cmt_orphan;
-  wire [                `KX_LANES-1:0] obs_cmt_live;
-  wire [        `KX_LANES*ENTRY_W-1:0] obs_cmt_entry;
-  wire [      `KX_LANES*`KX_CNT_W-1:0] obs_cmt_count;
-  wire [                `KX_LANES-1:0] obs_cmt_inval;
-  wire [                `KX_LANES-1:0] obs_cmt_invert;
-  wire [                `KX_LANES-1:0] obs_cmt_attempt;
-  wire [                `KX_LANES-1:0] obs_cmt_alloc;
-  wire [        `KX_LANES*ENTRY_W-1:0] obs_cmt_alloc_entry;
+  wire [            `KX_LANES-1:0] obs_cmt_valid;
+  wire [            `KX_LANES-1:0] obs_cmt_retire;
+  wire [            `KX_LANES-1:0] obs_cmt_orphan;
+  wire [            `KX_LANES-1:0] obs_cmt_live;
+  wire [    `KX_LANES*ENTRY_W-1:0] obs_cmt_entry;
+  wire [  `KX_LANES*`KX_CNT_W-1:0] obs_cmt_count;
+  wire [            `KX_LANES-1:0] obs_cmt_inval;
+  wire [            `KX_LANES-1:0] obs_cmt_invert;
+  wire [            `KX_LANES-1:0] obs_cmt_attempt;
+  wire [            `KX_LANES-1:0] obs_cmt_alloc;
+  wire [    `KX_LANES*ENTRY_W-1:0] obs_cmt_alloc_entry;
 
-  wire [                  ENTRIES-1:0] obs_valid;
-  wire [                  ENTRIES-1:0] obs_thread;
-  wire [                  ENTRIES-1:0] obs_dir;
-  wire [        ENTRIES*`KX_DOM_W-1:0] obs_domain;
-  wire [        ENTRIES*`KX_TAG_W-1:0] obs_tag;
-  wire [        ENTRIES*`KX_CNT_W-1:0] obs_trip;
-  wire [       ENTRIES*`KX_CONF_W-1:0] obs_conf;
-  wire [        ENTRIES*`KX_AGE_W-1:0] obs_age;
-  wire [                  ENTRIES-1:0] obs_gen;
-  wire [        ENTRIES*`KX_CNT_W-1:0] obs_spec;
-  wire [        ENTRIES*`KX_CNT_W-1:0] obs_commit;
-  wire                                 obs_busy;
+  wire [              ENTRIES-1:0] obs_valid;
+  wire [              ENTRIES-1:0] obs_thread;
+  wire [              ENTRIES-1:0] obs_dir;
+  wire [    ENTRIES*`KX_DOM_W-1:0] obs_domain;
+  wire [    ENTRIES*`KX_TAG_W-1:0] obs_tag;
+  wire [    ENTRIES*`KX_CNT_W-1:0] obs_trip;
+  wire [   ENTRIES*`KX_CONF_W-1:0] obs_conf;
+  wire [    ENTRIES*`KX_AGE_W-1:0] obs_age;
+  wire [              ENTRIES-1:0] obs_gen;
+  wire [    ENTRIES*`KX_CNT_W-1:0] obs_spec;
+  wire [    ENTRIES*`KX_CNT_W-1:0] obs_commit;
+  wire                             obs_busy;
 
   assign obs_valid  = ent_valid;
   assign obs_thread = ent_thread;
@@ -349,8 +349,8 @@ module kx_top #(
       .tw_row_conf  (tw_row_conf),
       .tw_row_age   (tw_row_age),
       .tw_row_gen   (tw_row_gen),
-      .tw_next_valid (tw_next_valid),
-      .tw_next_gen   (tw_next_gen),
+      .tw_next_valid(tw_next_valid),
+      .tw_next_gen  (tw_next_gen),
       .tw_alloc     (tw_alloc),
       .tw_invert    (tw_invert),
       .wq_valid     (wq_valid),
@@ -366,8 +366,8 @@ module kx_top #(
       .wq_row_gen   (wq_row_gen),
       .wq_alloc     (wq_alloc),
       .wq_invert    (wq_invert),
-      .fl_threads     (fl_threads),
-      .fl_dom_valid      (fl_dom_valid),
+      .fl_threads   (fl_threads),
+      .fl_dom_valid (fl_dom_valid),
       .fl_domain    (fl_domain),
       .ent_valid    (ent_valid),
       .ent_thread   (ent_thread),
@@ -486,8 +486,8 @@ module kx_top #(
       .useful_next     (useful_next),
       .rewind_busy     (rewind_busy),
       .log_free        (log_free),
-      .fl_threads        (fl_threads),
-      .fl_dom_valid         (fl_dom_valid),
+      .fl_threads      (fl_threads),
+      .fl_dom_valid    (fl_dom_valid),
       .fl_domain       (fl_domain),
       .tw_valid        (tw_valid),
       .tw_set          (tw_set),
@@ -611,8 +611,8 @@ module kx_top #(
       .t2_kill_entry      (t2_kill_entry),
       .t2_alloc_valid     (t2_alloc_valid),
       .t2_invert_valid    (t2_invert_valid),
-      .fl_threads           (fl_threads),
-      .fl_dom_valid            (fl_dom_valid),
+      .fl_threads         (fl_threads),
+      .fl_dom_valid       (fl_dom_valid),
       .fl_domain          (fl_domain),
       .dbg_set            (dbg_set),
       .cd_thread          (cd_thread),
@@ -717,54 +717,54 @@ module kx_top #(
       .SETS     (SETS),
       .LOG_DEPTH(LOG_DEPTH)
   ) u_regs (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_apb_psel   (s_apb_psel),
-      .s_apb_penable(s_apb_penable),
-      .s_apb_pwrite (s_apb_pwrite),
-      .s_apb_paddr  (s_apb_paddr),
-      .s_apb_pwdata (s_apb_pwdata),
-      .s_apb_pstrb  (s_apb_pstrb),
-      .s_apb_pprot  (s_apb_pprot),
-      .s_apb_prdata (s_apb_prdata),
-      .s_apb_pready (s_apb_pready),
-      .s_apb_pslverr(s_apb_pslverr),
-      .ctrl_en      (ctrl_en),
-      .ctrl_ovr_en  (ctrl_ovr_en),
-      .ctrl_train_en(ctrl_train_en),
-      .ctrl_active  (ctrl_active),
-      .quota        (quota),
-      .conf_limit   (conf_limit),
-      .tok_depth    (tok_depth),
-      .tok_refill   (tok_refill),
-      .tok_wr       (tok_wr),
-      .mode_flush   (mode_flush),
-      .dom_we       (dom_we),
-      .dom_wdata    (dom_wdata),
-      .dom_reg      (dom_reg),
-      .rewind_busy  (rewind_busy),
-      .pending      (pending),
-      .log_occ      (log_occ),
-      .t1_orphan    (t1_orphan),
-      .useful       (useful),
-      .occupancy    (occupancy),
-      .ovr_inc      (ovr_inc),
-      .ovr_ok_inc   (ovr_ok_inc),
-      .dbg_entry    (dbg_entry),
-      .dbg_hold     (dbg_hold),
-      .p1_busy      (p1_busy),
-      .tr_commit    (tr_commit),
-      .tr_valid     (tr_valid),
-      .tr_thread    (tr_thread),
-      .tr_domain    (tr_domain),
-      .tr_tag       (tr_tag),
-      .tr_dir       (tr_dir),
-      .tr_trip      (tr_trip),
-      .tr_conf      (tr_conf),
-      .tr_gen       (tr_gen),
-      .tr_age       (tr_age),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_apb_psel     (s_apb_psel),
+      .s_apb_penable  (s_apb_penable),
+      .s_apb_pwrite   (s_apb_pwrite),
+      .s_apb_paddr    (s_apb_paddr),
+      .s_apb_pwdata   (s_apb_pwdata),
+      .s_apb_pstrb    (s_apb_pstrb),
+      .s_apb_pprot    (s_apb_pprot),
+      .s_apb_prdata   (s_apb_prdata),
+      .s_apb_pready   (s_apb_pready),
+      .s_apb_pslverr  (s_apb_pslverr),
+      .ctrl_en        (ctrl_en),
+      .ctrl_ovr_en    (ctrl_ovr_en),
+      .ctrl_train_en  (ctrl_train_en),
+      .ctrl_active    (ctrl_active),
+      .quota          (quota),
+      .conf_limit     (conf_limit),
+      .tok_depth      (tok_depth),
+      .tok_refill     (tok_refill),
+      .tok_wr         (tok_wr),
+      .mode_flush     (mode_flush),
+      .dom_we         (dom_we),
+      .dom_wdata      (dom_wdata),
+      .dom_reg        (dom_reg),
+      .rewind_busy    (rewind_busy),
+      .pending        (pending),
+      .log_occ        (log_occ),
+      .t1_orphan      (t1_orphan),
+      .useful         (useful),
+      .occupancy      (occupancy),
+      .ovr_inc        (ovr_inc),
+      .ovr_ok_inc     (ovr_ok_inc),
+      .dbg_entry      (dbg_entry),
+      .dbg_hold       (dbg_hold),
+      .p1_busy        (p1_busy),
+      .tr_commit      (tr_commit),
+      .tr_valid       (tr_valid),
+      .tr_thread      (tr_thread),
+      .tr_domain      (tr_domain),
+      .tr_tag         (tr_tag),
+      .tr_dir         (tr_dir),
+      .tr_trip        (tr_trip),
+      .tr_conf        (tr_conf),
+      .tr_gen         (tr_gen),
+      .tr_age         (tr_age),
       .t1_commit_count(t1_commit_count),
-      .cr_spec      (cr_spec)
+      .cr_spec        (cr_spec)
   );
 
 endmodule

@@ -16,28 +16,28 @@ module kx_fv_inv #(
     input logic rst_n,
 
     // Register fields and flush
-    input logic [            `KX_THREADS-1:0] ctrl_active,
-    input logic [          `KX_THREADS*3-1:0] quota,
-    input logic [  `KX_THREADS*`KX_DOM_W-1:0] dom_reg,
-    input logic [            `KX_THREADS-1:0] mode_flush,
+    input logic [          `KX_THREADS-1:0] ctrl_active,
+    input logic [        `KX_THREADS*3-1:0] quota,
+    input logic [`KX_THREADS*`KX_DOM_W-1:0] dom_reg,
+    input logic [          `KX_THREADS-1:0] mode_flush,
 
     // T2 candidate query
-    input logic [          `KX_THREADS*3-1:0] cd_quota,
-    input logic [     `KX_LANES*`KX_WAYS-1:0] cd_valid,
-    input logic [     `KX_LANES*`KX_WAYS-1:0] cd_owner,
-    input logic [              `KX_LANES-1:0] tk_commit,
+    input logic [     `KX_THREADS*3-1:0] cd_quota,
+    input logic [`KX_LANES*`KX_WAYS-1:0] cd_valid,
+    input logic [`KX_LANES*`KX_WAYS-1:0] cd_owner,
+    input logic [         `KX_LANES-1:0] tk_commit,
 
     // Row writes of this cycle and the last
-    input logic [                  `KX_LANES-1:0] tw_valid,
-    input logic [     `KX_LANES*$clog2(SETS)-1:0] tw_set,
-    input logic [         `KX_LANES*`KX_WAYS-1:0] tw_row_valid,
-    input logic [         `KX_LANES*`KX_WAYS-1:0] tw_row_thread,
+    input logic [                   `KX_LANES-1:0] tw_valid,
+    input logic [      `KX_LANES*$clog2(SETS)-1:0] tw_set,
+    input logic [          `KX_LANES*`KX_WAYS-1:0] tw_row_valid,
+    input logic [          `KX_LANES*`KX_WAYS-1:0] tw_row_thread,
     input logic [`KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] tw_row_domain,
     input logic [`KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] tw_row_tag,
-    input logic [         `KX_LANES*`KX_WAYS-1:0] tw_alloc,
-    input logic [                  `KX_LANES-1:0] wq_valid,
-    input logic [         `KX_LANES*`KX_WAYS-1:0] wq_row_valid,
-    input logic [         `KX_LANES*`KX_WAYS-1:0] wq_row_thread,
+    input logic [          `KX_LANES*`KX_WAYS-1:0] tw_alloc,
+    input logic [                   `KX_LANES-1:0] wq_valid,
+    input logic [          `KX_LANES*`KX_WAYS-1:0] wq_row_valid,
+    input logic [          `KX_LANES*`KX_WAYS-1:0] wq_row_thread,
     input logic [`KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] wq_row_domain,
     input logic [`KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] wq_row_tag,
 
@@ -97,9 +97,11 @@ module kx_fv_inv #(
           assume (u_fv_props.u_shadow.block_domain[1][index] == '0);
         end
         if (live) begin
-          a_block_domain0 : assert (u_iso.blk_dom0_reg[index*DOM_W+:DOM_W] ==
+          a_block_domain0 :
+          assert (u_iso.blk_dom0_reg[index*DOM_W+:DOM_W] ==
                                     u_fv_props.u_shadow.block_domain[0][index]);
-          a_block_domain1 : assert (u_iso.blk_dom1_reg[index*DOM_W+:DOM_W] ==
+          a_block_domain1 :
+          assert (u_iso.blk_dom1_reg[index*DOM_W+:DOM_W] ==
                                     u_fv_props.u_shadow.block_domain[1][index]);
         end
       end
@@ -125,9 +127,9 @@ module kx_fv_inv #(
   assign quota_last  = u_share.quota_t1_reg;
   always @(*) begin
     drop[0] = (ctrl_active[1] ? cap(quota[2:0]) : 3'd4) <
-              (active_last[1] ? cap(quota_last[2:0]) : 3'd4);
+        (active_last[1] ? cap(quota_last[2:0]) : 3'd4);
     drop[1] = (ctrl_active[0] ? cap(quota[5:3]) : 3'd4) <
-              (active_last[0] ? cap(quota_last[5:3]) : 3'd4);
+        (active_last[0] ? cap(quota_last[5:3]) : 3'd4);
   end
   always @(*) begin
     if (live) a_mode_flush : assert (mode_flush == ((active_last & ~ctrl_active) | drop));
@@ -144,7 +146,7 @@ module kx_fv_inv #(
       for (thread = 0; thread < `KX_THREADS; thread = thread + 1) begin
         held = 3'd0;
         for (way = 0; way < WAYS; way = way + 1)
-          held = held + (obs_valid[set*WAYS+way] && obs_thread[set*WAYS+way] == thread);
+        held = held + (obs_valid[set*WAYS+way] && obs_thread[set*WAYS+way] == thread);
         if (held > cd_quota[thread*3+:3]) held_ok = 1'b0;
       end
     end
@@ -165,7 +167,7 @@ module kx_fv_inv #(
       for (row_thread = 0; row_thread < `KX_THREADS; row_thread = row_thread + 1) begin
         row_held = 3'd0;
         for (row_way = 0; row_way < WAYS; row_way = row_way + 1)
-          row_held = row_held +
+        row_held = row_held +
                      (cd_valid[lane*WAYS+row_way] && cd_owner[lane*WAYS+row_way] == row_thread);
         if (tk_commit[lane] && row_held > cd_quota[row_thread*3+:3]) row_ok = 1'b0;
       end
@@ -189,11 +191,11 @@ module kx_fv_inv #(
     begin
       row_unique = 1'b1;
       for (a = 0; a < WAYS; a = a + 1)
-        for (b = a + 1; b < WAYS; b = b + 1)
-          if (valid[a] && valid[b] && thread[a] == thread[b] &&
+      for (b = a + 1; b < WAYS; b = b + 1)
+      if (valid[a] && valid[b] && thread[a] == thread[b] &&
               domain[a*DOM_W+:DOM_W] == domain[b*DOM_W+:DOM_W] &&
               tag[a*`KX_TAG_W+:`KX_TAG_W] == tag[b*`KX_TAG_W+:`KX_TAG_W])
-            row_unique = 1'b0;
+        row_unique = 1'b0;
     end
   endfunction
 
@@ -201,7 +203,7 @@ module kx_fv_inv #(
   localparam ROW_TAG_W = WAYS * `KX_TAG_W;
 
   integer row_lane;
-  logic rows_ok;
+  logic   rows_ok;
   always @(*) begin
     rows_ok = 1'b1;
     for (row_lane = 0; row_lane < `KX_LANES; row_lane = row_lane + 1) begin
@@ -291,13 +293,16 @@ module kx_fv_inv #(
       commit_index = u_fv_props.u_shadow.c_ftq[0][commit_lane*FTQ_PTR_W+:IDX_W];
       if (u_train.u_stage.c_valid_reg[commit_lane]) begin
         if (commit_index >= FTQ_DEPTH) commit_ok = 1'b0;
-        if (u_fv_props.u_shadow.c_ftq[0][commit_lane*FTQ_PTR_W+:FTQ_PTR_W] !=
-            head_ptr(kx_fv_top.oldest[commit_thread]))
+        if (u_fv_props.u_shadow.c_ftq[0][commit_lane*FTQ_PTR_W+:FTQ_PTR_W] != head_ptr(
+                kx_fv_top.oldest[commit_thread]
+            ))
           commit_ok = 1'b0;
         if (kx_fv_top.count[commit_thread] == 0) commit_ok = 1'b0;
         if (u_train.u_stage.c_thread_reg[commit_lane] != commit_thread) commit_ok = 1'b0;
-        if (u_train.u_stage.c_set_reg[commit_lane*SET_W+:SET_W] != kx_fold_set(commit_pc)) commit_ok = 1'b0;
-        if (u_train.u_stage.c_tag_reg[commit_lane*TAG_W+:TAG_W] != kx_fold_tag(commit_pc)) commit_ok = 1'b0;
+        if (u_train.u_stage.c_set_reg[commit_lane*SET_W+:SET_W] != kx_fold_set(commit_pc))
+          commit_ok = 1'b0;
+        if (u_train.u_stage.c_tag_reg[commit_lane*TAG_W+:TAG_W] != kx_fold_tag(commit_pc))
+          commit_ok = 1'b0;
         if (u_iso.t1_domain_reg[commit_lane*DOM_W+:DOM_W] !=
             u_fv_props.u_shadow.block_domain[commit_thread][commit_index])
           commit_ok = 1'b0;
@@ -308,8 +313,10 @@ module kx_fv_inv #(
       if (u_train.t2_valid_reg[commit_lane]) begin
         if (commit_index >= FTQ_DEPTH) commit_ok = 1'b0;
         if (u_train.t2_thread_reg[commit_lane] != commit_thread) commit_ok = 1'b0;
-        if (u_train.t2_set_reg[commit_lane*SET_W+:SET_W] != kx_fold_set(commit_pc)) commit_ok = 1'b0;
-        if (u_train.t2_tag_reg[commit_lane*TAG_W+:TAG_W] != kx_fold_tag(commit_pc)) commit_ok = 1'b0;
+        if (u_train.t2_set_reg[commit_lane*SET_W+:SET_W] != kx_fold_set(commit_pc))
+          commit_ok = 1'b0;
+        if (u_train.t2_tag_reg[commit_lane*TAG_W+:TAG_W] != kx_fold_tag(commit_pc))
+          commit_ok = 1'b0;
         if (u_train.t2_domain_reg[commit_lane*DOM_W+:DOM_W] !=
             u_fv_props.u_shadow.block_domain[commit_thread][commit_index])
           commit_ok = 1'b0;
@@ -323,8 +330,8 @@ module kx_fv_inv #(
   // Harness pointers in range
   always @(*) begin
     if (live) begin
-      a_oldest : assert (kx_fv_top.oldest[0] < 2 * FTQ_DEPTH &&
-                         kx_fv_top.oldest[1] < 2 * FTQ_DEPTH);
+      a_oldest :
+      assert (kx_fv_top.oldest[0] < 2 * FTQ_DEPTH && kx_fv_top.oldest[1] < 2 * FTQ_DEPTH);
       a_count : assert (kx_fv_top.count[0] <= FTQ_DEPTH && kx_fv_top.count[1] <= FTQ_DEPTH);
     end
   end
@@ -342,7 +349,7 @@ module kx_fv_inv #(
 
   integer write_lane, write_way, owner_lane;
   logic write_ok, owner_found;
-  logic [SET_W-1:0] write_set;
+  logic [  SET_W-1:0] write_set;
   logic [ENTRY_W-1:0] write_entry;
   always @(*) begin
     write_ok = 1'b1;
@@ -365,14 +372,14 @@ module kx_fv_inv #(
           end else begin
             owner_found = 1'b0;
             for (owner_lane = 0; owner_lane <= write_lane; owner_lane = owner_lane + 1)
-              if (obs_cmt_alloc[owner_lane] && obs_cmt_attempt[owner_lane] &&
+            if (obs_cmt_alloc[owner_lane] && obs_cmt_attempt[owner_lane] &&
                   obs_cmt_alloc_entry[owner_lane*ENTRY_W+:ENTRY_W] == write_entry &&
                   tw_row_thread[write_lane*WAYS+write_way] == u_train.t2_thread_reg[owner_lane] &&
                   tw_row_domain[write_lane*ROW_DOM+write_way*DOM_W+:DOM_W] ==
                   u_train.t2_domain_reg[owner_lane*DOM_W+:DOM_W] &&
                   tw_row_tag[write_lane*ROW_TAG+write_way*TAG_W+:TAG_W] ==
                   u_train.t2_tag_reg[owner_lane*TAG_W+:TAG_W])
-                owner_found = 1'b1;
+              owner_found = 1'b1;
             if (!owner_found) write_ok = 1'b0;
           end
         end
@@ -404,8 +411,8 @@ module kx_fv_inv #(
     line_pos = ptr[IDX_W-1:0] + (ptr[FTQ_PTR_W-1] ? FTQ_DEPTH : 0);
   endfunction
 
-  function automatic logic point_after(input [FTQ_PTR_W-1:0] a, input sa,
-                                       input [FTQ_PTR_W-1:0] b, input sb);
+  function automatic logic point_after(input [FTQ_PTR_W-1:0] a, input sa, input [FTQ_PTR_W-1:0] b,
+                                       input sb);
     integer d;
     begin
       d = line_pos(a) - line_pos(b);
@@ -419,7 +426,7 @@ module kx_fv_inv #(
     begin
       window_of = '0;
       for (index = 0; index < LOG_BANKS; index = index + 1)
-        window_of[(top + LOG_DEPTH - index) % LOG_DEPTH] = 1'b1;
+      window_of[(top+LOG_DEPTH-index)%LOG_DEPTH] = 1'b1;
     end
   endfunction
 
@@ -489,14 +496,11 @@ module kx_fv_inv #(
       for (log_index = 0; log_index < LOG_DEPTH; log_index = log_index + 1) begin
         record_pos = (head_pos + log_index) % LOG_DEPTH;
         record = records[log_thread][record_pos*REC_W+:REC_W];
-        record_held = u_spec.hold_valid[log_thread] &&
-                      point_after(record[R_FTQ+:FTQ_PTR_W], record[R_SLOT], hold_ptr,
-                                  u_spec.hold_slot[log_thread]);
-        if (log_index < occupancy[log_thread] && record[R_FTQ+:IDX_W] >= FTQ_DEPTH)
-          log_ok = 1'b0;
+        record_held = u_spec.hold_valid[log_thread] && point_after(
+            record[R_FTQ+:FTQ_PTR_W], record[R_SLOT], hold_ptr, u_spec.hold_slot[log_thread]);
+        if (log_index < occupancy[log_thread] && record[R_FTQ+:IDX_W] >= FTQ_DEPTH) log_ok = 1'b0;
         if (log_index < shadow_count) begin
-          if (record[R_FTQ+:FTQ_PTR_W] !=
-              u_fv_props.u_shadow.r_ftq[log_thread*LOG_DEPTH+log_index])
+          if (record[R_FTQ+:FTQ_PTR_W] != u_fv_props.u_shadow.r_ftq[log_thread*LOG_DEPTH+log_index])
             log_ok = 1'b0;
           if (record[R_SLOT] != u_fv_props.u_shadow.r_slot[log_thread*LOG_DEPTH+log_index])
             log_ok = 1'b0;

@@ -127,7 +127,7 @@ module kx_fv_props #(
   // --------------------------------------------------------------------------
   // Sticky marks of a full-log rewind, of its end and of a retire after it
   logic full_rewind_seen, full_rewind_done, retire_after_full;
-  wire  retire_now = (obs_cmt_valid & obs_cmt_retire) != 2'b00;
+  wire retire_now = (obs_cmt_valid & obs_cmt_retire) != 2'b00;
   always @(posedge clk) begin
     if (!active) begin
       full_rewind_seen  <= 1'b0;
@@ -143,7 +143,7 @@ module kx_fv_props #(
   // A redirect of the other thread that waits behind a full rewind which
   // started alone
   logic full_running, full_thread, wait_seen;
-  wire  wait_behind_full = full_running && obs_busy && redirect_event && s_rdr_thread != full_thread;
+  wire wait_behind_full = full_running && obs_busy && redirect_event && s_rdr_thread != full_thread;
   always @(posedge clk) begin
     if (!active) begin
       full_running <= 1'b0;

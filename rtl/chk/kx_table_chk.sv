@@ -17,7 +17,7 @@ module kx_table_chk #(
     // Decoded flush
     input logic [`KX_THREADS-1:0] fl_threads,
     input logic                   fl_dom_valid,
-    input logic [`KX_DOM_W-1:0] fl_domain,
+    input logic [  `KX_DOM_W-1:0] fl_domain,
 
     // Written rows of the last cycle
     input logic [                    `KX_LANES-1:0] wq_valid,
@@ -33,15 +33,15 @@ module kx_table_chk #(
     input logic [           `KX_LANES*`KX_WAYS-1:0] wq_row_gen,
 
     // Entry state
-    input logic [          SETS*`KX_WAYS-1:0] ent_valid,
-    input logic [          SETS*`KX_WAYS-1:0] ent_thread,
-    input logic [          SETS*`KX_WAYS-1:0] ent_gen,
-    input logic [SETS*`KX_WAYS*`KX_DOM_W-1:0] ent_domain,
-    input logic [SETS*`KX_WAYS*`KX_TAG_W-1:0] ent_tag,
-    input logic [          SETS*`KX_WAYS-1:0] ent_dir,
-    input logic [SETS*`KX_WAYS*`KX_CNT_W-1:0] ent_trip,
+    input logic [           SETS*`KX_WAYS-1:0] ent_valid,
+    input logic [           SETS*`KX_WAYS-1:0] ent_thread,
+    input logic [           SETS*`KX_WAYS-1:0] ent_gen,
+    input logic [ SETS*`KX_WAYS*`KX_DOM_W-1:0] ent_domain,
+    input logic [ SETS*`KX_WAYS*`KX_TAG_W-1:0] ent_tag,
+    input logic [           SETS*`KX_WAYS-1:0] ent_dir,
+    input logic [ SETS*`KX_WAYS*`KX_CNT_W-1:0] ent_trip,
     input logic [SETS*`KX_WAYS*`KX_CONF_W-1:0] ent_conf,
-    input logic [SETS*`KX_WAYS*`KX_AGE_W-1:0] ent_age
+    input logic [ SETS*`KX_WAYS*`KX_AGE_W-1:0] ent_age
 );
 
   localparam SET_W = $clog2(SETS);
@@ -216,13 +216,13 @@ endmodule
 bind kx_table kx_table_chk #(
     .SETS(SETS)
 ) u_kx_table_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .tw_valid  (tw_valid),
-    .tw_set    (tw_set),
-    .fl_threads  (fl_threads),
-    .fl_dom_valid(fl_dom_valid),
-    .fl_domain (fl_domain),
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .tw_valid     (tw_valid),
+    .tw_set       (tw_set),
+    .fl_threads   (fl_threads),
+    .fl_dom_valid (fl_dom_valid),
+    .fl_domain    (fl_domain),
     .wq_valid     (wq_valid),
     .wq_set       (wq_set),
     .wq_row_valid (wq_row_valid),
@@ -234,13 +234,13 @@ bind kx_table kx_table_chk #(
     .wq_row_conf  (wq_row_conf),
     .wq_row_age   (wq_row_age),
     .wq_row_gen   (wq_row_gen),
-    .ent_valid (ent_valid),
-    .ent_thread(ent_thread),
-    .ent_gen   (ent_gen),
-    .ent_domain(ent_domain),
-    .ent_tag   (ent_tag),
-    .ent_dir   (ent_dir),
-    .ent_trip  (ent_trip),
-    .ent_conf  (ent_conf),
-    .ent_age   (ent_age)
+    .ent_valid    (ent_valid),
+    .ent_thread   (ent_thread),
+    .ent_gen      (ent_gen),
+    .ent_domain   (ent_domain),
+    .ent_tag      (ent_tag),
+    .ent_dir      (ent_dir),
+    .ent_trip     (ent_trip),
+    .ent_conf     (ent_conf),
+    .ent_age      (ent_age)
 );

@@ -132,19 +132,19 @@ module kx_top_chk #(
   wire accept = s_req_valid && s_req_ready && live_q;
   wire squash_p0 = accept && s_rdr_valid && (s_rdr_thread == s_req_thread);
 
-  logic [    SET_W-1:0] req_set[SLOTS];
-  logic                 p1_valid_q;
-  logic                 p1_thread_q;
+  logic [SET_W-1:0] req_set[SLOTS];
+  logic p1_valid_q;
+  logic p1_thread_q;
   logic [FTQ_PTR_W-1:0] p1_ftq_q;
-  logic                 p1_squash_q;
-  logic [    SET_W-1:0] p1_set_q[SLOTS];
-  logic                 p1_first_q;
-  logic                 p2_valid_q;
-  logic                 p2_thread_q;
+  logic p1_squash_q;
+  logic [SET_W-1:0] p1_set_q[SLOTS];
+  logic p1_first_q;
+  logic p2_valid_q;
+  logic p2_thread_q;
   logic [FTQ_PTR_W-1:0] p2_ftq_q;
-  logic                 p2_squash_q;
-  logic [    SET_W-1:0] p2_set_q[SLOTS];
-  logic                 p2_first_q;
+  logic p2_squash_q;
+  logic [SET_W-1:0] p2_set_q[SLOTS];
+  logic p2_first_q;
 
   wire squash_p1 = p1_squash_q || (s_rdr_valid && (s_rdr_thread == p1_thread_q));
 
@@ -210,8 +210,8 @@ module kx_top_chk #(
   // squashes the positions that lie nearer to the thread's latest accepted
   // pointer than its point does, because plain modulo order cannot tell the
   // block before the oldest from the youngest when 48 blocks are in flight.
-  logic [POSITIONS-1:0] delivered_q [THREADS];
-  logic [FTQ_PTR_W-1:0] latest_pos_q[THREADS];
+  logic [POSITIONS-1:0] delivered_q                                                    [THREADS];
+  logic [FTQ_PTR_W-1:0] latest_pos_q                                                   [THREADS];
   logic [  THREADS-1:0] latest_known_q;
 
   wire  [FTQ_PTR_W-1:0] rdr_pos = kx_ptr_lin(s_rdr_ftq);
@@ -240,8 +240,11 @@ module kx_top_chk #(
       end
       if (s_rdr_valid && live_q) begin
         for (int position = 0; position < POSITIONS; position++) begin
-          if (back_distance(int'(latest_pos_q[s_rdr_thread]), position) <
-              back_distance(int'(latest_pos_q[s_rdr_thread]), int'(rdr_pos))) begin
+          if (back_distance(
+                  int'(latest_pos_q[s_rdr_thread]), position
+              ) < back_distance(
+                  int'(latest_pos_q[s_rdr_thread]), int'(rdr_pos)
+              )) begin
             delivered_q[s_rdr_thread][position] <= 1'b0;
           end
         end
@@ -261,9 +264,9 @@ module kx_top_chk #(
   logic [POSITIONS-1:0] has_slot1_q     [THREADS];
   int                   blocks_in_flight[THREADS];
 
-  logic [FTQ_PTR_W-1:0] cmt_ftq [LANES];
-  logic [FTQ_PTR_W-1:0] cmt_pos [LANES];
-  logic [    SET_W-1:0] cmt_set [LANES];
+  logic [FTQ_PTR_W-1:0] cmt_ftq         [  LANES];
+  logic [FTQ_PTR_W-1:0] cmt_pos         [  LANES];
+  logic [    SET_W-1:0] cmt_set         [  LANES];
   logic [    LANES-1:0] cmt_live;
 
   always_comb begin
@@ -289,14 +292,18 @@ module kx_top_chk #(
       for (int lane = 0; lane < LANES; lane++) begin
         if (cmt_live[lane]) begin
           for (int position = 0; position < POSITIONS; position++) begin
-            if (back_distance(int'(latest_pos_q[s_cmt_thread[lane]]), position) >
-                back_distance(int'(latest_pos_q[s_cmt_thread[lane]]), int'(cmt_pos[lane]))) begin
+            if (back_distance(
+                    int'(latest_pos_q[s_cmt_thread[lane]]), position
+                ) > back_distance(
+                    int'(latest_pos_q[s_cmt_thread[lane]]), int'(cmt_pos[lane])
+                )) begin
               in_flight_q[s_cmt_thread[lane]][position] <= 1'b0;
             end
           end
-          if (index_ok(cmt_ftq[lane][FTQ_IDX_W-1:0]) &&
-              (s_cmt_slot[lane] || s_cmt_taken[lane] ||
-               !has_slot1_q[s_cmt_thread[lane]][cmt_pos[lane]])) begin
+          if (index_ok(
+                  cmt_ftq[lane][FTQ_IDX_W-1:0]
+              ) && (s_cmt_slot[lane] || s_cmt_taken[lane] ||
+                    !has_slot1_q[s_cmt_thread[lane]][cmt_pos[lane]])) begin
             in_flight_q[s_cmt_thread[lane]][cmt_pos[lane]] <= 1'b0;
           end
         end
@@ -305,8 +312,11 @@ module kx_top_chk #(
       // Squash
       if (s_rdr_valid && live_q) begin
         for (int position = 0; position < POSITIONS; position++) begin
-          if (back_distance(int'(latest_pos_q[s_rdr_thread]), position) <
-              back_distance(int'(latest_pos_q[s_rdr_thread]), int'(rdr_pos))) begin
+          if (back_distance(
+                  int'(latest_pos_q[s_rdr_thread]), position
+              ) < back_distance(
+                  int'(latest_pos_q[s_rdr_thread]), int'(rdr_pos)
+              )) begin
             in_flight_q[s_rdr_thread][position] <= 1'b0;
           end
         end
@@ -338,26 +348,26 @@ module kx_top_chk #(
   localparam SHADOW_W = $clog2(SHADOW_DEPTH);
   localparam SPAN_W = $clog2(SHADOW_DEPTH + 1);
 
-  logic                 rec_valid_q[THREADS][SHADOW_DEPTH];
-  logic [FTQ_PTR_W-1:0] rec_pos_q  [THREADS][SHADOW_DEPTH];
-  logic                 rec_slot_q [THREADS][SHADOW_DEPTH];
-  logic [    SET_W-1:0] rec_set_q  [THREADS][SHADOW_DEPTH];
-  logic [ SHADOW_W-1:0] head_q     [THREADS];
-  logic [   SPAN_W-1:0] span_q     [THREADS];
-  logic [   SPAN_W-1:0] occupancy_q[THREADS];
+  logic rec_valid_q[THREADS][SHADOW_DEPTH];
+  logic [FTQ_PTR_W-1:0] rec_pos_q[THREADS][SHADOW_DEPTH];
+  logic rec_slot_q[THREADS][SHADOW_DEPTH];
+  logic [SET_W-1:0] rec_set_q[THREADS][SHADOW_DEPTH];
+  logic [SHADOW_W-1:0] head_q[THREADS];
+  logic [SPAN_W-1:0] span_q[THREADS];
+  logic [SPAN_W-1:0] occupancy_q[THREADS];
 
-  logic                 rec_valid_d[THREADS][SHADOW_DEPTH];
-  logic [FTQ_PTR_W-1:0] rec_pos_d  [THREADS][SHADOW_DEPTH];
-  logic                 rec_slot_d [THREADS][SHADOW_DEPTH];
-  logic [    SET_W-1:0] rec_set_d  [THREADS][SHADOW_DEPTH];
-  logic [ SHADOW_W-1:0] head_d     [THREADS];
-  logic [   SPAN_W-1:0] span_d     [THREADS];
-  logic [   SPAN_W-1:0] occupancy_d[THREADS];
+  logic rec_valid_d[THREADS][SHADOW_DEPTH];
+  logic [FTQ_PTR_W-1:0] rec_pos_d[THREADS][SHADOW_DEPTH];
+  logic rec_slot_d[THREADS][SHADOW_DEPTH];
+  logic [SET_W-1:0] rec_set_d[THREADS][SHADOW_DEPTH];
+  logic [SHADOW_W-1:0] head_d[THREADS];
+  logic [SPAN_W-1:0] span_d[THREADS];
+  logic [SPAN_W-1:0] occupancy_d[THREADS];
 
-  logic [   SPAN_W-1:0] removed;
-  logic [    LANES-1:0] orphan_event;
-  logic [    LANES-1:0] record_set_event;
-  logic                 shadow_full;
+  logic [SPAN_W-1:0] removed;
+  logic [LANES-1:0] orphan_event;
+  logic [LANES-1:0] record_set_event;
+  logic shadow_full;
 
   wire rsp_final_0 = m_rsp_override[0] ? m_rsp_loop_dir[0] : s_main_dir[0];
   wire [SLOTS-1:0] rsp_live = {!p2_first_q || !rsp_final_0, 1'b1};
@@ -395,7 +405,7 @@ module kx_top_chk #(
 
     // Records of the response. Slot 1 responds also when slot 0 is taken, but
     // logs a record only after a not-taken slot 0.
-    thread = m_rsp_thread;
+    thread           = m_rsp_thread;
     if (m_rsp_valid && live_q) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (m_rsp_hit[slot] && rsp_live[slot]) begin
@@ -419,17 +429,18 @@ module kx_top_chk #(
     if (s_rdr_valid && live_q) begin
       for (int offset = 0; offset < SHADOW_DEPTH; offset++) begin
         index = shadow_index(head_d[thread], offset);
-        if ((offset < int'(span_d[thread])) && rec_valid_d[thread][index] &&
-            point_younger(int'(rec_pos_d[thread][index]), rec_slot_d[thread][index],
-                          int'(rdr_pos), s_rdr_slot)) begin
+        if ((offset < int'(span_d[thread])) && rec_valid_d[thread][index] && point_younger(
+                int'(rec_pos_d[thread][index]), rec_slot_d[thread][index], int'(rdr_pos), s_rdr_slot
+            )) begin
           rec_valid_d[thread][index] = 1'b0;
           occupancy_d[thread]        = occupancy_d[thread] - 1'b1;
           removed                    = removed + 1'b1;
         end
       end
       for (int offset = SHADOW_DEPTH - 1; offset >= 0; offset--) begin
-        if ((int'(span_d[thread]) == offset + 1) &&
-            !rec_valid_d[thread][shadow_index(head_d[thread], offset)]) begin
+        if ((int'(span_d[thread]) == offset + 1) && !rec_valid_d[thread][shadow_index(
+                head_d[thread], offset
+            )]) begin
           span_d[thread] = span_d[thread] - 1'b1;
         end
       end
@@ -455,9 +466,12 @@ module kx_top_chk #(
           rec_valid_d[thread][found_index] = 1'b0;
           occupancy_d[thread]              = occupancy_d[thread] - 1'b1;
           record_set_event[lane]           = rec_set_d[thread][found_index] != cmt_set[lane];
-        end else if (point_younger(int'(cmt_pos[lane]), s_cmt_slot[lane],
-                                   int'(rec_pos_d[thread][found_index]),
-                                   rec_slot_d[thread][found_index])) begin
+        end else if (point_younger(
+                int'(cmt_pos[lane]),
+                s_cmt_slot[lane],
+                int'(rec_pos_d[thread][found_index]),
+                rec_slot_d[thread][found_index]
+            )) begin
           rec_valid_d[thread][found_index] = 1'b0;
           occupancy_d[thread]              = occupancy_d[thread] - 1'b1;
           orphan_event[lane]               = 1'b1;
@@ -470,8 +484,9 @@ module kx_top_chk #(
       leading = 1'b1;
       lead    = 0;
       for (int offset = 0; offset < SHADOW_DEPTH; offset++) begin
-        if (leading && (offset < int'(span_d[trim])) &&
-            !rec_valid_d[trim][shadow_index(head_d[trim], offset)]) begin
+        if (leading && (offset < int'(span_d[trim])) && !rec_valid_d[trim][shadow_index(
+                head_d[trim], offset
+            )]) begin
           lead = lead + 1;
         end else begin
           leading = 1'b0;
@@ -536,7 +551,9 @@ module kx_top_chk #(
   wire record_set_flag = |record_set_event;
   wire flush_kind_flag = s_flush_valid && live_q && (s_flush_kind == 2'd3);
   wire far_redirect_flag = s_rdr_valid && live_q && rdr_known_latest && rdr_index_ok &&
-                           (back_distance(int'(rdr_latest), int'(rdr_pos)) > FTQ_DEPTH);
+                           (back_distance(
+      int'(rdr_latest), int'(rdr_pos)
+  ) > FTQ_DEPTH);
   wire apb_unmapped_flag = s_apb_psel && s_apb_penable && s_apb_pready && live_q &&
                            (s_apb_paddr[`KX_APB_ADDR_W-1:2] > LAST_WORD);
 
@@ -558,14 +575,14 @@ module kx_top_chk #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      orphan_count          <= 0;
-      early_count           <= 0;
-      in_flight_total <= 0;
-      undelivered_count     <= 0;
-      record_set_count      <= 0;
-      flush_kind_count      <= 0;
-      far_redirect_count    <= 0;
-      apb_unmapped_count    <= 0;
+      orphan_count       <= 0;
+      early_count        <= 0;
+      in_flight_total    <= 0;
+      undelivered_count  <= 0;
+      record_set_count   <= 0;
+      flush_kind_count   <= 0;
+      far_redirect_count <= 0;
+      apb_unmapped_count <= 0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (orphan_event[lane]) begin
@@ -573,12 +590,14 @@ module kx_top_chk #(
                    lane, s_cmt_thread[lane], cmt_ftq[lane], s_cmt_slot[lane]);
         end
         if (early_event[lane]) begin
-          $warning("KX_PROTOCOL early_commit: lane %0d thread %0d ftq 0x%02x slot %0d before its response",
-                   lane, s_cmt_thread[lane], cmt_ftq[lane], s_cmt_slot[lane]);
+          $warning(
+              "KX_PROTOCOL early_commit: lane %0d thread %0d ftq 0x%02x slot %0d before its response",
+              lane, s_cmt_thread[lane], cmt_ftq[lane], s_cmt_slot[lane]);
         end
         if (record_set_event[lane]) begin
-          $warning("KX_PROTOCOL record_set: lane %0d thread %0d ftq 0x%02x slot %0d record outside set %0d",
-                   lane, s_cmt_thread[lane], cmt_ftq[lane], s_cmt_slot[lane], cmt_set[lane]);
+          $warning(
+              "KX_PROTOCOL record_set: lane %0d thread %0d ftq 0x%02x slot %0d record outside set %0d",
+              lane, s_cmt_thread[lane], cmt_ftq[lane], s_cmt_slot[lane], cmt_set[lane]);
         end
       end
       orphan_count     <= orphan_count + $countones(orphan_event);
@@ -596,8 +615,9 @@ module kx_top_chk #(
         undelivered_count <= undelivered_count + 1;
       end
       if (far_redirect_flag) begin
-        $warning("KX_PROTOCOL redirect_far: thread %0d ftq 0x%02x is %0d positions before the youngest request",
-                 s_rdr_thread, s_rdr_ftq, back_distance(int'(rdr_latest), int'(rdr_pos)));
+        $warning(
+            "KX_PROTOCOL redirect_far: thread %0d ftq 0x%02x is %0d positions before the youngest request",
+            s_rdr_thread, s_rdr_ftq, back_distance(int'(rdr_latest), int'(rdr_pos)));
         far_redirect_count <= far_redirect_count + 1;
       end
       if (flush_kind_flag) begin
@@ -615,15 +635,22 @@ module kx_top_chk #(
     end
   end
 
-  c_protocol_orphan : cover property (@(posedge clk) disable iff (!rst_n) orphan_flag);
-  c_protocol_early_commit : cover property (@(posedge clk) disable iff (!rst_n) early_flag);
-  c_protocol_in_flight : cover property (@(posedge clk) disable iff (!rst_n) in_flight_flag);
+  c_protocol_orphan :
+  cover property (@(posedge clk) disable iff (!rst_n) orphan_flag);
+  c_protocol_early_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) early_flag);
+  c_protocol_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) in_flight_flag);
   c_protocol_redirect_undelivered :
   cover property (@(posedge clk) disable iff (!rst_n) undelivered_flag);
-  c_protocol_record_set : cover property (@(posedge clk) disable iff (!rst_n) record_set_flag);
-  c_protocol_flush_kind : cover property (@(posedge clk) disable iff (!rst_n) flush_kind_flag);
-  c_protocol_redirect_far : cover property (@(posedge clk) disable iff (!rst_n) far_redirect_flag);
-  c_protocol_apb_unmapped : cover property (@(posedge clk) disable iff (!rst_n) apb_unmapped_flag);
+  c_protocol_record_set :
+  cover property (@(posedge clk) disable iff (!rst_n) record_set_flag);
+  c_protocol_flush_kind :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_kind_flag);
+  c_protocol_redirect_far :
+  cover property (@(posedge clk) disable iff (!rst_n) far_redirect_flag);
+  c_protocol_apb_unmapped :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_unmapped_flag);
 
   // Counts since the last reset, printed when any is nonzero
   final begin
@@ -633,8 +660,9 @@ module kx_top_chk #(
                orphan_count, early_count, in_flight_total);
       $display("kx_top_chk: protocol errors flagged: redirect_undelivered %0d record_set %0d",
                undelivered_count, record_set_count);
-      $display("kx_top_chk: protocol errors flagged: flush_kind %0d redirect_far %0d apb_unmapped %0d",
-               flush_kind_count, far_redirect_count, apb_unmapped_count);
+      $display(
+          "kx_top_chk: protocol errors flagged: flush_kind %0d redirect_far %0d apb_unmapped %0d",
+          flush_kind_count, far_redirect_count, apb_unmapped_count);
     end
   end
 
@@ -716,9 +744,11 @@ module kx_top_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
                   rdr_live && (rewind_left_q > 1) && (rewind_thread_q == s_rdr_thread));
 
-  c_ready_held_by_room : cover property (@(posedge clk) disable iff (!rst_n) live_q && room_hold);
+  c_ready_held_by_room :
+  cover property (@(posedge clk) disable iff (!rst_n) live_q && room_hold);
 
-  c_ready_held_by_debug : cover property (@(posedge clk) disable iff (!rst_n) debug_hold);
+  c_ready_held_by_debug :
+  cover property (@(posedge clk) disable iff (!rst_n) debug_hold);
 
   // --------------------------------------------------------------------------
   // Quota

@@ -50,18 +50,18 @@ module kx_train_chk #(
     input logic [             `KX_LANES-1:0] tw_valid,
     input logic [`KX_LANES*$clog2(SETS)-1:0] tw_set,
     input logic [    `KX_LANES*`KX_WAYS-1:0] tw_row_valid,
-    input logic [    `KX_LANES*ROW_W-1:0] tw_row,
+    input logic [       `KX_LANES*ROW_W-1:0] tw_row,
     input logic [             `KX_LANES-1:0] wq_valid,
     input logic [    `KX_LANES*`KX_WAYS-1:0] wq_row_valid,
-    input logic [    `KX_LANES*ROW_W-1:0] wq_row,
+    input logic [       `KX_LANES*ROW_W-1:0] wq_row,
 
     // T2 rows before and after the substitution
     input logic [             `KX_LANES-1:0] t2_valid,
     input logic [`KX_LANES*$clog2(SETS)-1:0] t2_set,
     input logic [    `KX_LANES*`KX_WAYS-1:0] read_valid,
-    input logic [    `KX_LANES*ROW_W-1:0] read_row,
+    input logic [       `KX_LANES*ROW_W-1:0] read_row,
     input logic [    `KX_LANES*`KX_WAYS-1:0] in_valid,
-    input logic [    `KX_LANES*ROW_W-1:0] in_row
+    input logic [       `KX_LANES*ROW_W-1:0] in_row
 );
 
   localparam int WAYS = `KX_WAYS;
@@ -229,8 +229,13 @@ module kx_train_chk #(
     a_other_within_quota :
     assert property (@(posedge clk) disable iff (!rst_n)
                      tk_commit[lane] |-> (other_count <= other_quota))
-    else $error("kx_train_chk: lane %0d row holds %0d ways of the other thread, quota %0d",
-                lane, other_count, other_quota);
+    else
+      $error(
+          "kx_train_chk: lane %0d row holds %0d ways of the other thread, quota %0d",
+          lane,
+          other_count,
+          other_quota
+      );
 
     // Tokens
     a_token_level :
@@ -251,10 +256,13 @@ module kx_train_chk #(
     always_comb begin
       duplicate_row = 1'b0;
       for (int way_a = 0; way_a < WAYS; way_a++) begin
-        if (tw_row_valid[lane*WAYS+way_a] &&
-            duplicate_of(tw_row_valid[lane*WAYS+:WAYS], tw_row_thread[lane*WAYS+:WAYS],
-                         tw_row_domain[lane*WAYS*DOM_W+:WAYS*DOM_W],
-                         tw_row_tag[lane*WAYS*TAG_W+:WAYS*TAG_W], WAY_W'(way_a))) begin
+        if (tw_row_valid[lane*WAYS+way_a] && duplicate_of(
+                tw_row_valid[lane*WAYS+:WAYS],
+                tw_row_thread[lane*WAYS+:WAYS],
+                tw_row_domain[lane*WAYS*DOM_W+:WAYS*DOM_W],
+                tw_row_tag[lane*WAYS*TAG_W+:WAYS*TAG_W],
+                WAY_W'(way_a)
+            )) begin
           duplicate_row = 1'b1;
         end
       end
@@ -267,14 +275,19 @@ module kx_train_chk #(
     // The registered copy is the row written in the last cycle
     a_copy_valid :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     run_history[0] |-> (wq_valid[lane] == $past(tw_valid[lane])))
+                     run_history[0] |-> (wq_valid[lane] == $past(
+        tw_valid[lane]
+    )))
     else $error("kx_train_chk: lane %0d write copy valid differs from the write", lane);
 
     a_copy_row :
     assert property (@(posedge clk) disable iff (!rst_n)
                      wq_valid[lane] |-> (wq_row_valid[lane*WAYS+:WAYS] ==
-                                         $past(tw_row_valid[lane*WAYS+:WAYS])) &&
-                                        (wq_row[lane*ROW_W+:ROW_W] == $past(tw_row[lane*ROW_W+:ROW_W])))
+                                         $past(
+        tw_row_valid[lane*WAYS+:WAYS]
+    )) && (wq_row[lane*ROW_W+:ROW_W] == $past(
+        tw_row[lane*ROW_W+:ROW_W]
+    )))
     else $error("kx_train_chk: lane %0d write copy differs from the written row", lane);
 
     // T2 works on the last cycle's write of its set, lane 1's over lane 0's,
@@ -313,115 +326,115 @@ bind kx_train kx_train_chk #(
     .SETS (SETS),
     .ROW_W(WAYS * (3 + DOM_W + TAG_W + CNT_W + CONF_W + AGE_W))
 ) u_train_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .cmt_accept    (cmt_accept),
-    .obs_cmt_valid (obs_cmt_valid),
-    .cd_thread     (cd_thread),
-    .cd_valid      (cd_valid),
-    .cd_owner      (cd_owner),
-    .cd_mask       (cd_mask),
-    .cd_quota      (cd_quota),
-    .tk_commit     (tk_commit),
-    .tk_attempt    (tk_attempt),
-    .tk_grant      (tk_grant),
-    .tk_level      (tk_level),
-    .lane_alloc    (lane_alloc),
+    .clk(clk),
+    .rst_n(rst_n),
+    .cmt_accept(cmt_accept),
+    .obs_cmt_valid(obs_cmt_valid),
+    .cd_thread(cd_thread),
+    .cd_valid(cd_valid),
+    .cd_owner(cd_owner),
+    .cd_mask(cd_mask),
+    .cd_quota(cd_quota),
+    .tk_commit(tk_commit),
+    .tk_attempt(tk_attempt),
+    .tk_grant(tk_grant),
+    .tk_level(tk_level),
+    .lane_alloc(lane_alloc),
     .lane_alloc_way(lane_alloc_way),
-    .lane_learn_we (lane_learn_we),
+    .lane_learn_we(lane_learn_we),
     .lane_learn_count(lane_learn_count),
-    .lane_inval    (lane_inval),
-    .lane_invert   (lane_invert),
+    .lane_inval(lane_inval),
+    .lane_invert(lane_invert),
     .lane_kill_valid(lane_kill_valid),
-    .lane_kill_way (lane_kill_way),
-    .rec_way       ({t2_rec_entry_reg[ENTRY_W+:WAY_W], t2_rec_entry_reg[0+:WAY_W]}),
-    .lane0_valid   (lane0_valid),
-    .lane0_thread  (lane0_thread),
-    .lane0_domain  (lane0_domain),
-    .lane0_tag     (lane0_tag),
-    .lane1_valid   (lane1_valid),
-    .lane1_thread  (lane1_thread),
-    .lane1_domain  (lane1_domain),
-    .lane1_tag     (lane1_tag),
-    .tw_valid      (tw_valid),
-    .tw_set        (tw_set),
-    .tw_row_valid  (tw_row_valid),
-    .tw_row        ({
-        tw_row_gen[WAYS+:WAYS],
-        tw_row_dir[WAYS+:WAYS],
-        tw_row_age[WAYS*AGE_W+:WAYS*AGE_W],
-        tw_row_conf[WAYS*CONF_W+:WAYS*CONF_W],
-        tw_row_trip[WAYS*CNT_W+:WAYS*CNT_W],
-        tw_row_tag[WAYS*TAG_W+:WAYS*TAG_W],
-        tw_row_domain[WAYS*DOM_W+:WAYS*DOM_W],
-        tw_row_thread[WAYS+:WAYS],
-        tw_row_gen[0+:WAYS],
-        tw_row_dir[0+:WAYS],
-        tw_row_age[0+:WAYS*AGE_W],
-        tw_row_conf[0+:WAYS*CONF_W],
-        tw_row_trip[0+:WAYS*CNT_W],
-        tw_row_tag[0+:WAYS*TAG_W],
-        tw_row_domain[0+:WAYS*DOM_W],
-        tw_row_thread[0+:WAYS]
+    .lane_kill_way(lane_kill_way),
+    .rec_way({t2_rec_entry_reg[ENTRY_W+:WAY_W], t2_rec_entry_reg[0+:WAY_W]}),
+    .lane0_valid(lane0_valid),
+    .lane0_thread(lane0_thread),
+    .lane0_domain(lane0_domain),
+    .lane0_tag(lane0_tag),
+    .lane1_valid(lane1_valid),
+    .lane1_thread(lane1_thread),
+    .lane1_domain(lane1_domain),
+    .lane1_tag(lane1_tag),
+    .tw_valid(tw_valid),
+    .tw_set(tw_set),
+    .tw_row_valid(tw_row_valid),
+    .tw_row({
+      tw_row_gen[WAYS+:WAYS],
+      tw_row_dir[WAYS+:WAYS],
+      tw_row_age[WAYS*AGE_W+:WAYS*AGE_W],
+      tw_row_conf[WAYS*CONF_W+:WAYS*CONF_W],
+      tw_row_trip[WAYS*CNT_W+:WAYS*CNT_W],
+      tw_row_tag[WAYS*TAG_W+:WAYS*TAG_W],
+      tw_row_domain[WAYS*DOM_W+:WAYS*DOM_W],
+      tw_row_thread[WAYS+:WAYS],
+      tw_row_gen[0+:WAYS],
+      tw_row_dir[0+:WAYS],
+      tw_row_age[0+:WAYS*AGE_W],
+      tw_row_conf[0+:WAYS*CONF_W],
+      tw_row_trip[0+:WAYS*CNT_W],
+      tw_row_tag[0+:WAYS*TAG_W],
+      tw_row_domain[0+:WAYS*DOM_W],
+      tw_row_thread[0+:WAYS]
     }),
-    .wq_valid      (wq_valid),
-    .wq_row_valid  (wq_row_valid),
-    .wq_row        ({
-        wq_row_gen[WAYS+:WAYS],
-        wq_row_dir[WAYS+:WAYS],
-        wq_row_age[WAYS*AGE_W+:WAYS*AGE_W],
-        wq_row_conf[WAYS*CONF_W+:WAYS*CONF_W],
-        wq_row_trip[WAYS*CNT_W+:WAYS*CNT_W],
-        wq_row_tag[WAYS*TAG_W+:WAYS*TAG_W],
-        wq_row_domain[WAYS*DOM_W+:WAYS*DOM_W],
-        wq_row_thread[WAYS+:WAYS],
-        wq_row_gen[0+:WAYS],
-        wq_row_dir[0+:WAYS],
-        wq_row_age[0+:WAYS*AGE_W],
-        wq_row_conf[0+:WAYS*CONF_W],
-        wq_row_trip[0+:WAYS*CNT_W],
-        wq_row_tag[0+:WAYS*TAG_W],
-        wq_row_domain[0+:WAYS*DOM_W],
-        wq_row_thread[0+:WAYS]
+    .wq_valid(wq_valid),
+    .wq_row_valid(wq_row_valid),
+    .wq_row({
+      wq_row_gen[WAYS+:WAYS],
+      wq_row_dir[WAYS+:WAYS],
+      wq_row_age[WAYS*AGE_W+:WAYS*AGE_W],
+      wq_row_conf[WAYS*CONF_W+:WAYS*CONF_W],
+      wq_row_trip[WAYS*CNT_W+:WAYS*CNT_W],
+      wq_row_tag[WAYS*TAG_W+:WAYS*TAG_W],
+      wq_row_domain[WAYS*DOM_W+:WAYS*DOM_W],
+      wq_row_thread[WAYS+:WAYS],
+      wq_row_gen[0+:WAYS],
+      wq_row_dir[0+:WAYS],
+      wq_row_age[0+:WAYS*AGE_W],
+      wq_row_conf[0+:WAYS*CONF_W],
+      wq_row_trip[0+:WAYS*CNT_W],
+      wq_row_tag[0+:WAYS*TAG_W],
+      wq_row_domain[0+:WAYS*DOM_W],
+      wq_row_thread[0+:WAYS]
     }),
-    .t2_valid      (t2_valid_reg),
-    .t2_set        (t2_set_reg),
-    .read_valid    (t2_row_valid_reg),
-    .read_row      ({
-        t2_row_gen_reg[WAYS+:WAYS],
-        t2_row_dir_reg[WAYS+:WAYS],
-        t2_row_age_reg[WAYS*AGE_W+:WAYS*AGE_W],
-        t2_row_conf_reg[WAYS*CONF_W+:WAYS*CONF_W],
-        t2_row_trip_reg[WAYS*CNT_W+:WAYS*CNT_W],
-        t2_row_tag_reg[WAYS*TAG_W+:WAYS*TAG_W],
-        t2_row_domain_reg[WAYS*DOM_W+:WAYS*DOM_W],
-        t2_row_thread_reg[WAYS+:WAYS],
-        t2_row_gen_reg[0+:WAYS],
-        t2_row_dir_reg[0+:WAYS],
-        t2_row_age_reg[0+:WAYS*AGE_W],
-        t2_row_conf_reg[0+:WAYS*CONF_W],
-        t2_row_trip_reg[0+:WAYS*CNT_W],
-        t2_row_tag_reg[0+:WAYS*TAG_W],
-        t2_row_domain_reg[0+:WAYS*DOM_W],
-        t2_row_thread_reg[0+:WAYS]
+    .t2_valid(t2_valid_reg),
+    .t2_set(t2_set_reg),
+    .read_valid(t2_row_valid_reg),
+    .read_row({
+      t2_row_gen_reg[WAYS+:WAYS],
+      t2_row_dir_reg[WAYS+:WAYS],
+      t2_row_age_reg[WAYS*AGE_W+:WAYS*AGE_W],
+      t2_row_conf_reg[WAYS*CONF_W+:WAYS*CONF_W],
+      t2_row_trip_reg[WAYS*CNT_W+:WAYS*CNT_W],
+      t2_row_tag_reg[WAYS*TAG_W+:WAYS*TAG_W],
+      t2_row_domain_reg[WAYS*DOM_W+:WAYS*DOM_W],
+      t2_row_thread_reg[WAYS+:WAYS],
+      t2_row_gen_reg[0+:WAYS],
+      t2_row_dir_reg[0+:WAYS],
+      t2_row_age_reg[0+:WAYS*AGE_W],
+      t2_row_conf_reg[0+:WAYS*CONF_W],
+      t2_row_trip_reg[0+:WAYS*CNT_W],
+      t2_row_tag_reg[0+:WAYS*TAG_W],
+      t2_row_domain_reg[0+:WAYS*DOM_W],
+      t2_row_thread_reg[0+:WAYS]
     }),
-    .in_valid      (in_row_valid),
-    .in_row        ({
-        in_row_gen[WAYS+:WAYS],
-        in_row_dir[WAYS+:WAYS],
-        in_row_age[WAYS*AGE_W+:WAYS*AGE_W],
-        in_row_conf[WAYS*CONF_W+:WAYS*CONF_W],
-        in_row_trip[WAYS*CNT_W+:WAYS*CNT_W],
-        in_row_tag[WAYS*TAG_W+:WAYS*TAG_W],
-        in_row_domain[WAYS*DOM_W+:WAYS*DOM_W],
-        in_row_thread[WAYS+:WAYS],
-        in_row_gen[0+:WAYS],
-        in_row_dir[0+:WAYS],
-        in_row_age[0+:WAYS*AGE_W],
-        in_row_conf[0+:WAYS*CONF_W],
-        in_row_trip[0+:WAYS*CNT_W],
-        in_row_tag[0+:WAYS*TAG_W],
-        in_row_domain[0+:WAYS*DOM_W],
-        in_row_thread[0+:WAYS]
+    .in_valid(in_row_valid),
+    .in_row({
+      in_row_gen[WAYS+:WAYS],
+      in_row_dir[WAYS+:WAYS],
+      in_row_age[WAYS*AGE_W+:WAYS*AGE_W],
+      in_row_conf[WAYS*CONF_W+:WAYS*CONF_W],
+      in_row_trip[WAYS*CNT_W+:WAYS*CNT_W],
+      in_row_tag[WAYS*TAG_W+:WAYS*TAG_W],
+      in_row_domain[WAYS*DOM_W+:WAYS*DOM_W],
+      in_row_thread[WAYS+:WAYS],
+      in_row_gen[0+:WAYS],
+      in_row_dir[0+:WAYS],
+      in_row_age[0+:WAYS*AGE_W],
+      in_row_conf[0+:WAYS*CONF_W],
+      in_row_trip[0+:WAYS*CNT_W],
+      in_row_tag[0+:WAYS*TAG_W],
+      in_row_domain[0+:WAYS*DOM_W],
+      in_row_thread[0+:WAYS]
     })
 );
