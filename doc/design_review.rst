@@ -437,6 +437,7 @@ with them. The findings and their cover are listed below.
 
 The review also found a stale lint waiver and two misstated timings in the
 microarchitecture (the committed-count read in T1 and the reset of the
-block domains), which are corrected. Its style remarks on
-``verible-verilog-format``, the ``wq_*`` register names and the mixed
-``a_``/``assert_`` labels of the checkers were not acted on.
+block domains), which are corrected. Its style remarks are resolved as
+well. Every RTL and checker file is formatted by ``verible-verilog-format``,
+which ``make lint`` checks, the write copies of kx_table are ``wq_*_reg``
+registers, and every assertion label of the checkers carries ``a_``.
