@@ -53,7 +53,9 @@ read_sdc $sdc
 # Each side is a list of {pin pattern} or {port pattern} terms. A flop is
 # named by its register, so CLK pins start a group and D pins end it. The
 # training recurrence runs from the T2 registers and from the table's write
-# copies (wq_*_reg) back into the table.
+# copies (wq_*_reg) back into the table. The T2 registers sit in u_stage of
+# kx_train and the write copies drive the wq_* ports, and a flop can take
+# the name of either net, so the patterns cover both.
 set count_flops {pin u_spec.spec_reg*/D}
 set p2_flops    {{pin u_pred.p2_*/CLK} {pin u_pred.fwd_*/CLK}}
 set groups [list \
@@ -61,13 +63,13 @@ set groups [list \
   [list p2_rsp      $p2_flops                        {{port m_rsp_*}}] \
   [list main_rsp    {{port s_main_*}}                {{port m_rsp_*}}] \
   [list main_count  {{port s_main_*}}                [list $count_flops]] \
-  [list t2_table    {{pin u_train.u_stage.t2_*/CLK}} {{pin u_table.*/D}}] \
-  [list t2_spec     {{pin u_train.u_stage.t2_*/CLK}} {{pin u_spec.*/D}}] \
-  [list t2_pred     {{pin u_train.u_stage.t2_*/CLK}} {{pin u_pred.p2_*/D}}] \
-  [list t2_train    {{pin u_train.u_stage.t2_*/CLK}} {{pin u_train.u_stage.t2_*/D}}] \
-  [list wq_table    {{pin u_table.wq_*_reg*/CLK}}    {{pin u_table.*/D}}] \
-  [list wq_spec     {{pin u_table.wq_*_reg*/CLK}}    {{pin u_spec.*/D}}] \
-  [list wq_rsp      {{pin u_table.wq_*_reg*/CLK}}    {{port m_rsp_*}}] \
+  [list t2_table    {{pin u_train.*t2_*/CLK}}        {{pin u_table.*/D}}] \
+  [list t2_spec     {{pin u_train.*t2_*/CLK}}        {{pin u_spec.*/D}}] \
+  [list t2_pred     {{pin u_train.*t2_*/CLK}}        {{pin u_pred.p2_*/D}}] \
+  [list t2_train    {{pin u_train.*t2_*/CLK}}        {{pin u_train.*t2_*/D}}] \
+  [list wq_table    {{pin u_table.wq_*/CLK}}         {{pin u_table.*/D}}] \
+  [list wq_spec     {{pin u_table.wq_*/CLK}}         {{pin u_spec.*/D}}] \
+  [list wq_rsp      {{pin u_table.wq_*/CLK}}         {{port m_rsp_*}}] \
   [list retire      {{port s_cmt_*}}                 {{pin u_spec.*/D}}] \
   [list log_tail    {{pin u_spec.gen_log*/CLK}}      {{pin u_spec.gen_log*tail_reg*/D}}] \
   [list rewind_read {{pin u_spec.gen_log*/CLK}}      {{pin u_spec.u_rewind.*/D}}] \
