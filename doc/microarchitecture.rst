@@ -313,7 +313,9 @@ below use ``SET_W = $clog2(SETS)``, ``ENTRY_W = SET_W + 2``,
 ``LOG_CNT_W = $clog2(LOG_DEPTH + 1)``. The fixed widths are those of
 ``kx_params.vh`` (``DOM_W`` 4, ``TAG_W`` 12, ``CNT_W`` 14, ``CONF_W`` 3,
 ``AGE_W`` 3, ``USE_W`` 8). Every unit includes ``kx_params.vh``, and
-``kx_func.vh`` where it needs the folds, ``adv`` or pointer order.
+``kx_func.vh`` where it needs the folds, ``adv`` or pointer order. The
+offsets of the undo record fields are defined in ``kx_record.vh`` only, and
+every file that packs or unpacks a record includes it.
 
 4 Unit interfaces
 =================
@@ -369,6 +371,9 @@ Port                   Width                  Dir  Meaning
                                                    ``ent_trip``, ``ent_conf``,
                                                    ``ent_age`` (observation)
 =====================  =====================  ===  ==================================
+
+Each ``wq_*`` port is driven by the register of the same name with the
+``_reg`` suffix (``wq_valid_reg`` drives ``wq_valid``).
 
 The next state of an entry is the training write (if any, lane 1 over
 lane 0 on one set), and then, when the value left is valid and matches the
@@ -551,6 +556,26 @@ Port                     Width               Dir  Meaning
 
 The candidate and token ports between kx_train and kx_share belong to the
 training pipeline and are listed with kx_share.
+
+kx_train is built from the modules below, each with one job. kx_train itself
+holds the lane 0 query, the row writes, the count writes and kills, and the
+observation outputs.
+
+=====================  =====================================================
+Module                 Contents
+=====================  =====================================================
+``kx_train_stage``     C and T1 stages and every T2 register of the pipeline
+``kx_train_sub``       T2 substitution of the rows written in the T1 cycle
+``kx_train_lane``      Learning, allocation and flush of one lane's row
+``kx_train_lane1``     Lane 1 once for every lane 0 outcome, then the select
+``kx_train_try``       Lane 1 for one lane 0 outcome
+``kx_train_select``    One-hot select of the outcome results
+``kx_train_useful``    Usefulness counters and override counts
+=====================  =====================================================
+
+The T2 registers are outputs of ``kx_train_stage`` (``u_stage``) and keep
+their register names in kx_train, where the bound checker and the formal
+harness read them. The C stage registers are read in ``u_stage``.
 
 4.5 kx_share
 ------------

@@ -615,11 +615,13 @@ The units of the report are listed below.
 Unit        Files
 ==========  ==============================================================
 kx_table    ``rtl/kx_table.v``
-kx_spec     ``rtl/kx_spec.v``, ``rtl/kx_spec_log.v``, ``rtl/kx_spec_rewind.v``
+kx_spec     ``rtl/kx_spec.v``, ``rtl/kx_spec_log.v``, ``rtl/kx_spec_rewind.v``,
+            ``rtl/kx_record.vh``
 kx_pred     ``rtl/kx_pred.v``
-kx_train    ``rtl/kx_train.v``, ``rtl/kx_train_lane.v``,
-            ``rtl/kx_train_select.v``, ``rtl/kx_train_sub.v``,
-            ``rtl/kx_train_try.v``
+kx_train    ``rtl/kx_train.v``, ``rtl/kx_train_stage.v``,
+            ``rtl/kx_train_sub.v``, ``rtl/kx_train_lane.v``,
+            ``rtl/kx_train_lane1.v``, ``rtl/kx_train_try.v``,
+            ``rtl/kx_train_select.v``, ``rtl/kx_train_useful.v``
 kx_share    ``rtl/kx_share.v``
 kx_iso      ``rtl/kx_iso.v``
 kx_regs     ``rtl/kx_regs.v``
@@ -684,9 +686,10 @@ that shows a read held by lane 1 commits and requests.
 
 The properties below are checked from the ports and the observation nets
 only. Each is a flag of ``kx_shadow``, asserted as concurrent SVA in
-``kx_cover`` (prefix ``a_``) in every instrumented top-level run at full size,
-and as an immediate assertion in ``dv/formal/kx_fv_props.sv`` (prefix ``p_``)
-in the formal runs.
+``kx_cover`` in every instrumented top-level run at full size, and as an
+immediate assertion in ``dv/formal/kx_fv_props.sv`` in the formal runs. Both
+carry the property name with the prefix ``a_`` (``a_log_fifo``), the prefix
+of every assertion label in the checkers, and cover labels carry ``c_``.
 
 =============  ===================================================================
 Property       Statement
@@ -765,17 +768,17 @@ Task          Properties          Depth  Inputs
 A full log needs an allocation first. The shortest trace requests a block in
 step 2, commits its mispredicted backward branch in step 5, and responds to
 three blocks with two hits each in steps 8 to 10, so a redirect in step 10
-rewinds a full log of 6 records (cover goal ``r_full_rewind``). Its rewind
+rewinds a full log of 6 records (cover goal ``c_full_rewind``). Its rewind
 takes 3 walk cycles, ready is high again in step 15, and step 15 is also the
 first quiet point after it, four cycles after the last traffic, at which the
-counts are compared (goals ``r_ready_after_full`` and
-``r_count_after_full``). The progress bound of a full rewind is 5 cycles
+counts are compared (goals ``c_ready_after_full`` and
+``c_count_after_full``). The progress bound of a full rewind is 5 cycles
 counted from step 11, so its check falls in step 16. A full rewind removes
 every record of its thread, so the next commit that retires a record needs
 a new request. The shortest one is accepted in step 15, responds in step 17
 and commits in step 18, and its commit result is compared with the shadow
-log in step 20 (goal ``r_retire_after_full``). The counts are compared again
-at the quiet point in step 23 (goal ``r_count_after_retire``).
+log in step 20 (goal ``c_retire_after_full``). The counts are compared again
+at the quiet point in step 23 (goal ``c_count_after_retire``).
 
 The ``rewind`` task therefore runs to depth 24, which includes steps 15, 20
 and 23. It leaves out the progress property, which ``wait`` checks for the
@@ -794,11 +797,11 @@ the time-out.
 The ``wait`` task reaches a rewind that waits behind a full rewind of the
 other thread (interface section 6.5, second paragraph). A redirect of
 thread 1 in step 11 arrives while the full rewind of thread 0 from step 10
-runs (goal ``r_wait_behind_full``). The full rewind leaves 4 of its 5
+runs (goal ``c_wait_behind_full``). The full rewind leaves 4 of its 5
 budget cycles in step 11, and the waiting redirect adds its own bound of 2,
 so ready must be high in step 18. Without that redirect, the ready check of
 the full rewind alone falls in step 16. The first quiet point after both
-rewinds is step 17 (goal ``r_quiet_after_wait``). The depth of 19 includes
+rewinds is step 17 (goal ``c_quiet_after_wait``). The depth of 19 includes
 all three steps. Thread 1 never requests, so its waiting rewind removes no
 record. With redirects of thread 1 in steps 11 to 13 the run to depth 19
 took 696 s on a lightly loaded machine and 1,034 s on a heavily loaded one,
@@ -809,9 +812,9 @@ step 11.
 The ``log`` and ``share`` tasks check both threads with free inputs at every
 step, to depths 12 and 11. The shortest trace that rewinds the full log of
 one thread while the other thread holds records has that redirect in step
-11 (goal ``r_full_rewind_other``), and a redirect of the other thread that
+11 (goal ``c_full_rewind_other``), and a redirect of the other thread that
 removes records and waits behind a full rewind is also first reached in
-step 11 (goal ``r_wait_with_records``). The depth of 12 of ``log`` includes
+step 11 (goal ``c_wait_with_records``). The depth of 12 of ``log`` includes
 step 11, so log order, count and progress are checked in every trace up to
 and including both cases, but no quiet point, ready check or commit after
 them is. ``share`` at depth 12 did not decide step 11 within the time-out.
@@ -832,7 +835,7 @@ through step 12, depth 21), which run the cover goals of
 ``make formal``. The scope of ``reach_both`` lies within that of ``log``.
 ``reach_both`` reached both goals of step 11, and a ready and a quiet point
 after a waiting rewind in step 17, in 428 s. Every goal is reached by one
-of the three except ``r_mode_flush``, which needs an APB write that none of
+of the three except ``c_mode_flush``, which needs an APB write that none of
 the scopes has. The goals of a commit after a full rewind lie only in the
 scope of ``reach``.
 
@@ -847,12 +850,12 @@ orphan. An orphan is kept out by the commit rule above, because after an
 orphan removal the speculative count stays advanced by the removed record
 while the committed count does not move, so the count invariant of interface
 section 6.1 does not hold for that entry. Before that rule, a windowed run
-failed ``p_count`` in step 14 on a commit of slot 1 whose slot 0 had gone
+failed ``a_count`` in step 14 on a commit of slot 1 whose slot 0 had gone
 taken.
 
 The rule that a redirect never squashes a committed slot also covers the
 block before the oldest. Before it did, a run with thread 1 redirects failed
-``p_count`` in step 16 on a redirect that named slot 0 of that block after
+``a_count`` in step 16 on a redirect that named slot 0 of that block after
 its slot 1 had committed. Such a point does not name the last surviving slot
 (interface section 6.3), so the input is outside the rules. kx_top then left
 the speculative count at 1 where the reference model gives 0.

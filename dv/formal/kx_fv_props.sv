@@ -102,22 +102,22 @@ module kx_fv_props #(
   always @(*) begin
     if (active) begin
 `ifdef FV_P_FIFO
-      p_log_fifo : assert (fifo_ok);
+      a_log_fifo : assert (fifo_ok);
 `endif
 `ifdef FV_P_COUNT
-      p_count : assert (count_ok);
+      a_count : assert (count_ok);
 `endif
 `ifdef FV_P_PROGRESS
-      p_progress : assert (progress_ok);
+      a_progress : assert (progress_ok);
 `endif
 `ifdef FV_P_QUOTA
-      p_quota : assert (quota_ok);
+      a_quota : assert (quota_ok);
 `endif
 `ifdef FV_P_UNIQUE
-      p_unique : assert (unique_ok);
+      a_unique : assert (unique_ok);
 `endif
 `ifdef FV_P_ISOLATION
-      p_isolation : assert (isolation_ok);
+      a_isolation : assert (isolation_ok);
 `endif
     end
   end
@@ -127,7 +127,7 @@ module kx_fv_props #(
   // --------------------------------------------------------------------------
   // Sticky marks of a full-log rewind, of its end and of a retire after it
   logic full_rewind_seen, full_rewind_done, retire_after_full;
-  wire  retire_now = (obs_cmt_valid & obs_cmt_retire) != 2'b00;
+  wire retire_now = (obs_cmt_valid & obs_cmt_retire) != 2'b00;
   always @(posedge clk) begin
     if (!active) begin
       full_rewind_seen  <= 1'b0;
@@ -143,7 +143,7 @@ module kx_fv_props #(
   // A redirect of the other thread that waits behind a full rewind which
   // started alone
   logic full_running, full_thread, wait_seen;
-  wire  wait_behind_full = full_running && obs_busy && redirect_event && s_rdr_thread != full_thread;
+  wire wait_behind_full = full_running && obs_busy && redirect_event && s_rdr_thread != full_thread;
   always @(posedge clk) begin
     if (!active) begin
       full_running <= 1'b0;
@@ -161,22 +161,22 @@ module kx_fv_props #(
 
   always @(*) begin
     if (active) begin
-      r_log_full : cover (log_full[0]);
-      r_full_rewind : cover (redirect_event && removed_count == LOG_DEPTH);
-      r_quiet_after_rewind : cover (quiet_after_rewind);
-      r_count_after_full : cover (quiet && full_rewind_seen);
-      r_commit_after_full : cover (obs_cmt_valid != 2'b00 && full_rewind_done);
-      r_retire_after_full : cover (retire_now && full_rewind_done);
-      r_count_after_retire : cover (quiet && retire_after_full);
-      r_ready_after_full : cover (s_req_ready && full_rewind_seen);
-      r_pending : cover (redirect_pending != 2'b00);
-      r_full_rewind_other : cover (redirect_event && removed_count == LOG_DEPTH &&
-                                   u_shadow.r_count[!s_rdr_thread] != 0);
-      r_wait_behind_full : cover (wait_behind_full);
-      r_wait_with_records : cover (wait_behind_full && removed_count != 0);
-      r_ready_after_wait : cover (s_req_ready && wait_seen);
-      r_quiet_after_wait : cover (quiet && wait_seen);
-      r_mode_flush : cover (mode_flush != 2'b00);
+      c_log_full : cover (log_full[0]);
+      c_full_rewind : cover (redirect_event && removed_count == LOG_DEPTH);
+      c_quiet_after_rewind : cover (quiet_after_rewind);
+      c_count_after_full : cover (quiet && full_rewind_seen);
+      c_commit_after_full : cover (obs_cmt_valid != 2'b00 && full_rewind_done);
+      c_retire_after_full : cover (retire_now && full_rewind_done);
+      c_count_after_retire : cover (quiet && retire_after_full);
+      c_ready_after_full : cover (s_req_ready && full_rewind_seen);
+      c_pending : cover (redirect_pending != 2'b00);
+      c_full_rewind_other :
+      cover (redirect_event && removed_count == LOG_DEPTH && u_shadow.c_count[!s_rdr_thread] != 0);
+      c_wait_behind_full : cover (wait_behind_full);
+      c_wait_with_records : cover (wait_behind_full && removed_count != 0);
+      c_ready_after_wait : cover (s_req_ready && wait_seen);
+      c_quiet_after_wait : cover (quiet && wait_seen);
+      c_mode_flush : cover (mode_flush != 2'b00);
     end
   end
 

@@ -17,7 +17,7 @@ module kx_table_chk #(
     // Decoded flush
     input logic [`KX_THREADS-1:0] fl_threads,
     input logic                   fl_dom_valid,
-    input logic [`KX_DOM_W-1:0] fl_domain,
+    input logic [  `KX_DOM_W-1:0] fl_domain,
 
     // Written rows of the last cycle
     input logic [                    `KX_LANES-1:0] wq_valid,
@@ -33,15 +33,15 @@ module kx_table_chk #(
     input logic [           `KX_LANES*`KX_WAYS-1:0] wq_row_gen,
 
     // Entry state
-    input logic [          SETS*`KX_WAYS-1:0] ent_valid,
-    input logic [          SETS*`KX_WAYS-1:0] ent_thread,
-    input logic [          SETS*`KX_WAYS-1:0] ent_gen,
-    input logic [SETS*`KX_WAYS*`KX_DOM_W-1:0] ent_domain,
-    input logic [SETS*`KX_WAYS*`KX_TAG_W-1:0] ent_tag,
-    input logic [          SETS*`KX_WAYS-1:0] ent_dir,
-    input logic [SETS*`KX_WAYS*`KX_CNT_W-1:0] ent_trip,
+    input logic [           SETS*`KX_WAYS-1:0] ent_valid,
+    input logic [           SETS*`KX_WAYS-1:0] ent_thread,
+    input logic [           SETS*`KX_WAYS-1:0] ent_gen,
+    input logic [ SETS*`KX_WAYS*`KX_DOM_W-1:0] ent_domain,
+    input logic [ SETS*`KX_WAYS*`KX_TAG_W-1:0] ent_tag,
+    input logic [           SETS*`KX_WAYS-1:0] ent_dir,
+    input logic [ SETS*`KX_WAYS*`KX_CNT_W-1:0] ent_trip,
     input logic [SETS*`KX_WAYS*`KX_CONF_W-1:0] ent_conf,
-    input logic [SETS*`KX_WAYS*`KX_AGE_W-1:0] ent_age
+    input logic [ SETS*`KX_WAYS*`KX_AGE_W-1:0] ent_age
 );
 
   localparam SET_W = $clog2(SETS);
@@ -64,7 +64,7 @@ module kx_table_chk #(
     for (lane = 0; lane < `KX_LANES; lane = lane + 1) begin : g_lane
       wire [SET_W:0] set = {1'b0, tw_set[lane*SET_W+:SET_W]};
 
-      assert_write_set_range :
+      a_write_set_range :
       assert property (@(posedge clk) disable iff (!rst_n)
           tw_valid[lane] |-> (set < SETS[SET_W:0]));
     end
@@ -87,7 +87,7 @@ module kx_table_chk #(
                             (ent_domain[ENTRY_A*DOM_W+:DOM_W] == ent_domain[ENTRY_B*DOM_W+:DOM_W]);
           wire same_tag = (ent_tag[ENTRY_A*TAG_W+:TAG_W] == ent_tag[ENTRY_B*TAG_W+:TAG_W]);
 
-          assert_unique_triple :
+          a_unique_triple :
           assert property (@(posedge clk) disable iff (!rst_n)
               !(ent_valid[ENTRY_A] && ent_valid[ENTRY_B] && same_owner && same_tag));
         end
@@ -142,11 +142,11 @@ module kx_table_chk #(
 
         // A flush leaves no matching valid entry, also over a row written in
         // the same cycle.
-        assert_flush_clears :
+        a_flush_clears :
         assert property (@(posedge clk) disable iff (!rst_n) !(ent_valid[ENTRY] && owner_flushed));
 
         // Without a write or a flush, valid and generation hold
-        assert_entry_holds :
+        a_entry_holds :
         assert property (@(posedge clk) disable iff (!rst_n) ($past(
             rst_n
         ) && !written && !flush_seen) |-> ($stable(
@@ -156,7 +156,7 @@ module kx_table_chk #(
         )));
 
         // A flush that clears a valid entry inverts its generation
-        assert_flush_generation :
+        a_flush_generation :
         assert property (@(posedge clk) disable iff (!rst_n) ($past(
             rst_n
         ) && !written && flush_seen && $fell(
@@ -202,10 +202,10 @@ module kx_table_chk #(
                          (ent_conf[entry*CONF_W+:CONF_W] == wq_row_conf[FIELD*CONF_W+:CONF_W]) &&
                          (ent_age[entry*AGE_W+:AGE_W] == wq_row_age[FIELD*AGE_W+:AGE_W]);
 
-      assert_copy_state :
+      a_copy_state :
       assert property (@(posedge clk) disable iff (!rst_n) current |-> same_state);
 
-      assert_copy_fields :
+      a_copy_fields :
       assert property (@(posedge clk) disable iff (!rst_n)
           current && ent_valid[entry] |-> same_fields);
     end
@@ -216,13 +216,13 @@ endmodule
 bind kx_table kx_table_chk #(
     .SETS(SETS)
 ) u_kx_table_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .tw_valid  (tw_valid),
-    .tw_set    (tw_set),
-    .fl_threads  (fl_threads),
-    .fl_dom_valid(fl_dom_valid),
-    .fl_domain (fl_domain),
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .tw_valid     (tw_valid),
+    .tw_set       (tw_set),
+    .fl_threads   (fl_threads),
+    .fl_dom_valid (fl_dom_valid),
+    .fl_domain    (fl_domain),
     .wq_valid     (wq_valid),
     .wq_set       (wq_set),
     .wq_row_valid (wq_row_valid),
@@ -234,13 +234,13 @@ bind kx_table kx_table_chk #(
     .wq_row_conf  (wq_row_conf),
     .wq_row_age   (wq_row_age),
     .wq_row_gen   (wq_row_gen),
-    .ent_valid (ent_valid),
-    .ent_thread(ent_thread),
-    .ent_gen   (ent_gen),
-    .ent_domain(ent_domain),
-    .ent_tag   (ent_tag),
-    .ent_dir   (ent_dir),
-    .ent_trip  (ent_trip),
-    .ent_conf  (ent_conf),
-    .ent_age   (ent_age)
+    .ent_valid    (ent_valid),
+    .ent_thread   (ent_thread),
+    .ent_gen      (ent_gen),
+    .ent_domain   (ent_domain),
+    .ent_tag      (ent_tag),
+    .ent_dir      (ent_dir),
+    .ent_trip     (ent_trip),
+    .ent_conf     (ent_conf),
+    .ent_age      (ent_age)
 );
