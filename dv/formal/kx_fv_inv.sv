@@ -558,7 +558,7 @@ module kx_fv_inv #(
       if (kx_fv_top.oldest[win_thread] >= 2 * FTQ_DEPTH || win_count > FTQ_DEPTH) win_ok = 1'b0;
       win_head_pos = '0;
       for (win_head = 0; win_head < LOG_DEPTH; win_head = win_head + 1)
-        if (head_hot[win_thread][win_head]) win_head_pos = win_head[LOG_POS_W-1:0];
+      if (head_hot[win_thread][win_head]) win_head_pos = win_head[LOG_POS_W-1:0];
 
       // RTL records in order, the shadow ones in flight, the held ones after
       last_key = 0;
@@ -581,10 +581,10 @@ module kx_fv_inv #(
       // Shadow records against the harness blocks
       for (win_index = 0; win_index < LOG_DEPTH; win_index = win_index + 1) begin
         if (win_index < u_fv_props.u_shadow.r_count[win_thread]) begin
-          win_ptr = u_fv_props.u_shadow.r_ftq[win_thread*LOG_DEPTH+win_index];
+          win_ptr  = u_fv_props.u_shadow.r_ftq[win_thread*LOG_DEPTH+win_index];
           win_slot = u_fv_props.u_shadow.r_slot[win_thread*LOG_DEPTH+win_index];
-          win_pos = line_pos(win_ptr);
-          win_rel = rel_of(win_thread, win_ptr);
+          win_pos  = line_pos(win_ptr);
+          win_rel  = rel_of(win_thread, win_ptr);
           if (!kx_fv_top.delivered[win_thread][win_pos]) win_ok = 1'b0;
           if (kx_fv_top.next_slot[win_thread][win_pos] > {1'b0, win_slot}) win_ok = 1'b0;
           if (win_slot && !kx_fv_top.last_slot[win_thread][win_pos]) win_ok = 1'b0;
@@ -602,7 +602,8 @@ module kx_fv_inv #(
       if (u_spec.hold_valid[win_thread] && rel_of(win_thread, win_ptr) != win_count) win_ok = 1'b0;
       win_ptr = u_spec.u_rewind.young_reg[win_thread*FTQ_PTR_W+:FTQ_PTR_W];
       if (win_ptr[IDX_W-1:0] >= FTQ_DEPTH) win_ok = 1'b0;
-      if (rel_of(win_thread, win_ptr) < win_count || rel_of(win_thread, win_ptr) > FTQ_DEPTH) win_ok = 1'b0;
+      if (rel_of(win_thread, win_ptr) < win_count || rel_of(win_thread, win_ptr) > FTQ_DEPTH)
+        win_ok = 1'b0;
       if (u_pred.p2_valid_reg && u_pred.p2_thread_reg == win_thread) begin
         win_rel = rel_of(win_thread, u_pred.p2_ftq_reg);
         if (u_pred.p2_ftq_reg[IDX_W-1:0] >= FTQ_DEPTH) win_ok = 1'b0;
@@ -616,15 +617,17 @@ module kx_fv_inv #(
         if (win_rel < 1 || win_rel > win_count) win_ok = 1'b0;
         if (2 * win_rel <= last_key) win_ok = 1'b0;
         if (kx_fv_top.delivered[win_thread][line_pos(u_pred.p1_ftq_reg)]) win_ok = 1'b0;
-        if (u_pred.p2_valid_reg && u_pred.p2_thread_reg == win_thread &&
-            win_rel <= rel_of(win_thread, u_pred.p2_ftq_reg))
+        if (u_pred.p2_valid_reg && u_pred.p2_thread_reg == win_thread && win_rel <= rel_of(
+                win_thread, u_pred.p2_ftq_reg
+            ))
           win_ok = 1'b0;
       end
     end
 
     // Walk state
     if (u_spec.u_rewind.busy_reg != (|u_spec.hold_valid)) win_ok = 1'b0;
-    if (u_spec.u_rewind.run_reg && !u_spec.hold_valid[u_spec.u_rewind.run_thread_reg]) win_ok = 1'b0;
+    if (u_spec.u_rewind.run_reg && !u_spec.hold_valid[u_spec.u_rewind.run_thread_reg])
+      win_ok = 1'b0;
     if (u_spec.u_rewind.run_reg && !u_spec.u_rewind.read_reg &&
         occupancy[u_spec.u_rewind.run_thread_reg] !=
         u_fv_props.u_shadow.r_count[u_spec.u_rewind.run_thread_reg])
