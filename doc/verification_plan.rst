@@ -735,11 +735,11 @@ direction and along its final path, so a live slot commits before any
 younger branch of its thread unless a redirect removes it. Reset is low in
 step 0 only, and step 1 is the ignored cycle after it.
 
-The four tasks below run in parallel (``FV_JOBS`` 4), each with a time-out
-of 1,200 s. Every task is a bounded proof with ``abc bmc3``. smtbmc with
-bitwuzla was far slower per step on the ``log`` properties, and no
-unbounded engine (``abc pdr`` or k-induction) was run to completion in
-these tasks.
+The four bounded tasks below and the three unbounded tasks listed further
+on run in parallel (``FV_JOBS`` 4 by default), each with a time-out of
+1,200 s. Each of the four is a bounded proof with ``abc bmc3``. smtbmc with
+bitwuzla was far slower per step on the ``log`` properties, and smtbmc with
+yices took 106 s for ``log`` at depth 12, where ``abc bmc3`` took 53 to 94 s.
 
 ============  ==================  =====  ==========================================
 Task          Properties          Depth  Inputs
@@ -804,7 +804,7 @@ record. With redirects of thread 1 in steps 11 to 13 the run to depth 19
 took 696 s on a lightly loaded machine and 1,034 s on a heavily loaded one,
 close to the time-out, and with redirects from step 2 on a run to depth 18
 had decided 17 steps when it was stopped after 693 s, so they are kept to
-step 11.
+step 11, where the run takes 345 s.
 
 The ``log`` and ``share`` tasks check both threads with free inputs at every
 step, to depths 12 and 11. The shortest trace that rewinds the full log of
@@ -1002,11 +1002,12 @@ written.
 -----------
 
 The figures below were measured with the make target named in each row on
-the RTL before the slot response and loop direction changes, on the shared
-8-core machine with other jobs running, so the times are upper figures.
-The coverage, formal and mutant rows were not measured again after those
-changes, so ``c_dir_invert`` has no figure yet. The targets are those of the
-requirements.
+the shared 8-core machine with other jobs running, so the times are upper
+figures. The formal rows come from one ``make formal FV_JOBS=2`` run on the
+RTL of this tree, with the slot response and loop direction changes, at a
+machine load of about 15. The coverage and mutant rows were measured on the
+RTL before those changes and not again, so ``c_dir_invert`` has no figure
+yet. The targets are those of the requirements.
 
 .. list-table::
    :header-rows: 1
@@ -1037,28 +1038,28 @@ requirements.
      - ``make coverage``
    * - ``rewind`` at depth 24
      - pass
-     - pass, 478 s
-     - ``make formal FV_TASKS=rewind``
-   * - ``wait`` at depth 18
+     - pass, 612 s
+     - ``make formal``
+   * - ``wait`` at depth 19
      - pass
-     - pass, 397 s
-     - ``make formal FV_TASKS=wait``
+     - pass, 345 s
+     - ``make formal``
    * - ``log`` at depth 12
      - pass
-     - pass, 53 s
-     - ``make formal FV_TASKS=log``
+     - pass, 94 s
+     - ``make formal``
    * - ``share`` at depth 11
      - pass
-     - pass, 60 s
-     - ``make formal FV_TASKS=share``
+     - pass, 111 s
+     - ``make formal``
    * - ``prove_quota``, ``prove_unique``, ``prove_isolation``, all depths
      - pass
-     - pass, 46, 50 and 197 s
-     - ``make formal FV_TASKS=prove_quota`` (and the other two)
-   * - Formal wall time, seven tasks four at a time
-     - none stated
-     - 478 s
+     - pass, 93, 106 and 196 s
      - ``make formal``
+   * - Formal wall time, seven tasks two at a time
+     - none stated
+     - 839 s
+     - ``make formal FV_JOBS=2``
    * - Mutant rows killed
      - all 30, at most 2 waived
      - 28 killed, 2 waived
