@@ -1218,8 +1218,8 @@ synth-uc-units  The same netlist with units kept, for cells per unit
 ``make synth-uc`` maps the full-size block (32 sets, 256-word macros) to
 ASAP7 RVT cells and times it with OpenSTA at the slow corner, with a clock
 of 1,876 ps and 20% of the period as input and output delay on every port
-(the convention of the Kalix-LP constraints). The netlist of commit f8b63b3 has 157,253 cells,
-20,899 of them flops, and two fakeram7_256x256 macros, for 25,499 um2 of
+(the convention of the Kalix-LP constraints). The netlist of this tree has
+157,253 cells, 20,901 of them flops, and two fakeram7_256x256 macros, for 25,499 um2 of
 cell and macro area, and the timing run passes with a worst setup slack of
 234.5 ps.
 
