@@ -171,7 +171,7 @@ module kx_fv_props #(
       c_ready_after_full : cover (s_req_ready && full_rewind_seen);
       c_pending : cover (redirect_pending != 2'b00);
       c_full_rewind_other :
-      cover (redirect_event && removed_count == LOG_DEPTH && u_shadow.c_count[!s_rdr_thread] != 0);
+      cover (redirect_event && removed_count == LOG_DEPTH && u_shadow.r_count[!s_rdr_thread] != 0);
       c_wait_behind_full : cover (wait_behind_full);
       c_wait_with_records : cover (wait_behind_full && removed_count != 0);
       c_ready_after_wait : cover (s_req_ready && wait_seen);
