@@ -20,7 +20,7 @@ VLT_LINT   := $(VERILATOR) --lint-only -Wall --top-module $(TOP)
 # Verible takes more than one file only with --inplace, which --verify turns
 # into a check that writes nothing.
 FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2
-FORMAT_FILES := $(wildcard rtl/*.v rtl/*.vh rtl/chk/*.sv dv/cover/*.sv dv/formal/*.sv)
+FORMAT_FILES := $(wildcard rtl/*.v rtl/*.vh rtl/chk/*.sv dv/cover/*.sv dv/formal/*.sv dv/mutants/eq/*.sv)
 
 .PHONY: all lint format elab test test-model test-unit test-top test-known test-workload test-workload-full ci ci-lint ci-elab clean
 

@@ -16,7 +16,7 @@ import time
 
 REQUIRED_ROWS = 30
 MAX_WAIVED = 2
-COLUMNS = ["id", "file", "line", "control", "test", "old", "new", "waiver"]
+COLUMNS = ["id", "file", "line", "control", "test", "old", "new", "waiver", "proof"]
 UNITS = {
     "kx_table": ["rtl/kx_table.v"],
     "kx_spec": ["rtl/kx_spec.v", "rtl/kx_spec_log.v", "rtl/kx_spec_rewind.v"],
@@ -29,6 +29,9 @@ UNITS = {
     "kx_regs": ["rtl/kx_regs.v"],
 }
 TEST_FORMAT = r"tb \w+ \d+( mc)?( small)?|unit \w+ \d+ (full|small)"
+# proof is "eqy <config> <sby file>": the eqy run compares the product with the
+# mutated copy under relations of the product that the sby run proves.
+PROOF_FORMAT = r"eqy \S+\.eqy \S+\.sby"
 
 # ----------------------------------------------------------------------------
 # Build flavours
@@ -68,6 +71,13 @@ def read_table(name, root):
             raise SystemExit("FAIL mutants row %s: unparsed test %r" % (row["id"], row["test"]))
         if row["file"] not in owner:
             raise SystemExit("FAIL mutants row %s: %s belongs to no unit" % (row["id"], row["file"]))
+        if row["proof"] and not re.fullmatch(PROOF_FORMAT, row["proof"]):
+            raise SystemExit("FAIL mutants row %s: unparsed proof %r" % (row["id"], row["proof"]))
+        for name in row["proof"].split()[1:]:
+            if not os.path.exists(os.path.join(root, name)):
+                raise SystemExit("FAIL mutants row %s: proof file %s not found" % (row["id"], name))
+        if row["proof"] and row["waiver"].strip():
+            raise SystemExit("FAIL mutants row %s: a row is either proved or waived" % row["id"])
         if row["old"] == row["new"]:
             raise SystemExit("FAIL mutants row %s: old and new text are the same" % row["id"])
         problem = check_line(root, row)
@@ -174,6 +184,37 @@ def run_test(dest, binary, test, env, timeout):
 
 
 # ----------------------------------------------------------------------------
+# Equivalence proof of a surviving mutant
+# ----------------------------------------------------------------------------
+# The eqy run sees the product as gold and the mutated copy as gate. The sby
+# run proves, on the product, the relations that the eqy configuration builds
+# in. Both must end in PASS, so a missing tool or an undecided proof fails.
+def run_proof(base, dest, proof, env, timeout):
+    words = proof.split()
+    folder = os.path.join(dest, "proof")
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+    os.symlink(base, os.path.join(folder, "gold"))
+    os.symlink(dest, os.path.join(folder, "gate"))
+    for tool in ("eqy", "sby"):
+        if not shutil.which(tool):
+            return False, "%s not found" % tool
+    steps = [("eqy", "eqy -f %s -d eqy" % os.path.join(base, words[1]), folder),
+             ("sby", "sby -f %s -d %s" % (words[2], os.path.join(folder, "sby")), base)]
+    for name, command, cwd in steps:
+        log = os.path.join(folder, name + ".log")
+        code, seconds = run(command, cwd, log, timeout, env)
+        with open(log, errors="replace") as handle:
+            text = handle.read()
+        if code is None:
+            return False, "%s time-out after %d s" % (name, timeout)
+        if code != 0 or "DONE (PASS, rc=0)" not in text:
+            return False, "%s did not prove it (exit code %s), see %s" % (name, code, log)
+    return True, "proved equivalent by %s and %s" % (words[1], words[2])
+
+
+# ----------------------------------------------------------------------------
 # Campaign
 # ----------------------------------------------------------------------------
 def main():
@@ -248,11 +289,14 @@ def main():
         if problem:
             return row, "build", build_time, 0.0, problem
         result, run_time, why = run_test(dest, binary, row["test"], env, args.run_timeout)
+        if result == "pass" and row["proof"]:
+            proved, why = run_proof(base, dest, row["proof"], env, args.run_timeout)
+            result = "proved" if proved else "pass"
         if result != "pass" or not os.environ.get("MUT_KEEP"):
             shutil.rmtree(os.path.join(dest, "build"), ignore_errors=True)
         return row, result, build_time, run_time, why
 
-    counts = {"KILLED": 0, "WAIVED": 0, "SURVIVED": 0, "INVALID": 0}
+    counts = {"KILLED": 0, "EQUIVALENT": 0, "WAIVED": 0, "SURVIVED": 0, "INVALID": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(mutant, row) for row in rows]
         for future in concurrent.futures.as_completed(futures):
@@ -262,6 +306,8 @@ def main():
                 why = "named test does not pass on the product"
             elif result == "fail":
                 verdict = "KILLED"
+            elif result == "proved":
+                verdict = "EQUIVALENT"
             elif row["waiver"].strip():
                 verdict = "WAIVED"
                 why = "%s (%s)" % (row["waiver"], why)
@@ -275,9 +321,9 @@ def main():
     control = sum(1 for row in rows if row["control"] == "yes")
     units = sorted(set(row["unit"] for row in rows))
     elapsed = time.time() - start
-    summary = ("mutants: %d rows in %d units, %d in control logic, %d killed, %d waived, "
-               "%d not killed, %.0f s at %d jobs with %s" %
-               (len(rows), len(units), control, counts["KILLED"], counts["WAIVED"],
+    summary = ("mutants: %d rows in %d units, %d in control logic, %d killed, %d proved equivalent, "
+               "%d waived, %d not killed, %.0f s at %d jobs with %s" %
+               (len(rows), len(units), control, counts["KILLED"], counts["EQUIVALENT"], counts["WAIVED"],
                 counts["SURVIVED"] + counts["INVALID"], elapsed, args.jobs, cache))
     verdicts = []
     if len(rows) != REQUIRED_ROWS:
@@ -289,11 +335,11 @@ def main():
     if counts["WAIVED"] > MAX_WAIVED:
         verdicts.append("FAIL mutants %d waived, at most %d allowed" % (counts["WAIVED"], MAX_WAIVED))
     if counts["SURVIVED"] or counts["INVALID"]:
-        verdicts.append("FAIL mutants %d neither killed nor waived" %
+        verdicts.append("FAIL mutants %d neither killed, proved equivalent nor waived" %
                         (counts["SURVIVED"] + counts["INVALID"]))
     if not verdicts:
-        verdicts.append("PASS mutants %d killed, %d waived of %d in %.0f s" %
-                        (counts["KILLED"], counts["WAIVED"], len(rows), elapsed))
+        verdicts.append("PASS mutants %d killed, %d proved equivalent, %d waived of %d in %.0f s" %
+                        (counts["KILLED"], counts["EQUIVALENT"], counts["WAIVED"], len(rows), elapsed))
     lines.append(summary)
     lines.extend(verdicts)
     with open(args.out, "w") as handle:
