@@ -923,7 +923,7 @@ part of ``make formal``.
 ``dv/mutants/kx_mutants.csv``. Each row changes one RTL line and gives the
 file, the line number, the old and new text, whether the line is control
 logic, the test that kills the fault and, where the fault cannot be killed,
-a waiver reason. The faults are applied to copies under
+a waiver reason or an equivalence proof. The faults are applied to copies under
 ``build/mutants``, and the product tree is never modified.
 
 The 30 lines were drawn once with ``shuf`` from the logic lines of the seven
@@ -952,9 +952,15 @@ wall-clock time-out, a crash or an exit without a verdict is no kill. The
 target fails when the table does not hold 30 rows, half of them control
 logic, from all seven units, when a row's old text is not found exactly once
 on its line of the product, when a named test fails on the unmodified copy,
-when a row is neither killed nor waived, when more than two rows are waived,
-or on any runner error. No fault is counted as equivalent, because no eqy
-proof was written.
+when a row is neither killed, proved equivalent nor waived, when more than
+two rows are waived, or on any runner error.
+
+A row whose test passes on its copy and that names a proof is counted as
+equivalent only when both parts of the proof pass. The first part is an
+eqy run with the product as gold and the mutated copy as gate, and the
+second an sby run on the product that proves the relations between inputs
+that the eqy configuration builds in. A missing tool, a failed or undecided
+proof or a time-out leaves the row not killed.
 
 The rows are run against the tests below, all on seed 1 except where
 stated.
@@ -966,7 +972,7 @@ Test and size                   Rows   Row numbers
                                        20, 21, 23, 24, 26 to 29
 ``random`` seed 2, reduced      1      14
 ``idle_reach4``, full size      1      22
-``mut_lane_pairs``, reduced     1      3
+``mut_lane_pairs``, reduced     1      3, proved equivalent
 ``mut_conf_limit``, reduced     2      7, 19
 ``mut_lane1_full``, reduced     1      12
 ``mut_orphan``, reduced         1      30
@@ -1000,6 +1006,29 @@ retire no meaning in those cycles, so no test written from the specification
 can tell the fault from the product. An eqy proof would need the
 observation net masked by its valid bit in both designs, which was not
 written.
+
+Row 3 swaps the arms of ``chain_zero`` in kx_train_lane1, the zero test of
+lane 1 on the entry that lane 0 has just learned. No test kills it, and it
+is proved equivalent in two parts. ``dv/mutants/eq/kx_mut3.eqy`` compares
+the product and the mutated kx_train_lane1 as one partition at the ports of
+the wrapper ``kx_mut_lane1.sv``. The wrapper forms ``count_zero[0]``,
+``trip_equal[0]`` and ``trip_zero0`` from ``in_count[0]`` and
+``in_rec_trip[0]`` and leaves every other input free. With those relations
+the two arms differ only when ``trip_equal[0]`` is low, and then lane 1
+takes count 0 after lane 0's exit with confidence 0, so neither of the
+flags that the arms feed changes a result. ``dv/mutants/eq/kx_mut_inv.sby``
+proves by k-induction, on kx_train alone at the product size with every
+input free and any initial state, that the three relations hold in every
+cycle after the first clock edge, because kx_train_stage loads each count
+and its flags together in every cycle. Both parts run at the product size
+of 64 sets and not at the reduced sizes of the testbench and the layout.
+
+The first clock edge after power-up, with ``rst_n`` low, is covered by
+reading and not by a tool. With the relation broken, eqy finds that the
+mutant changes only the confidence written for lane 1, which at that edge
+lands in ways whose valid bits the same reset clears, and the interface
+specification gives the fields of an invalid way no value. A clock edge with
+``rst_n`` high before the first reset is outside the claim.
 
 7.6 Results
 -----------
@@ -1147,7 +1176,8 @@ The checks below are partial or skipped, each for the stated reason.
   free inputs in step 11 but not followed to a ready check or a quiet point.
   The ready bound of a waiting rewind is checked only for one waiting
   redirect, in step 11, that removes no record.
-* Two mutant rows are waived and none is proved equivalent (section 7.5).
+* Two mutant rows are waived, and row 3 is proved equivalent except for
+  the first clock edge after power-up (section 7.5).
   The rows that name a test at ``TB_SIZE=small`` are killed at that size,
   while ``make test`` runs the same tests at full size. Row 22 runs
   ``idle_reach4`` at full size, because at the reduced size that test ran

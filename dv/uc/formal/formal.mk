@@ -19,9 +19,18 @@ UC_FV_SIM_TESTS ?= random__1 random__2 random__3 random_bp__1 random_bp__2 rando
                    epoch_wrap__1 reset_traffic__1
 UC_FV_SIM_SRCS  := -f rtl/uc/kx_uc.f -f rtl/uc/kx_uc_chk.f dv/uc/formal/kx_uc_fv_props.sv
 
-.PHONY: formal formal-uc formal-uc-prove formal-uc-sim
+.PHONY: formal formal-uc formal-uc-prove formal-uc-sim uc-formal-first
 
-formal: formal-uc
+# Kalix-UC runs ahead of the Kalix-LP proofs. A Kalix-UC failure stops make
+# before those proofs, so they are run here, with this hook switched off,
+# before the failure is passed on.
+ifeq ($(UC_FV_HOOK_OFF),)
+formal: uc-formal-first
+endif
+
+uc-formal-first:
+	@$(MAKE) --no-print-directory formal-uc || \
+	  { $(MAKE) --no-print-directory UC_FV_HOOK_OFF=1 formal; exit 1; }
 
 # The proofs and the bench run one after the other, so that each keeps the
 # machine share that its own time-out assumes.
