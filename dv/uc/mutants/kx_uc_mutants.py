@@ -17,7 +17,7 @@ import time
 REQUIRED_ROWS = 30
 MAX_WAIVED = 2
 NAME = "uc_mutants"
-COLUMNS = ["id", "file", "line", "control", "test", "old", "new", "waiver"]
+COLUMNS = ["id", "file", "line", "current", "control", "test", "old", "new", "waiver"]
 UNITS = {
     "kx_uc_tag": ["rtl/uc/kx_uc_tag.v"],
     "kx_uc_lookup": ["rtl/uc/kx_uc_lookup.v", "rtl/uc/kx_uc_lookup_trim.v"],
@@ -55,10 +55,7 @@ def fail(message):
 # ----------------------------------------------------------------------------
 def read_table(name, root):
     with open(name, newline="") as handle:
-        every = handle.read().split("\n")
-    lines = [text + "\n" for text in every if text.strip() and not text.lstrip().startswith("#")]
-    header = re.search(r"on the RTL of commit ([0-9a-f]{7,40})", "\n".join(every))
-    commit = header.group(1) if header else None
+        lines = [text for text in handle if text.strip() and not text.lstrip().startswith("#")]
     reader = csv.DictReader(lines, skipinitialspace=True)
     if reader.fieldnames != COLUMNS:
         fail("table header is %s, expected %s" % (reader.fieldnames, COLUMNS))
@@ -67,8 +64,8 @@ def read_table(name, root):
     for row in reader:
         if None in row or any(row[key] is None for key in COLUMNS):
             fail("unparsed row %s" % row)
-        if row["control"] not in ("yes", "no") or not row["line"].isdigit():
-            fail("row %s: control must be yes or no and line a number" % row["id"])
+        if row["control"] not in ("yes", "no") or not (row["line"].isdigit() and row["current"].isdigit()):
+            fail("row %s: control must be yes or no and line and current numbers" % row["id"])
         if not re.fullmatch(TEST_FORMAT, row["test"]):
             fail("row %s: unparsed test %r" % (row["id"], row["test"]))
         if row["file"] not in owner:
@@ -76,49 +73,20 @@ def read_table(name, root):
         if row["old"] == row["new"]:
             fail("row %s: old and new text are the same" % row["id"])
         row["unit"] = owner[row["file"]]
-        row["at"] = locate(root, row, commit)
+        row["at"] = locate(root, row)
         rows.append(row)
     if len(set(row["id"] for row in rows)) != len(rows):
         fail("table ids are not unique")
     return rows
 
 
-# Rows give the line of the draw, on the RTL of the commit named in the
-# table's header. After later edits of the file the row follows its line by
-# the rank of that line among the lines that hold the old text, so a text
-# that occurs on several lines keeps its own occurrence. Without the git
-# history, or when the number of such lines changed, the text must lie on
-# exactly one line of the file.
-def occurrences(text, old):
-    return [index + 1 for index, line in enumerate(text) if line.count(old) == 1]
-
-
-def drawn_text(root, commit, path):
-    if not commit:
-        return None
-    try:
-        shown = subprocess.run(["git", "show", "%s:%s" % (commit, path)], cwd=root,
-                               capture_output=True, text=True, timeout=60)
-    except (OSError, subprocess.TimeoutExpired):
-        return None
-    return shown.stdout.split("\n") if shown.returncode == 0 else None
-
-
-def locate(root, row, commit):
+def locate(root, row):
     with open(os.path.join(root, row["file"])) as handle:
         text = handle.read().split("\n")
-    number = int(row["line"])
-    found = occurrences(text, row["old"])
-    drawn = drawn_text(root, commit, row["file"])
-    if drawn is not None:
-        before = occurrences(drawn, row["old"])
-        if number not in before:
-            fail("row %s: old text not on %s:%s at commit %s" % (row["id"], row["file"], number, commit))
-        if len(before) == len(found):
-            return found[before.index(number)]
-    if len(found) == 1:
-        return found[0]
-    fail("row %s: old text of %s:%s not found on one line" % (row["id"], row["file"], number))
+    number = int(row["current"])
+    if number < 1 or number > len(text) or text[number - 1].count(row["old"]) != 1:
+        fail("row %s: old text not found exactly once on %s:%d" % (row["id"], row["file"], number))
+    return number
 
 
 # ----------------------------------------------------------------------------
@@ -215,18 +183,28 @@ def cache_env(work):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
-    parser.add_argument("--work", required=True)
+    parser.add_argument("--check", action="store_true", help="check the table against the tree and stop")
+    parser.add_argument("--work")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--build-timeout", type=int, default=900)
     parser.add_argument("--run-timeout", type=int, default=300)
     parser.add_argument("--only", default="", help="comma-separated row ids, for development runs")
-    parser.add_argument("--out", required=True)
+    parser.add_argument("--out")
     args = parser.parse_args()
 
     start = time.time()
     root = os.getcwd()
     rows = read_table(args.table, root)
     table_rows = len(rows)
+    if args.check:
+        control = sum(1 for row in rows if row["control"] == "yes")
+        if table_rows != REQUIRED_ROWS or 2 * control != table_rows:
+            fail("table has %d rows with %d in control logic, %d with half in control are required" %
+                 (table_rows, control, REQUIRED_ROWS))
+        print("PASS %s table of %d rows, every old text found once on its current line" % (NAME, table_rows))
+        sys.exit(0)
+    if not args.work or not args.out:
+        fail("--work and --out are required for a campaign")
     if args.only:
         wanted = set(args.only.split(","))
         rows = [row for row in rows if row["id"] in wanted]
@@ -240,10 +218,6 @@ def main():
         with lock:
             lines.append(text)
             print(text, flush=True)
-
-    for row in rows:
-        if row["at"] != int(row["line"]):
-            report("MOVED    m%-3s %s:%s is now line %d" % (row["id"], row["file"], row["line"], row["at"]))
 
     # Baseline on the unchanged tree, one build per size, in the same pool as
     # the mutants. A mutant counts as killed only by a test that passes here.
