@@ -1011,7 +1011,7 @@ Row   Line                            Control  Test                    Sets  Cau
 12    ``kx_uc_fill.v:163``            no       ``random_err``          2     Install step without a run, model
 13    ``kx_uc_tag.v:183``             yes      ``random``              2     Tree update assertion
 14    ``kx_uc_install.v:305``         no       ``random``              32    Evict step set, model
-15    ``kx_uc_fill.v:177``            yes      ``random_storm``        2     Place step ways, model
+15    ``kx_uc_fill.v:177``            yes      ``mut_drop_first``      2     Drain at the end of the test
 16    ``kx_uc_lookup.v:237``          no       ``random``              2     Push order assertion
 17    ``kx_uc_install_victim.v:134``  yes      ``random``              2     Write target assertion
 18    ``kx_uc_tag.v:250``             yes      ``random``              2     Install view assertion
@@ -1039,11 +1039,10 @@ the scenario check of ``inv_during_install`` catches it, which finds the
 install already ended where the test expects it to be still writing, since
 the testbench sees the RAM port only through the bound on the install end.
 Row 15 drops a first beat that arrives while its thread is dropping. No
-directed test made that case, and ``random_storm`` catches it late in its
-run. The directed test ``mut_drop_first`` of
-``dv/uc/tb/kx_uc_tests_mut.svh`` makes it at both sizes and catches the
-fault, and it replaces ``random_storm`` in row 15 once it is in the test
-list. No row is waived.
+other directed test makes that case, and ``random_storm`` catches it only
+late in its run. The directed test ``mut_drop_first`` of
+``dv/uc/tb/kx_uc_tests_mut.svh`` makes it at both sizes, and the block then
+fails to drain at the end of the test. No row is waived.
 
 9.4 Running
 -----------
@@ -1067,10 +1066,11 @@ in no unit, a cover point without a record, an exclusion that matches no
 point, a failed run that is not in ``dv/uc/known_failures.txt`` and an
 unparsed line of any input are FAIL lines. The mutant runner fails a table
 that has not 30 rows, not 15 control rows or more than two waivers. A row
-keeps the line of the draw. After later edits the runner finds that line
-by its rank among the lines that hold the old text, read from the commit
-of the draw with git, and reports the move. A row whose line cannot be
-found that way, or without git on exactly one line, fails.
+keeps the line of the draw and gives the line of its old text in the
+current tree, where the fault is applied. The old text must occur exactly
+once on that line, or the table fails. The runner reads only the tree and
+needs no git history, and an edit that moves a row's line must update the
+row.
 
 The wall times below were measured with 2 jobs for coverage and 3 for the
 mutants, on a shared machine.
