@@ -640,6 +640,7 @@ class kx_uc_bench;
   `include "kx_uc_tests_review.svh"
   `include "kx_uc_tests_work.svh"
   `include "kx_uc_tests_mut.svh"
+  `include "kx_uc_tests_reset.svh"
 
   // ------------------------------------------------------------------------
   // Entry
@@ -662,7 +663,8 @@ class kx_uc_bench;
     bus.rst_n <= 1'b0;
     @(posedge bus.clk);
     #1;
-    reset(4);
+    if (reset_checked_test(test_name)) reset_checked(4, 1);
+    else reset(4);
     dispatch_run(test_name, found);
     if (!found) begin
       verdict_done = 1'b1;

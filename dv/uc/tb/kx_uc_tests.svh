@@ -43,6 +43,8 @@
       "err_end_offset":     t_err_end_offset();
       "err_orphan":         t_err_orphan();
       "reset_traffic":      t_reset_traffic();
+      "reset_outputs":      t_reset_outputs();
+      "reset_ignore":       t_reset_ignore();
       "random":             t_random();
       "random_bp":          t_random_bp();
       "random_mode":        t_random_mode();

@@ -53,6 +53,7 @@ UC_TB_TESTS_FULL := smoke__1 regs__1 \
                err_exit__1 err_count__1 err_decrease__1 err_first_offset__1 \
                err_end_offset__1 err_orphan__1 \
                reset_traffic__1 reset_traffic__2 \
+               reset_outputs__1 reset_outputs__2 reset_outputs__3 reset_ignore__1 reset_ignore__2 \
                random__1 random__2 random__3 random__4 random__5 random__6 random__7 random__8 \
                random_bp__1 random_bp__2 random_bp__3 random_mode__1 random_mode__2 random_mode__3 \
                random_small_set__1 random_small_set__2 random_small_set__3 \
@@ -66,8 +67,9 @@ UC_TB_TESTS_FULL := smoke__1 regs__1 \
 UC_TB_TESTS_SMALL := $(UC_TB_TESTS_FULL)
 
 # The directed tests count on the default fill buffer and queue sizes
-UC_TB_TESTS_ALT := reset_traffic__1 random__1 random__2 random_bp__1 random_mode__1 \
-                   random_small_set__1 random_err__1 random_storm__1 partition__1 partition_t1__1
+UC_TB_TESTS_ALT := reset_traffic__1 reset_outputs__1 reset_ignore__1 random__1 random__2 \
+                   random_bp__1 random_mode__1 random_small_set__1 random_err__1 random_storm__1 \
+                   partition__1 partition_t1__1
 
 ifeq ($(UC_TB_SIZE),small)
 UC_TB_TESTS := $(UC_TB_TESTS_SMALL)
