@@ -282,6 +282,18 @@ Test                       Checks                                               
                            no run opened
 ``reset_traffic``          Six resets of 1 to 6 cycles under random traffic with random
                            inputs during reset, registers read after each
+``reset_outputs``          The power-on reset and 16 resets of 1 to 16 cycles under random
+                           traffic that meet pending responses, queued installs, open runs
+                           and advanced epochs, with every input random in reset:
+                           ``s_req_ready`` low in every reset cycle, ``m_rsp_valid`` low and
+                           ``m_epoch`` zero from the first edge in reset through the first
+                           cycle after it, ``s_apb_pready`` high, no response of a request
+                           accepted before the reset, then traffic against the model
+``reset_ignore``           Six resets of 1 to 12 cycles whose last cycle carries a ``CTRL``
+                           write, a flush, an invalidation, a request and a complete run:
+                           afterwards epochs 0 and no response for 8 cycles, every register
+                           at its reset value, keys filled before or during reset missing,
+                           then fills and hits of both threads and traffic
 ``random``                 Both threads, requests biased to recently filled keys, fills on
                            misses, instructions of 2 or 4 bytes or, in 30 % of runs, of 1 to
                            7 bytes at any offset, odd entry offsets, stale tickets, crossing
@@ -390,8 +402,8 @@ expectation.
 
 The last runs of ``make -f dv/uc/tb/tb.mk test`` and ``test-small`` on the
 RTL of this tree gave the results below. Every run passed.
-``dv/uc/known_failures.txt`` lists no failing run, only one weakness without
-a failing test (section 6).
+``dv/uc/known_failures.txt`` lists no failing run, only weaknesses without a
+failing test (section 6).
 
 =======================  ===============  =========  =========
 Test                     Seeds            32 sets    2 sets
@@ -431,6 +443,8 @@ Test                     Seeds            32 sets    2 sets
 ``err_end_offset``       1                PASS       PASS
 ``err_orphan``           1                PASS       PASS
 ``reset_traffic``        1,2              PASS       PASS
+``reset_outputs``        1,2,3            PASS       PASS
+``reset_ignore``         1,2              PASS       PASS
 ``random``               1,2,3,4,5,6,7,8  PASS       PASS
 ``random_bp``            1,2,3            PASS       PASS
 ``random_mode``          1,2,3            PASS       PASS
@@ -442,11 +456,11 @@ Test                     Seeds            32 sets    2 sets
 ``partition_t1``         1                PASS       PASS
 =======================  ===============  =========  =========
 
-The run of ``make -f dv/uc/tb/tb.mk test-alt`` passed all of its 10 tests
-(``reset_traffic``, ``random`` on seeds 1 and 2, ``random_bp``,
-``random_mode``, ``random_small_set``, ``random_err``, ``random_storm``,
-``partition`` and ``partition_t1``, seed 1 unless stated) and the model
-self-test.
+The run of ``make -f dv/uc/tb/tb.mk test-alt`` passed all of its 12 tests
+(``reset_traffic``, ``reset_outputs``, ``reset_ignore``, ``random`` on seeds
+1 and 2, ``random_bp``, ``random_mode``, ``random_small_set``,
+``random_err``, ``random_storm``, ``partition`` and ``partition_t1``, seed 1
+unless stated) and the model self-test.
 
 The figures below were measured by ``make -f dv/uc/tb/tb.mk test``
 (``build/uc_tb/figures.txt``).
