@@ -67,8 +67,9 @@ gl-top: $(GL_FLAT)
 	@grep -q 'TB_DUT_SRCS' $(GL_ROOT)/dv/tb/tb.mk && grep -q 'TB_PORTS_ONLY' $(GL_ROOT)/dv/tb/tb.mk || \
 	  { echo "FAIL gl_top the bench has no ports-only or DUT source option"; exit 1; }
 	@rm -f $(GL_BUILD)/tb/results.txt
+	@echo "NOTE gl_top the netlist holds no kx_top_chk, so protocol flags are not counted"
 	@$(MAKE) --no-print-directory -C $(GL_ROOT) -f dv/tb/tb.mk test TB_NAME=gl/tb \
-	  TB_SIZE=small TB_PORTS_ONLY=1 TB_DUT_PARAMS=0 \
+	  TB_SIZE=small TB_PORTS_ONLY=1 TB_DUT_PARAMS=0 TB_CHECKER=0 \
 	  TB_DUT_SRCS=$(GL_FLAT) TB_TESTS="$(GL_TB_TESTS)"
 	@test -f $(GL_BUILD)/tb/results.txt || { echo "FAIL gl_top no results"; exit 1; }
 

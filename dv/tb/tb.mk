@@ -21,6 +21,11 @@ TB_PORTS_ONLY ?= 0
 TB_DUT_PARAMS ?= 1
 TB_DUT_SRCS   ?= -f rtl/kx.f -f rtl/kx_chk.f
 
+# TB_CHECKER=0 states that the DUT sources hold no kx_top_chk, as for a
+# netlist, so the runs cannot count KX_PROTOCOL warnings against the counts
+# that their tests state.
+TB_CHECKER    ?= 1
+
 ifeq ($(TB_SIZE),small)
 TB_SETS      ?= 2
 TB_FTQ_DEPTH ?= 8
@@ -183,10 +188,10 @@ $(TB_BIN): $(TB_SRCS) $(TB_RTL) $(TB_MODEL_LIB)
 # must equal the sum of the counts on the run's EXPECT_PROTOCOL lines of that
 # flag, which is 0 for a flag that the run never names. An unknown flag name,
 # a malformed EXPECT_PROTOCOL line and a KX_PROTOCOL line of another format
-# fail the run as well.
+# fail the run as well. Without kx_top_chk in the DUT no count is compared.
 TB_FLAGS  := orphan early_commit in_flight redirect_undelivered record_set flush_kind redirect_far \
              redirect_committed apb_unmapped
-TB_SIMERR := awk -v flags="$(TB_FLAGS)" ' \
+TB_SIMERR := awk -v flags="$(TB_FLAGS)" -v counted="$(TB_CHECKER)" ' \
                   BEGIN { n = split(flags, f, " "); for (i = 1; i <= n; i++) { known[f[i]] = 1; want[f[i]] = 0; seen[f[i]] = 0 } } \
                   /^[A-Z]+_PROTOCOL / { \
                     if ($$1 != "EXPECT_PROTOCOL" || NF != 3 || !($$2 in known) || $$3 !~ /^[0-9]+$$/) { \
@@ -200,6 +205,7 @@ TB_SIMERR := awk -v flags="$(TB_FLAGS)" ' \
                     if (!(flag in known)) { if (bad == "") bad = "unknown protocol flag: " $$0; next } \
                     seen[flag]++ } \
                   END { if (bad != "") { print bad; exit } \
+                        if (counted != "1") exit; \
                         for (k in known) if (seen[k] != want[k]) { \
                           print "protocol flag " k " raised " seen[k] " times, " want[k] " stated"; exit } }'
 
