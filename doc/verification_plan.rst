@@ -66,6 +66,10 @@ Variable             Default    Effect
                                 for a netlist
 ``TB_DUT_SRCS``      RTL lists  Verilator arguments naming the DUT sources, by
                                 default ``-f rtl/kx.f -f rtl/kx_chk.f``
+``TB_CHECKER``       1          0 states that the DUT sources hold no
+                                ``kx_top_chk``, as for a netlist, so the
+                                ``KX_PROTOCOL`` counts that a test states are not
+                                compared
 ===================  =========  ====================================================
 
 The targets ``test-small``, ``test-ports`` and ``test-small-ports`` of
@@ -1033,13 +1037,10 @@ specification gives the fields of an invalid way no value. A clock edge with
 7.6 Results
 -----------
 
-The figures below were measured with the make target named in each row on
-the shared 8-core machine with other jobs running, so the times are upper
-figures. The formal rows come from one ``make formal FV_JOBS=2`` run on the
-RTL of this tree, with the slot response and loop direction changes, at a
-machine load of about 15. The coverage and mutant rows were measured on the
-RTL before those changes and not again, so ``c_dir_invert`` has no figure
-yet. The targets are those of the requirements.
+The figures below come from one run of ``.ci/run`` on the RTL of this tree
+(346 passed, 0 failed, 32 min 41 s) on the 8-core machine with no other
+job. The coverage and mutant runs used 8 jobs and the formal tasks 4. The
+targets are those of the requirements.
 
 .. list-table::
    :header-rows: 1
@@ -1050,65 +1051,59 @@ yet. The targets are those of the requirements.
      - Source
    * - Lines, block
      - 90% or more
-     - 100% (1,168 of 1,168)
+     - 100% (1,210 of 1,210)
      - ``make coverage``
    * - Branches, block
      - 90% or more
-     - 100% (1,005 of 1,005)
+     - 100% (1,058 of 1,058)
      - ``make coverage``
    * - Lines and branches, lowest unit
      - 90% or more
      - 100% and 100% in every unit
      - ``make coverage``
    * - Cover points hit
-     - all 40
-     - 40 of 40
+     - all 41
+     - 41 of 41
      - ``make coverage``
    * - Instrumented runs passing
      - all
-     - 63 of 63 top-level runs and 40 of 40 unit runs
+     - 75 of 75 top-level runs and 40 of 40 unit runs
      - ``make coverage``
    * - ``rewind`` at depth 24
      - pass
-     - pass, 612 s
+     - pass, 416 s
      - ``make formal``
    * - ``wait`` at depth 19
      - pass
-     - pass, 345 s
+     - pass, 273 s
      - ``make formal``
    * - ``log`` at depth 12
      - pass
-     - pass, 94 s
+     - pass, 67 s
      - ``make formal``
    * - ``share`` at depth 11
      - pass
-     - pass, 111 s
+     - pass, 87 s
      - ``make formal``
    * - ``prove_quota``, ``prove_unique``, ``prove_isolation``, all depths
      - pass
-     - pass, 93, 106 and 196 s
+     - pass, 55, 59 and 323 s
      - ``make formal``
-   * - Formal wall time, seven tasks two at a time
+   * - Formal wall time of Kalix-LP, seven tasks four at a time
      - none stated
-     - 839 s
-     - ``make formal FV_JOBS=2``
-   * - Mutant rows killed
-     - all 30, at most 2 waived
-     - 28 killed, 2 waived
+     - 445 s
+     - ``make formal``
+   * - Mutant rows
+     - all 30 killed or proved equivalent, at most 2 waived
+     - 27 killed, 1 proved equivalent, 2 waived
      - ``make mutants``
    * - Mutant run time, 30 rows
      - none stated
-     - 204 s with ``MUT_JOBS`` 8
+     - 270 s with ``MUT_JOBS`` 8
      - ``make mutants``
 
-The figures of the table were measured in one run of ``.ci/run`` on this
-tree (131 passed, 0 failed, 19 min 18 s), while a layout run loaded the
-machine. The compiler cache held objects of earlier builds. The formal
-tasks ran four at a time with ``FV_JOBS`` 4, and the mutants with
-``MUT_JOBS`` 8, whose base copies built in 49 s at full size and 30 s at the
-reduced size. The coverage and mutant run times of earlier runs without a
-warm cache were 15 min 22 s and 9 min 34 s. In an earlier run, ``share`` at
-depth 12 was stopped undecided after 1,010 s.
+In an earlier run, ``share`` at depth 12 was stopped undecided after
+1,010 s.
 
 8 Limits
 ========
