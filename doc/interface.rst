@@ -464,9 +464,10 @@ these steps in order:
    not, ``E.age`` rises by one, saturating at 7. The rise also applies
    after an inversion (section 7.5).
 4. The commit makes an allocation attempt when ``s_cmt_backward`` is set,
-   ``s_cmt_main_dir`` differs from ``s_cmt_taken``, ``TRAIN_EN`` is set, and
-   no valid way of ``set(pc)`` holds ``(t, b, tag(pc))`` after step 3
-   (section 7.3).
+   ``s_cmt_main_dir`` differs from ``s_cmt_taken``, ``TRAIN_EN`` is set,
+   step 3 neither invalidated its record's entry by an overflow nor
+   inverted it, and no valid way of ``set(pc)`` holds ``(t, b, tag(pc))``
+   after step 3 (section 7.3).
 5. The refill counter of ``t`` counts the commit (section 7.4).
 
 A commit without a live record changes no count, trip or confidence.
@@ -510,6 +511,12 @@ An allocation kills every record of the way's entry in both logs, inverts the
 generation, and writes valid, thread ``t``, domain ``b``, ``tag(pc)``, dir 1,
 trip 0, conf 0, age 3, and ``spec = commit = 0``. A new entry continues on
 taken, whatever the outcome of the allocating commit.
+
+A commit whose learning step overflows or inverts its record's entry makes
+no attempt and takes no token (section 7.1, step 4). That step must kill
+the entry's records in the same cycle, because a later generation change of
+the way would otherwise give them back a matching generation. The branch
+can be allocated by a later commit.
 
 7.4 Token buckets
 -----------------

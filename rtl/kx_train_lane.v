@@ -263,14 +263,18 @@ module kx_train_lane #(
     end
   end
 
+  // An overflow or an inversion needs the lane's kill for the record's way,
+  // so the commit makes no attempt beside it
+  wire attempt = attempt_sel && !overflow && !invert;
+
   assign share_valid   = learned_valid;
   assign share_owner   = row_thread_in;
-  assign share_attempt = attempt_sel;
+  assign share_attempt = attempt;
 
   // The bucket state and the attempts share vectors in kx_share, so lint
   // sees a loop at vector granularity. No bit depends on itself.
   /* verilator lint_off UNOPTFLAT */
-  wire token_used = attempt_sel && token_ready;
+  wire token_used = attempt && token_ready;
   /* verilator lint_on UNOPTFLAT */
 
   assign alloc     = token_used && any_sel;
@@ -493,10 +497,8 @@ module kx_train_lane #(
   assign learn_count = overflow ? rec_count : new_count;
   assign inval       = overflow;
 
-  // One kill per lane. When an overflow or an inversion meets an allocation
-  // of another way, the allocation takes the kill, and the inverted
-  // generation of the record's way keeps its records from writing until a
-  // later kill of that way.
+  // One kill per lane, which an allocation never shares with an overflow or
+  // an inversion
   assign kill_valid  = alloc || overflow || invert;
   assign kill_way    = alloc ? alloc_way : rec_way;
 

@@ -839,8 +839,8 @@ void kx_model_commit(int thread, int ftq, int slot, uint64_t pc, int taken,
         *count = e->commit;
     }
 
-    /* Step 4, allocation */
-    if (backward && main_dir != taken && train_enable &&
+    /* Step 4, allocation, never beside an overflow or an inversion */
+    if (backward && main_dir != taken && train_enable && !*inval && !*invert &&
         lookup(set, t, domain, tag) < 0) {
         int victim;
 

@@ -244,6 +244,12 @@ module kx_train_chk #(
                                         (tk_level[lane*4+:4] != 4'd0))
     else $error("kx_train_chk: lane %0d took a token from an empty bucket", lane);
 
+    // The kill of an overflow or an inversion is never shared
+    a_alloc_alone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !(tk_attempt[lane] && (lane_inval[lane] || lane_invert[lane])))
+    else $error("kx_train_chk: lane %0d attempts an allocation beside its own kill", lane);
+
     // Observation two cycles after acceptance
     a_obs_follows :
     assert property (@(posedge clk) disable iff (!rst_n)
