@@ -441,6 +441,13 @@ with them. The findings and their cover are listed below.
 
 The review also found a stale lint waiver and two misstated timings in the
 microarchitecture (the committed-count read in T1 and the reset of the
+block domains), which are corrected. Its style remarks are resolved as
+well. Every RTL and checker file is formatted by ``verible-verilog-format``,
+which ``make lint`` checks, the write copies of kx_table are ``wq_*_reg``
+registers, and every assertion label of the checkers carries ``a_``.
+
+6 Review of the slot responses
+==============================
 
 Each slot's response is now given as if that slot is reached. Slot 1's hit,
 override and loop direction no longer depend on slot 0's main direction,
@@ -649,11 +656,3 @@ finding is not yet covered.
        in a free position, section 13.2 gains ``obs_dir`` and section 13.1
        an inversion flag.
      - ``dir_loop_once`` (top level), ``regs`` for the DIR bit
-=======
-block domains), which are corrected. Its style remarks are resolved as
-well. Every RTL and checker file is formatted by ``verible-verilog-format``,
-which ``make lint`` checks, the write copies of kx_table are ``wq_*_reg``
-registers, and every assertion label of the checkers carries ``a_``.
-
-6 Review of the slot responses
-=======================
