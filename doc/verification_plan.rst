@@ -121,122 +121,135 @@ cycles fails the test. While the read waits past ``DBG_WAIT``,
 Each test below runs under ``make test`` with the seeds given in
 ``dv/tb/tb.mk``.
 
-========================  ======================================================
-Test                      Purpose
-========================  ======================================================
-``random``                Both threads, redirects, backpressure, register writes
-``reset_mid``             Reset in the middle of traffic, model reset with it
-``rand_init``             Random initial state of every flop
-``rdr_cmt_same_entry``    Redirect in the cycle of a commit to the same entry
-``both_slots_one_entry``  Two branches in one 4-byte word, an inner loop in
-                          slot 0 and a long outer loop in slot 1, until both
-                          slots of one block override together; the outer
-                          exits invert the entry, which regains confidence
-``same_set_alloc``        Both threads allocating into one set in one cycle
-``trip_overflow``         A trip count past 16,383
-``rewind_full``           Full 96-record rewind, alone and with a redirect of the
-                          other thread one cycle later
-``equal_point``           Equal-point redirects in both orders, during a walk and
-                          while pending
-``corr_retire``           Point record retired in the redirect cycle, 1 and 12
-                          cycles later, and while pending
-``gen_collision``         Walk write and allocation on one edge, P2 bump and
-                          allocation of its entry
-``window_squash``         48 blocks in flight, redirect at the block before the
-                          oldest
-``late_main``             Main inputs changed between P0 and P2
-``log_room``              48 blocks of two records while the other thread predicts
-``slot1_fwd``             Forward branch in slot 0 and loop branch in slot 1 every
-                          cycle
-``spacing``               Predictions of one entry spaced and back to back
-``flush_rewind``          Flush of each kind at the start, middle and end of a walk
-``flush_random``          Flushes of each kind against random traffic, in the cycle
-                          of predictions, commits and redirects
-``flush_alloc``           Matching flush 0 to 3 cycles after an allocating commit
-``flush_realloc``         Flush during a rewind, then the other thread allocating
-                          the way before the walk reaches its records
-``domain_write``          DOMAIN writes with blocks of the old domain in flight
-``tokens``                Bucket exhaustion, refill and TOKEN writes
-``regs``                  Reset values, access types, strobes and PSLVERR of every
-                          register including the debug registers, counters
-                          against the model, CTRL writes and counter clears in
-                          the cycle of predictions and commits
-``fairness``              Victim coverage alone and with a sibling that allocates a
-                          new loop every 20 branches
-``quota_drop``            Thread 1 activated while thread 0 holds 4 ways, so
-                          thread 0 is flushed
-``quota_lower``           QUOTA lowered and raised under traffic of both threads
-``idle_reach4``           Thread 1 set idle, thread 0 then reaching 4 ways and
-                          flushed when thread 1 returns
-``mode_same_cycle``       Mode-change writes in the cycle of predictions and
-                          allocating commits on the affected sets
-``quota_flush``           Quota drops by CTRL and by QUOTA with a live commit and
-                          an allocating commit of the flushed thread in the
-                          write cycle and the cycle before, a prediction in the
-                          write cycle and one in the next, with and without a
-                          rewind across the write and a flush in the next
-                          cycle; and thread 0 alone with ages 1, 2, 2, 3, the
-                          age of way 1 raised by a commit in the write cycle of
-                          the CTRL write that activates thread 1
-``random`` (mode)         Random runs with ``+mode_changes``, which also lower
-                          quotas and clear ACTIVE bits
-``redirect_wrap``         Blocks 1 to 48 in flight with 96 records, a mispredict
-                          at (48, 1) and in the next cycle a redirect at (0, 1),
-                          alone, with a rewind of the other thread running and
-                          with its redirect waiting behind them
-``reset_first_cycle``     A request, two allocating commits, a redirect, a flush
-                          and an APB write access in the first cycle after reset,
-                          which must all be ignored, also after random traffic
-``debug_read``            Every entry through the debug registers after reset,
-                          at quiet points of random traffic with flushes and
-                          after rewinds of several depths; a snapshot kept
-                          through traffic; invalid entries of both generations
-                          after thread 1 has committed its blocks in flight
-``debug_bound``           A read of ``DBG_ENTRY`` inside a commit stream that
-                          fills lane 1 every cycle while prediction runs: ready
-                          held low past ``DBG_WAIT`` and completion within 3
-                          cycles of the last lane 1 commit or request
-``orphan``                Commits naming the youngest of 48 blocks in flight,
-                          so older records leave as orphans on lane 0, on
-                          lane 1 behind an orphan of lane 0 and on lane 1
-                          alone, in three rounds that take ``STATUS.ORPHAN``
-                          to 255
-``log_full_t1``           Thread 1 fills its log with 96 records, is refused
-                          while thread 0 is accepted, and rewinds the whole
-                          log against 14 cycles
-``mut_orphan``            Orphans on each lane and on both, written for a mutant
-                          that swapped the orphan lanes (section 7.5)
-``mut_lane_pairs``        Commits in pairs on two entries with random outcomes,
-                          so that lane 1 often learns on the entry that lane 0
-                          changed in the same cycle
-``mut_conf_limit``        ``CONF_LIMIT`` of 1 to 3 against main confidences per
-                          slot
-``mut_lane1_full``        A lane 1 commit taking a count past 16,383
-``commit_early``          Commits accepted in the request cycle, one cycle
-                          later and in the response cycle, on lane 0, lane 1
-                          and both, for both threads; the record then leaves
-                          by a later commit, a redirect, a corrected commit or
-                          as an orphan
-``rdr_undelivered``       Redirects naming the block in P2, the block in P1 and
-                          a pointer that no request carried, with and without
-                          mispredict, for both threads; the surviving blocks
-                          are committed after every case, also after the far
-                          point of a pointer that no request carried
-``cmt_wrong_set``         Commits with the record's pointer and slot and a PC of
-                          another set, on each lane, with and without an
-                          allocation attempt, for both threads
-``inflight_limit``        A full log of ``FTQ_DEPTH`` blocks refuses the next
-                          block until the oldest block commits, for both threads
-``rdr_far_point``         A redirect at (0, 1) one or two cycles after a redirect
-                          at (``FTQ_DEPTH``, 1) that squashed block
-                          ``FTQ_DEPTH + 1``, for both threads
-``rdr_committed``         A redirect at slot 0 of a block whose slot 1 has
-                          committed, and one at slot 1 of that block after the
-                          next block committed, for both threads, with no
-                          record younger than either point
-``workload``              Loop kernels run on Spike, replayed as commits, with
-                          the accuracy figures of the requirements
-========================  ======================================================
+=========================  ======================================================
+Test                       Purpose
+=========================  ======================================================
+``random``                 Both threads, redirects, backpressure, register writes
+``reset_mid``              Reset in the middle of traffic, model reset with it
+``rand_init``              Random initial state of every flop
+``rdr_cmt_same_entry``     Redirect in the cycle of a commit to the same entry
+``both_slots_one_entry``   Two branches in one 4-byte word, an inner loop in
+                           slot 0 and a long outer loop in slot 1, until both
+                           slots of one block override together; the outer
+                           exits invert the entry, which regains confidence
+``same_set_alloc``         Both threads allocating into one set in one cycle
+``trip_overflow``          A trip count past 16,383
+``rewind_full``            Full 96-record rewind, alone and with a redirect of the
+                           other thread one cycle later
+``equal_point``            Equal-point redirects in both orders, during a walk and
+                           while pending
+``corr_retire``            Point record retired in the redirect cycle, 1 and 12
+                           cycles later, and while pending
+``gen_collision``          Walk write and allocation on one edge, P2 bump and
+                           allocation of its entry
+``window_squash``          48 blocks in flight, redirect at the block before the
+                           oldest
+``late_main``              Main inputs changed between P0 and P2
+``log_room``               48 blocks of two records while the other thread predicts
+``slot1_fwd``              Forward branch in slot 0 and loop branch in slot 1 every
+                           cycle
+``spacing``                Predictions of one entry spaced and back to back
+``flush_rewind``           Flush of each kind at the start, middle and end of a walk
+``flush_random``           Flushes of each kind against random traffic, in the cycle
+                           of predictions, commits and redirects
+``flush_alloc``            Matching flush 0 to 3 cycles after an allocating commit
+``flush_realloc``          Flush during a rewind, then the other thread allocating
+                           the way before the walk reaches its records
+``domain_write``           DOMAIN writes with blocks of the old domain in flight
+``tokens``                 Bucket exhaustion, refill and TOKEN writes
+``regs``                   Reset values, access types, strobes and PSLVERR of every
+                           register including the debug registers, counters
+                           against the model, CTRL writes and counter clears in
+                           the cycle of predictions and commits
+``fairness``               Victim coverage alone and with a sibling that allocates a
+                           new loop every 20 branches
+``quota_drop``             Thread 1 activated while thread 0 holds 4 ways, so
+                           thread 0 is flushed
+``quota_lower``            QUOTA lowered and raised under traffic of both threads
+``idle_reach4``            Thread 1 set idle, thread 0 then reaching 4 ways and
+                           flushed when thread 1 returns
+``mode_same_cycle``        Mode-change writes in the cycle of predictions and
+                           allocating commits on the affected sets
+``quota_flush``            Quota drops by CTRL and by QUOTA with a live commit and
+                           an allocating commit of the flushed thread in the
+                           write cycle and the cycle before, a prediction in the
+                           write cycle and one in the next, with and without a
+                           rewind across the write and a flush in the next
+                           cycle; and thread 0 alone with ages 1, 2, 2, 3, the
+                           age of way 1 raised by a commit in the write cycle of
+                           the CTRL write that activates thread 1
+``random`` (mode)          Random runs with ``+mode_changes``, which also lower
+                           quotas and clear ACTIVE bits
+``redirect_wrap``          Blocks 1 to 48 in flight with 96 records, a mispredict
+                           at (48, 1) and in the next cycle a redirect at (0, 1),
+                           alone, with a rewind of the other thread running and
+                           with its redirect waiting behind them
+``reset_first_cycle``      A request, two allocating commits, a redirect, a flush
+                           and an APB write access in the first cycle after reset,
+                           which must all be ignored, also after random traffic
+``debug_read``             Every entry through the debug registers after reset,
+                           at quiet points of random traffic with flushes and
+                           after rewinds of several depths; a snapshot kept
+                           through traffic; invalid entries of both generations
+                           after thread 1 has committed its blocks in flight
+``debug_bound``            A read of ``DBG_ENTRY`` inside a commit stream that
+                           fills lane 1 every cycle while prediction runs: ready
+                           held low past ``DBG_WAIT`` and completion within 3
+                           cycles of the last lane 1 commit or request
+``orphan``                 Commits naming the youngest of 48 blocks in flight,
+                           so older records leave as orphans on lane 0, on
+                           lane 1 behind an orphan of lane 0 and on lane 1
+                           alone, in three rounds that take ``STATUS.ORPHAN``
+                           to 255
+``log_full_t1``            Thread 1 fills its log with 96 records, is refused
+                           while thread 0 is accepted, and rewinds the whole
+                           log against 14 cycles
+``mut_orphan``             Orphans on each lane and on both, written for a mutant
+                           that swapped the orphan lanes (section 7.5)
+``mut_lane_pairs``         Commits in pairs on two entries with random outcomes,
+                           so that lane 1 often learns on the entry that lane 0
+                           changed in the same cycle
+``mut_conf_limit``         ``CONF_LIMIT`` of 1 to 3 against main confidences per
+                           slot
+``mut_lane1_full``         A lane 1 commit taking a count past 16,383
+``commit_early``           Commits accepted in the request cycle, one cycle
+                           later and in the response cycle, on lane 0, lane 1
+                           and both, for both threads; the record then leaves
+                           by a later commit, a redirect, a corrected commit or
+                           as an orphan
+``rdr_undelivered``        Redirects naming the block in P2, the block in P1 and
+                           a pointer that no request carried, with and without
+                           mispredict, for both threads; the surviving blocks
+                           are committed after every case, also after the far
+                           point of a pointer that no request carried
+``cmt_wrong_set``          Commits with the record's pointer and slot and a PC of
+                           another set, on each lane, with and without an
+                           allocation attempt, for both threads
+``inflight_limit``         A full log of ``FTQ_DEPTH`` blocks refuses the next
+                           block until the oldest block commits, for both threads
+``rdr_far_point``          A redirect at (0, 1) one or two cycles after a redirect
+                           at (``FTQ_DEPTH``, 1) that squashed block
+                           ``FTQ_DEPTH + 1``, for both threads
+``rdr_committed``          A redirect at slot 0 of a block whose slot 1 has
+                           committed, and one at slot 1 of that block after the
+                           next block committed, for both threads, with no
+                           record younger than either point
+``alloc_beside_overflow``  A mispredicted backward commit that takes a loop in
+                           way 1 past 16,383 while way 0 is invalid and tokens
+                           remain, which makes no attempt; the branch is then
+                           allocated again, a new branch takes the overflowed
+                           way, and a redirect rewinds over records made before
+                           the overflow; on lane 0 and lane 1, for both threads
+``alloc_beside_invert``    A zero trip committed under another tag of the
+                           record's set, mispredicted and backward while way 3
+                           is invalid, which makes no attempt; the set is then
+                           filled and aged until a new branch takes the
+                           inverted way, and a redirect rewinds over records
+                           made before the inversion; on lane 0 and lane 1, for
+                           both threads
+``workload``               Loop kernels run on Spike, replayed as commits, with
+                           the accuracy figures of the requirements
+=========================  ======================================================
 
 The tests of the slot response and of the learned loop direction are listed
 below. They drive scripted blocks whose expected responses come from the

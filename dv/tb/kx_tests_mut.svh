@@ -180,3 +180,215 @@ task test_mut_lane1_full();
   figure($sformatf("taken_commits=%0d overflow_invalidations=%0d", taken, cnt_inval));
   if (cnt_inval == 0) err("corner not reached: no entry invalidated by a count past 16383");
 endtask
+
+// --------------------------------------------------------------------------
+// No allocation beside an overflow or an inversion
+// --------------------------------------------------------------------------
+
+// A block whose branch at halfword offset off folds into a set, with a tag
+// that none of the given branches has
+function longint unsigned blk_for(int set, int off, longint unsigned used [$]);
+  for (int i = 0; i < 100000; i++) begin
+    longint unsigned blk = 64'({2'(rnd(4)), 32'(rnd32())});
+    longint unsigned pc = make_pc(blk, off);
+    bit clash = 1'b0;
+    foreach (used[k]) if (tag_of(used[k]) == tag_of(pc)) clash = 1'b1;
+    if (set_of(pc) == set && !clash) return blk;
+  end
+  err("no block address found for a set");
+  return 0;
+endfunction
+
+// The branch sits at offset 9 of its block. For lane 1 it is slot 1 behind
+// a forward branch at offset 0, which folds into another set and commits
+// not taken on lane 0 in the same cycle.
+task beside_fetch(int t, int lane, longint unsigned blk, output int ftq);
+  if (lane == 0) s_fetch(t, blk, 2'b01, 8'h09, 2'b01, ftq);
+  else s_fetch(t, blk, 2'b11, 8'h90, 2'b10, ftq);
+endtask
+
+function void beside_commit(int t, int lane, int ftq, longint unsigned blk, longint unsigned pc, bit taken,
+                            bit main_dir);
+  if (lane == 1) s_lane(0, t, ftq, 1'b0, make_pc(blk, 0), 1'b0, 1'b0, 1'b0);
+  s_lane(lane, t, ftq, 1'(lane), pc, taken, 1'b1, main_dir);
+endfunction
+
+task beside_start(int t);
+  fresh_start();
+  apb_write(REG_CTRL, t == 0 ? 32'h0000_001F : 32'h0000_002F);
+  apb_write(REG_TOKEN, 32'h0000_010F);
+endtask
+
+task alloc_beside_overflow_round(int t, int lane);
+  int set = rnd(SETS);
+  int records = FTQ_DEPTH - 4 < 4 ? FTQ_DEPTH - 4 : 4;
+  int batch = FTQ_DEPTH - 1;
+  longint unsigned used [$];
+  longint unsigned blk_filler, blk_loop, blk_new;
+  longint unsigned pc_loop, pc_new;
+  int loop_entry;
+  int f_over, f_again, f_new;
+  int f [64];
+  int v, th, d, tg, tr, cf, ag, g, sp, cm;
+  int last;
+  kx_obs_t o;
+
+  blk_filler = blk_for(set, 9, used);
+  used.push_back(make_pc(blk_filler, 9));
+  blk_loop = blk_for(set, 9, used);
+  pc_loop  = make_pc(blk_loop, 9);
+  used.push_back(pc_loop);
+  blk_new = blk_for(set, 9, used);
+  pc_new  = make_pc(blk_new, 9);
+
+  // Filler of domain 1 in way 0, loop in way 1, then the filler flushed
+  beside_start(t);
+  apb_write(REG_DOMAIN, 32'h0000_0011);
+  s_alloc(t, make_pc(blk_filler, 9), o);
+  expect_alloc(o, "overflow filler");
+  apb_write(REG_DOMAIN, 32'h0000_0000);
+  s_alloc(t, pc_loop, o);
+  expect_alloc(o, "overflow loop");
+  loop_entry = o.alloc_entry;
+  if (loop_entry != set * 4 + 1) err($sformatf("overflow setup: loop in entry %0d, not way 1", loop_entry));
+  cy.flush_valid  = 1'b1;
+  cy.flush_kind   = 1;
+  cy.flush_thread = 1'(t);
+  cy.flush_domain = 1;
+  step();
+  idle(3);
+
+  // Committed count up to 16383
+  kx_model_get_entry(loop_entry, v, th, d, tg, tr, cf, ag, g, sp, cm);
+  last = -1;
+  while (cm < 16383 && cm > last) begin
+    int n = 16383 - cm < batch ? 16383 - cm : batch;
+    last = cm;
+    for (int i = 0; i < n; i++) beside_fetch(t, lane, blk_loop, f[i]);
+    idle(3);
+    for (int i = 0; i < n; i++) begin
+      beside_commit(t, lane, f[i], blk_loop, pc_loop, 1'b1, 1'b1);
+      step();
+    end
+    kx_model_get_entry(loop_entry, v, th, d, tg, tr, cf, ag, g, sp, cm);
+  end
+  if (cm != 16383) err($sformatf("overflow: committed count stopped at %0d", cm));
+
+  // Overflow, the branch again, a new branch, then records of the old entry
+  beside_fetch(t, lane, blk_loop, f_over);
+  beside_fetch(t, lane, blk_loop, f_again);
+  beside_fetch(t, lane, blk_new, f_new);
+  for (int i = 0; i < records; i++) beside_fetch(t, lane, blk_loop, f[i]);
+  idle(3);
+
+  beside_commit(t, lane, f_over, blk_loop, pc_loop, 1'b1, 1'b0);
+  step();
+  o = acc_obs[lane];
+  if (o.inval == 0) err($sformatf("corner not reached: thread %0d lane %0d commit did not overflow", t, lane));
+  if (o.attempt != 0) err($sformatf("overflow: model attempted an allocation (entry %0d)", o.alloc_entry));
+
+  beside_commit(t, lane, f_again, blk_loop, pc_loop, 1'b1, 1'b0);
+  step();
+  expect_alloc(acc_obs[lane], "overflow, branch again");
+  beside_commit(t, lane, f_new, blk_new, pc_new, 1'b1, 1'b0);
+  step();
+  o = acc_obs[lane];
+  expect_alloc(o, "overflow, new branch");
+  if (o.alloc_entry != loop_entry)
+    err($sformatf("corner not reached: the new branch took entry %0d, not the overflowed %0d", o.alloc_entry,
+                  loop_entry));
+  idle(2);
+
+  // Rewind over the records made before the overflow
+  s_redirect(t, f_new, 1'(lane), 1'b0, 1'b0);
+  step();
+  quiet_check();
+  debug_entry(loop_entry);
+  debug_entry(set * 4);
+  check_no_orphans();
+  figure($sformatf("alloc_beside_overflow thread %0d lane %0d done", t, lane));
+endtask
+
+task test_alloc_beside_overflow();
+  for (int t = 0; t < 2; t++)
+    for (int lane = 0; lane < 2; lane++) alloc_beside_overflow_round(t, lane);
+endtask
+
+// The inverting commit names a branch of the record's set under another tag.
+// The set is then filled and aged, so that the inverted way is allocated
+// again while the records made before the inversion are still in the log.
+task alloc_beside_invert_round(int t, int lane);
+  int set = rnd(SETS);
+  int records = FTQ_DEPTH - 7 < 4 ? FTQ_DEPTH - 7 : 4;
+  longint unsigned used [$];
+  longint unsigned blk_loop, blk_other;
+  longint unsigned blk_new [5];
+  longint unsigned pc_loop;
+  int loop_entry;
+  int f_invert;
+  int f_new [5];
+  int f [64];
+  kx_obs_t o;
+
+  blk_loop = blk_for(set, 9, used);
+  pc_loop  = make_pc(blk_loop, 9);
+  used.push_back(pc_loop);
+  blk_other = blk_for(set, 9, used);
+  used.push_back(make_pc(blk_other, 9));
+  for (int j = 0; j < 5; j++) begin
+    blk_new[j] = blk_for(set, 9, used);
+    used.push_back(make_pc(blk_new[j], 9));
+  end
+
+  // Loop in way 0, fillers in ways 1 and 2, way 3 invalid
+  beside_start(t);
+  s_alloc(t, pc_loop, o);
+  expect_alloc(o, "invert loop");
+  loop_entry = o.alloc_entry;
+  for (int w = 1; w < 3; w++) begin
+    longint unsigned blk_filler = blk_for(set, 9, used);
+    used.push_back(make_pc(blk_filler, 9));
+    s_alloc(t, make_pc(blk_filler, 9), o);
+    expect_alloc(o, "invert filler");
+  end
+  idle(3);
+
+  // Record to invert on, new branches, then records of the old entry
+  beside_fetch(t, lane, blk_loop, f_invert);
+  for (int j = 0; j < 5; j++) beside_fetch(t, lane, blk_new[j], f_new[j]);
+  for (int i = 0; i < records; i++) beside_fetch(t, lane, blk_loop, f[i]);
+  idle(3);
+
+  // Exit at count 0 under the other tag, mispredicted and backward
+  beside_commit(t, lane, f_invert, blk_loop, make_pc(blk_other, 9), 1'b0, 1'b1);
+  step();
+  o = acc_obs[lane];
+  if (o.invert == 0) err($sformatf("corner not reached: thread %0d lane %0d commit did not invert", t, lane));
+  if (o.attempt != 0) err($sformatf("invert: model attempted an allocation (entry %0d)", o.alloc_entry));
+
+  // Way 3 filled, three rounds of aging, then the inverted way taken
+  for (int j = 0; j < 5; j++) begin
+    beside_commit(t, lane, f_new[j], blk_new[j], make_pc(blk_new[j], 9), 1'b1, 1'b0);
+    step();
+  end
+  o = acc_obs[lane];
+  expect_alloc(o, "invert, last new branch");
+  if (o.alloc_entry != loop_entry)
+    err($sformatf("corner not reached: the last new branch took entry %0d, not the inverted %0d", o.alloc_entry,
+                  loop_entry));
+  idle(2);
+
+  // Rewind over the records made before the inversion
+  s_redirect(t, f_new[4], 1'(lane), 1'b0, 1'b0);
+  step();
+  quiet_check();
+  debug_entry(loop_entry);
+  debug_entry(set * 4 + 3);
+  check_no_orphans();
+  figure($sformatf("alloc_beside_invert thread %0d lane %0d done", t, lane));
+endtask
+
+task test_alloc_beside_invert();
+  for (int t = 0; t < 2; t++)
+    for (int lane = 0; lane < 2; lane++) alloc_beside_invert_round(t, lane);
+endtask

@@ -78,6 +78,7 @@ TB_TESTS := random__1 random__2 random__3 random__4 random__5 \
 TB_TESTS += orphan__1 log_full_t1__1
 TB_TESTS += commit_early__1 rdr_undelivered__1 cmt_wrong_set__1 inflight_limit__1 rdr_far_point__1
 TB_TESTS += rdr_committed__1
+TB_TESTS += alloc_beside_overflow__1 alloc_beside_invert__1
 TB_TESTS += rsp_slot0_taken_slot1_hit__1 rsp_both_one_entry_taken__1 dir_exit_taken_loop__1 dir_exit_taken_loop__2 \
             dir_loop_once__1 dir_change_rewind__1 dir_two_lanes_one_entry__1 dir_alternating__1 \
             dir_change_next_request__1 dir_both_slots_inverted__1 dir_change_flush__1
