@@ -396,7 +396,10 @@ through the debug registers alone in the ports-only build. The outcome of
 the runs on this tree is given below. These runs predate the tests of the
 slot response and the learned loop direction, which were not run in the
 option builds. ``dir_change_rewind`` keeps 30 blocks in flight and is left
-out at the reduced size.
+out at the reduced size. ``alloc_beside_overflow`` and
+``alloc_beside_invert`` are later than the table. They were run alone in
+all four builds (full and reduced size, with and without the observation
+nets) and passed in each.
 
 ====================  =====  ======  ======  ====================================
 Target                Runs   Passed  Failed  Runs left out
