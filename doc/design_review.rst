@@ -656,3 +656,42 @@ finding is not yet covered.
        in a free position, section 13.2 gains ``obs_dir`` and section 13.1
        an inversion flag.
      - ``dir_loop_once`` (top level), ``regs`` for the DIR bit
+
+8 Review of the lane kill
+=========================
+
+A review of the known issues before the release found that the kill of a
+commit lane could be lost. Each lane kills the records of one entry in both
+logs per cycle. When a commit overflowed or inverted its record's entry and
+also allocated another way of the set, the allocation took the kill. The
+old records of the renewed entry then stayed in the logs with the old
+generation, and a later generation change of that way gave them back a
+matching one, so a rewind could restore a count of the old owner into the
+new one. An overflow beside an allocation needs only a loop of more than
+16,383 iterations whose overflowing commit the main predictor mispredicts,
+so the case lies within the input rules. The finding and its cover are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Cover
+   * - 52
+     - A loop in way 1 of a set whose way 0 is free overflows on a
+       mispredicted commit, which allocates its branch again into way 0.
+       The kill goes to way 0, and the records of way 1 predicted after
+       that commit survive with way 1's old generation. A new branch then
+       takes way 1, which inverts the generation back, and a redirect over
+       those records writes their counts into the new branch's entry.
+     - Serious
+     - A commit whose learning step overflows or inverts its record's
+       entry makes no allocation attempt and takes no token (interface
+       sections 7.1 and 7.3). kx_train_lane gates the attempt with both,
+       and ``a_alloc_alone`` of kx_train_chk flags an attempt beside either.
+     - ``alloc_beside_overflow`` and ``alloc_beside_invert`` (top level,
+       both threads and both lanes)

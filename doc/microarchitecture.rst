@@ -249,11 +249,10 @@ because it takes no token and is no attempt. The lane raises
 ``lane_invert``, which drives the lane's kill of the record's way, a
 committed count write of 1, ``t2_invert_valid`` to kx_spec (the speculative
 count follows the committed one) and ``tw_invert`` to kx_table. Each lane
-has one kill. When an inversion and an allocation of another way meet in
-one lane, which needs a commit whose tag differs from its record's entry,
-the allocation takes the kill. The records of the inverted way then stay
-unkilled but carry the old generation, so none of them writes while the way
-keeps its new generation. kx_spec corrects a mispredicting redirect with
+has one kill. A commit that overflows or inverts its record's entry makes no
+allocation attempt (interface section 7.1), so kx_train_lane gates its
+attempt with both and the kill always reaches the record's way.
+kx_spec corrects a mispredicting redirect with
 the entry's current ``dir`` (``ent_dir``), which is the ``dir`` of every
 live record because each change of ``dir`` kills the entry's records.
 
