@@ -955,7 +955,10 @@ lines. The list command, the ``shuf`` random source and the RTL commit of
 the draw are given in the header of the table, so the draw can be repeated.
 Lines were taken in the order of the draw until 15 control lines (state,
 valid, handshake, pointer, priority and kill logic) and 15 data lines were
-held, and the data lines drawn after the fifteenth were passed over.
+held, and the data lines drawn after the fifteenth were passed over. Since
+the draw, the rows have followed their text to the files and lines it moved
+to, among them the files that kx_train was split into, and each row gives
+the file and line of its text in the current tree.
 
 ``dv/mutants/kx_mutants.py`` first builds an unmodified copy once per build
 flavour named in the table and runs every named test there, which must pass.
