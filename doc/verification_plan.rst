@@ -1057,9 +1057,10 @@ specification gives the fields of an invalid way no value. A clock edge with
 -----------
 
 The figures below come from one run of ``.ci/run`` on the RTL of this tree
-(346 passed, 0 failed, 32 min 41 s) on the 8-core machine with no other
-job. The coverage and mutant runs used 8 jobs and the formal tasks 4. The
-targets are those of the requirements.
+(348 passed, 0 failed, 56 min 38 s) on the 8-core machine while a layout
+ran beside it. ``OMP_NUM_THREADS=4`` limited the coverage and mutant runs to
+4 jobs, and the formal tasks ran 4 at a time. The targets are those of the
+requirements.
 
 .. list-table::
    :header-rows: 1
@@ -1086,31 +1087,31 @@ targets are those of the requirements.
      - ``make coverage``
    * - Instrumented runs passing
      - all
-     - 75 of 75 top-level runs and 40 of 40 unit runs
+     - 77 of 77 top-level runs and 40 of 40 unit runs
      - ``make coverage``
    * - ``rewind`` at depth 24
      - pass
-     - pass, 416 s
+     - pass, 415 s
      - ``make formal``
    * - ``wait`` at depth 19
      - pass
-     - pass, 273 s
+     - pass, 240 s
      - ``make formal``
    * - ``log`` at depth 12
      - pass
-     - pass, 67 s
+     - pass, 63 s
      - ``make formal``
    * - ``share`` at depth 11
      - pass
-     - pass, 87 s
+     - pass, 82 s
      - ``make formal``
    * - ``prove_quota``, ``prove_unique``, ``prove_isolation``, all depths
      - pass
-     - pass, 55, 59 and 323 s
+     - pass, 50, 62 and 141 s
      - ``make formal``
    * - Formal wall time of Kalix-LP, seven tasks four at a time
      - none stated
-     - 445 s
+     - 415 s
      - ``make formal``
    * - Mutant rows
      - all 30 killed or proved equivalent, at most 2 waived
@@ -1118,7 +1119,7 @@ targets are those of the requirements.
      - ``make mutants``
    * - Mutant run time, 30 rows
      - none stated
-     - 270 s with ``MUT_JOBS`` 8
+     - 357 s with ``MUT_JOBS`` 4
      - ``make mutants``
 
 In an earlier run, ``share`` at depth 12 was stopped undecided after
