@@ -50,3 +50,12 @@ export GDS_ALLOW_EMPTY      = fake.*
 
 # The late main inputs and the response outputs are placed side by side.
 export PRE_IO_PLACEMENT_TCL = $(KX_ROOT)/syn/kx_pins.tcl
+
+# ----------------------------------------------------------------------------
+# Timing repair
+# ----------------------------------------------------------------------------
+# The repairs after clock-tree synthesis and global routing aim 50 ps above
+# zero setup slack, because the response outputs moved by about 35 ps
+# between those repairs and the routed result. The sign-off check of
+# pnr_report.tcl stays at zero slack with the constraints of kx_top.sdc.
+export SETUP_SLACK_MARGIN   = 50
