@@ -42,8 +42,10 @@ counters to 8, and sets every register to its reset value. The tag RAMs and
 the metadata register file are not cleared, and their contents are never
 used without a valid entry or record.
 
-``s_req_ready`` is low while ``rst_n`` is low and in cycle 0. ``m_rsp_valid``
-is low from the first clock edge with ``rst_n`` low. ``s_req_valid``,
+``s_req_ready`` and ``m_rsp_valid`` are registers that hold their reset
+values (low) from the first clock edge with ``rst_n`` low, so only the cycle
+before that edge can show other values, and ``s_req_ready`` stays low in
+cycle 0. ``s_req_valid``,
 ``s_cmt_valid`` and ``s_rdr_valid`` are ignored while ``rst_n`` is low and in
 cycle 0, and an APB access is ignored while ``rst_n`` is low.
 
@@ -255,8 +257,9 @@ A redirect of thread ``t`` in cycle ``r`` to the point with index ``i``
 sets ``head[t]`` to checkpoint ``i`` of ``t``, so the history becomes the
 one that the point's lookup used, and the next request of ``t`` inserts the
 resolved bits of the point. The buffer itself is not changed. An index of
-48 or above leaves the head unchanged (section 11). The folds are then
-recomputed from the buffer at the restored head.
+48 or above leaves the head as the request of the same cycle left it
+(section 11). The folds are then recomputed from the buffer at the restored
+head.
 
 * A request of ``t`` accepted in cycle ``r`` or ``r - 1`` is squashed. It
   gives no response, writes no record and counts no event. Its bits are
@@ -313,8 +316,10 @@ A request accepted in cycle ``a`` is looked up in ``a + 1`` and responds in
 ``a + 2`` unless a redirect of its thread squashes it (section 5.4). One
 request is accepted per cycle. Every piece of state that a lookup reads
 (entries, tags, base counters, the use-alternate counter and ``CTRL.EN``)
-is taken as it stands at the end of cycle ``a + 1``, so one boundary decides
-which commits and register writes a lookup sees (section 8.5).
+is taken as it stands during cycle ``a + 1``, so it includes every update
+that landed at the end of cycle ``a`` or earlier and nothing later. One
+boundary therefore decides which commits and register writes a lookup sees
+(section 8.5).
 
 The ready bit of thread ``t`` is high unless one of the cases below holds.
 
@@ -381,7 +386,8 @@ seen. A slot trains when all of the following hold.
 * The record's valid bit is set and the index is below 48.
 * No response of the same thread and index is given in cycle ``c``
   (section 11).
-* ``CTRL.EN`` is set, as it stands at the end of cycle ``c + 1``.
+* ``CTRL.EN`` is set, as it stands during cycle ``c + 1`` (every write
+  whose access cycle is ``c`` or earlier).
 * ``s_cmt_slot_valid`` is set for the slot, and the slot is live: slot 0
   always, slot 1 only when slot 0 is not valid or not taken.
 
@@ -436,8 +442,8 @@ whatever the generation.
 --------------------
 
 An allocation writes the tag of its entry, and no lookup may read that bank
-in the write cycle. The stall is decided from the record and the commit's
-fields alone: when a commit in cycle ``c`` has a training slot whose
+in the write cycle. The stall is decided from the record, the commit's
+fields and ``CTRL.EN`` alone: when a commit in cycle ``c`` has a training slot whose
 predicted direction differs from ``o`` and whose provider is not T4, both
 ready bits are low in cycle ``c + 2``, whether the allocation then succeeds
 or fails.
@@ -505,10 +511,11 @@ Counter clear and an event          An event whose count would land in the
 
 ``s_apb_pready`` is always high, so every access completes in its access
 phase. A write takes effect at the end of its access cycle. A read returns
-the registers and counters as they are at the start of its access cycle,
-so it includes every event whose count landed in an earlier cycle. An
-access to an unmapped address sets ``s_apb_pslverr``, reads zero and
-changes nothing. Address bits 1:0 are ignored. A write to a read-only
+the registers and counters as they are during its access cycle, so it
+includes every event whose count landed in an earlier cycle.
+``s_apb_prdata`` is defined only in the access phase of a read and
+``s_apb_pslverr`` only in an access phase. An access to an unmapped address
+sets ``s_apb_pslverr``, reads zero and changes nothing. Address bits 1:0 are ignored. A write to a read-only
 register is ignored without an error. Counters are 32 bits and wrap.
 
 10.2 Map
@@ -545,10 +552,12 @@ ignored on a write.
 Register       Bits    Field
 =============  ======  ======================================================
 ``CTRL``       0       ``EN``: tagged prediction and training enabled
-``CTRL``       1       ``CLR``: writing 1 clears every counter, reads 0
+``CTRL``       1       ``CLR``: writing 1 clears every event counter
+                       (not the use-alternate counters), reads 0
 ``STATUS``     1:0     ``REPAIR``: bit ``t`` is set in the cycles in which
-                       the ready bit of ``t`` is low for a repair
-``STATUS``     2       ``STALL``: the cycle is an allocation stall
+                       the ready bit of ``t`` is low for a repair, in the
+                       access cycle
+``STATUS``     2       ``STALL``: the access cycle is an allocation stall
 ``USE_ALT``    3:0     Use-alternate counter of thread 0
 ``USE_ALT``    7:4     Use-alternate counter of thread 1
 =============  ======  ======================================================
@@ -583,8 +592,10 @@ The cases below are errors of the front end. Each is flagged by the bound
 checker with a warning that starts with ``KX_TG_PROTOCOL`` and the name
 given, and each has the outcome given, so that the model can follow it.
 A block is in flight from its acceptance until its commit, and a block is
-dead when it is younger than a later redirect point of its thread, until
-its index is requested again.
+dead when it is younger (accepted later by the same thread) than a later
+redirect point of its thread, or squashed, until its index is requested
+again. With two blocks of one thread in flight at one index, a commit
+refers to the older.
 
 ================  ============================================  ==========================================
 Name              Case                                          Outcome
@@ -600,8 +611,8 @@ Name              Case                                          Outcome
                   above
 ``cmt_record``    Commit of a block that has not responded      Trains from the stored record when its
                   before the commit's cycle, was squashed, is   valid bit is set, and nothing otherwise.
-                  dead, whose record was overwritten, or with   In the response cycle of its own thread
-                  an index of 48 or above                       and index it trains nothing
+                  dead, already committed, whose record was     In the response cycle of its own thread
+                  overwritten, or with an index of 48 or above  and index it trains nothing
 ``cmt_fields``    Commit whose block address, slot valid bits   Trains with the commit's fields and the
                   or offsets differ from its request's          stored record
 ``slot_off``      Request or commit with both slots valid at    Both slots are looked up and trained. The
@@ -613,10 +624,12 @@ Name              Case                                          Outcome
 
 The sizes below are parameters of ``kx_tg_top``, so the formal proofs and
 the layout can run at reduced sizes. The port widths do not change with
-them. The formulas of sections 5 and 6 take the widths given: the base
-index uses ``BASE_W`` bits of ``p`` per term and puts the thread at bit
-``BASE_W - 1``, the tagged index uses ``IDX_W`` bits per term and puts the
-thread at bit ``IDX_W - 1``, and ``FI_i`` is ``IDX_W`` bits wide.
+them. The formulas of sections 5 and 6 take the widths given. The base
+index is ``p[BASE_W-1:0] ^ p[BASE_W +: BASE_W] ^ (t << (BASE_W-1))``, the
+tagged index is ``p[IDX_W-1:0] ^ p[IDX_W+i +: IDX_W] ^ FI_i ^
+(t << (IDX_W-1))``, ``FI_i`` is ``IDX_W`` bits wide and the tag is
+unchanged. Whenever the two slots of a commit train one base counter, slot
+1's result is taken (section 8.2).
 
 ==============  =======  =====================================================
 Parameter       Default  Meaning
