@@ -35,6 +35,9 @@ The block has one clock ``clk`` and one synchronous active-low reset
 The APB4 slave runs on the same clock.
 
 Cycle 0 after reset is the first cycle in which ``rst_n`` is sampled high.
+The first clock edge with ``rst_n`` low discards every transaction accepted
+before it, so no response, record write, update, count, stall or repair of
+such a transaction appears after that edge.
 Reset clears both histories and their head pointers, every checkpoint, every
 metadata record's valid bit, every tagged entry (valid, useful, counter and
 generation to 0), sets every base counter to 1 and both use-alternate
@@ -81,7 +84,9 @@ Port                       Width  Dir  Description
 =========================  =====  ===  =============================================
 
 The front end may change or withdraw a request in any cycle in which the
-ready bit of its thread is low. The index must be below 48 (section 11).
+ready bit of its thread is low. The index must be below ``FTQ_DEPTH``, which is
+48 (section 12). No transaction of any port takes place in a cycle with
+``rst_n`` low, whatever ready shows.
 
 3.2 Prediction response
 -----------------------
@@ -246,9 +251,10 @@ value.
 5.3 Checkpoints
 ---------------
 
-Each thread has one checkpoint per FTQ index 0 to 47. A request writes its
-head pointer after its insertion into the checkpoint of its index. A
-request with an index of 48 or above writes no checkpoint.
+Each thread has one checkpoint per FTQ index below ``FTQ_DEPTH`` (0 to
+47). A request writes its head pointer after its insertion into the
+checkpoint of its index. A request with a higher index writes no
+checkpoint.
 
 5.4 Redirect and repair
 -----------------------
@@ -257,7 +263,7 @@ A redirect of thread ``t`` in cycle ``r`` to the point with index ``i``
 sets ``head[t]`` to checkpoint ``i`` of ``t``, so the history becomes the
 one that the point's lookup used, and the next request of ``t`` inserts the
 resolved bits of the point. The buffer itself is not changed. An index of
-48 or above leaves the head as the request of the same cycle left it
+``FTQ_DEPTH`` or above leaves the head as the request of the same cycle left it
 (section 11). The folds are then recomputed from the buffer at the restored
 head.
 
@@ -323,7 +329,8 @@ boundary therefore decides which commits and register writes a lookup sees
 
 The ready bit of thread ``t`` is high unless one of the cases below holds.
 
-* ``rst_n`` is low, or the cycle is cycle 0 after reset.
+* The cycle follows a clock edge at which ``rst_n`` was low, or is cycle 0
+  after reset.
 * The cycle is an allocation stall (section 8.4), which holds both bits
   low.
 * The cycle is ``r + 1`` or ``r + 2`` of a redirect of ``t`` in cycle ``r``.
@@ -356,7 +363,7 @@ the base table and the alternate never decides.
 -------------------
 
 A response writes the metadata record of its thread and FTQ index, and
-sets the record's valid bit, when the index is below 48. The record holds
+sets the record's valid bit, when the index is below ``FTQ_DEPTH``. The record holds
 the fields below. A commit trains only from them and from the commit's own
 fields.
 
@@ -383,7 +390,7 @@ A commit in cycle ``c`` reads the record of its thread and FTQ index as it
 stands at the start of cycle ``c``, so a response in cycle ``c`` is not
 seen. A slot trains when all of the following hold.
 
-* The record's valid bit is set and the index is below 48.
+* The record's valid bit is set and the index is below ``FTQ_DEPTH``.
 * No response of the same thread and index is given in cycle ``c``
   (section 11).
 * ``CTRL.EN`` is set, as it stands during cycle ``c + 1`` (every write
@@ -494,6 +501,11 @@ Redirect and commit in one cycle    Independent. The commit trains and the
                                     repair restores the history
 Commit and response of one record   The commit reads the record before the
 in one cycle                        write and trains nothing (section 11)
+Commit of a block and a request of  Legal. The commit reads the old record,
+its index in one cycle              and the request's checkpoint and record
+                                    belong to the new block
+Commit of a block and a redirect    Legal. The redirect reads the block's
+to it in one cycle                  checkpoint and the commit trains
 Two requests of one thread and      The later overwrites the record and the
 index in flight                     checkpoint (section 11)
 ``CTRL`` write and a transaction    A request or commit accepted in the
@@ -594,25 +606,29 @@ given, and each has the outcome given, so that the model can follow it.
 A block is in flight from its acceptance until its commit, and a block is
 dead when it is younger (accepted later by the same thread) than a later
 redirect point of its thread, or squashed, until its index is requested
-again. With two blocks of one thread in flight at one index, a commit
-refers to the older.
+again. A block is in flight through the end of its commit cycle, so a
+redirect to it in that cycle is legal, and so is a request of its index in
+that cycle, which the commit frees. With two blocks of one thread in flight
+at one index, a commit refers to the older.
 
 ================  ============================================  ==========================================
 Name              Case                                          Outcome
 ================  ============================================  ==========================================
 ``hist_count``    ``s_req_hist_count`` is 3                     Inserted as two bits (section 5.1)
-``req_index``     Request with an index of 48 or above          Responds, writes no checkpoint and no
+``req_index``     Request with an index of ``FTQ_DEPTH`` or     Responds, writes no checkpoint and no
+                  above                                         
                                                                 record
 ``req_live``      Request of an index of its thread whose       The new request overwrites the checkpoint
                   block is in flight and not dead               and, at its response, the record
 ``rdr_point``     Redirect to a block that has not responded    The head is restored from the checkpoint
-                  by the redirect's cycle, is committed, dead   as it stands, or kept for an index of 48
-                  or never requested, or to an index of 48 or   or above, and the repair runs as usual
-                  above
+                  by the redirect's cycle, is committed, dead   as it stands, or kept for an index of
+                  or never requested, or to an index of         ``FTQ_DEPTH`` or above, and the repair
+                  ``FTQ_DEPTH`` or above                        runs as usual
 ``cmt_record``    Commit of a block that has not responded      Trains from the stored record when its
                   before the commit's cycle, was squashed, is   valid bit is set, and nothing otherwise.
                   dead, already committed, whose record was     In the response cycle of its own thread
-                  overwritten, or with an index of 48 or above  and index it trains nothing
+                  overwritten, or with an index of              and index it trains nothing
+                  ``FTQ_DEPTH`` or above
 ``cmt_fields``    Commit whose block address, slot valid bits   Trains with the commit's fields and the
                   or offsets differ from its request's          stored record
 ``slot_off``      Request or commit with both slots valid at    Both slots are looked up and trained. The

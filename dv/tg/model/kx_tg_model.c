@@ -793,9 +793,12 @@ static void redirect_apply(step_t *st, int rdr_valid)
 
 /* A commit with no block in flight at its index (never requested, or
  * committed already) and a commit that meets a response of any block at its
- * index both count as cmt_record. */
-static void commit_read(step_t *st, int cmt_thread, int cmt_ftq, int64_t cmt_pc,
-                        int cmt_slot_valid, int cmt_slot_off, int cmt_taken)
+ * index both count as cmt_record. The block is retired before the request
+ * of the cycle is tracked, because a request may reuse the index that the
+ * commit of its own cycle frees. A block younger than a redirect point of
+ * the same cycle is dead, since the redirect squashes before the commit. */
+static void commit_track(step_t *st, int cmt_thread, int cmt_ftq, int64_t cmt_pc,
+                         int cmt_slot_valid, int cmt_slot_off)
 {
     int         t = cmt_thread & 1;
     int         index = cmt_ftq & 0x3F;
@@ -803,14 +806,13 @@ static void commit_read(step_t *st, int cmt_thread, int cmt_ftq, int64_t cmt_pc,
     int         same_rsp = rsp->valid && rsp->thread == t && (rsp->ftq & 0x3F) == index;
     block_t    *block = track_oldest_open(t, index);
     int         bad = index >= m.ftq_depth || same_rsp || !block;
-    commit_t   *c = &st->commit;
 
-    /* Protocol checks */
     if (block) {
         index_track_t *track = &m.track[t][index];
 
         if (block->rsp_cycle < 0 || block->rsp_cycle >= m.now || block->squashed ||
-            block->dead || !track->has_owner || track->record_owner != block->seq)
+            block->dead || !track->has_owner || track->record_owner != block->seq ||
+            (st->rdr_has_point[t] && block->seq > st->rdr_point_seq[t]))
             bad = 1;
         if (commit_fields_differ(block, cmt_pc, cmt_slot_valid & 3, cmt_slot_off & 0xFF))
             m.protocol |= 1 << ERR_CMT_FIELDS;
@@ -820,6 +822,16 @@ static void commit_read(step_t *st, int cmt_thread, int cmt_ftq, int64_t cmt_pc,
         m.protocol |= 1 << ERR_CMT_RECORD;
     if ((cmt_slot_valid & 3) == 3 && (cmt_slot_off & 0xF) == ((cmt_slot_off >> 4) & 0xF))
         m.protocol |= 1 << ERR_SLOT_OFF;
+}
+
+static void commit_read(step_t *st, int cmt_thread, int cmt_ftq, int64_t cmt_pc,
+                        int cmt_slot_valid, int cmt_slot_off, int cmt_taken)
+{
+    int         t = cmt_thread & 1;
+    int         index = cmt_ftq & 0x3F;
+    const lookup_t *rsp = &st->rsp;
+    int         same_rsp = rsp->valid && rsp->thread == t && (rsp->ftq & 0x3F) == index;
+    commit_t   *c = &st->commit;
 
     /* Record as it stands at the start of the cycle */
     c->valid = 1;
@@ -947,6 +959,8 @@ void kx_tg_model_cycle(
 
     /* Order within the cycle */
     redirect_read(&st, rdr_valid & 3, rdr_ftq);
+    if (cmt_valid)
+        commit_track(&st, cmt_thread, cmt_ftq, cmt_pc, cmt_slot_valid, cmt_slot_off);
     if (req_valid && (st.ready >> (req_thread & 1) & 1))
         request_insert(&st, req_thread, req_ftq, req_pc, req_slot_valid, req_slot_off,
                        req_hist_count, req_hist_dir);
