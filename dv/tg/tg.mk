@@ -1,0 +1,125 @@
+# ============================================================================
+# tg.mk : Kalix-TG lint, elaboration and test targets
+# ============================================================================
+
+BUILD       ?= build
+RESULTS     ?= $(BUILD)/results
+VERILATOR   ?= verilator
+SLANG       ?= slang
+YOSYS       ?= yosys
+VERIBLE     ?= verible-verilog-format
+FLOW_HOME   ?= /opt/orfs/flow
+
+TG_TOP      := kx_tg_top
+TG_RTL_F    := rtl/tg/kx_tg.f
+TG_CHK_F    := rtl/tg/kx_tg_chk.f
+TG_LINT_VLT := rtl/tg/kx_tg_lint.vlt
+TG_ELAB_TCL := syn/tg/kx_tg_elab.tcl
+TG_MACRO_V  := $(wildcard dv/tg/macro/*.v)
+
+# Sizes of the formal proofs
+TG_SMALL    := FTQ_DEPTH=4 IDX_W=3 BASE_W=4 HIST_W=5 LEN1=2 LEN2=3 LEN3=5 LEN4=8
+TG_SMALL_V  := $(addprefix -G,$(TG_SMALL))
+TG_SMALL_S  := $(addprefix -G ,$(TG_SMALL))
+
+TG_FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2
+TG_FORMAT_FILES := $(wildcard rtl/tg/*.v rtl/tg/*.vh rtl/tg/chk/*.sv dv/tg/formal/*.sv)
+
+TG_VLT_LINT := $(VERILATOR) --lint-only -Wall --top-module $(TG_TOP) $(TG_LINT_VLT)
+TG_SLANG    := $(SLANG) -Werror --top $(TG_TOP)
+
+.PHONY: lint-tg elab-tg test-tg test-tg-model test-tg-unit test-tg-top
+
+lint: lint-tg
+elab: elab-tg
+test: test-tg
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+# Shipped builds: simulation with and without checkers, the macro build on
+# the behavioural macro models, and the small build of the proofs with
+# checkers. Every run goes ahead after a failure, and a missing macro model
+# fails the macro runs.
+lint-tg:
+	@mkdir -p $(BUILD)/tg_lint
+	@status=0; \
+	$(VERIBLE) $(TG_FORMAT_FLAGS) --verify --inplace $(TG_FORMAT_FILES) || \
+	  { echo "FAIL format of rtl/tg and dv/tg/formal"; status=1; }; \
+	$(TG_VLT_LINT) --Mdir $(BUILD)/tg_lint/rtl -f $(TG_RTL_F) || status=1; \
+	$(TG_VLT_LINT) --Mdir $(BUILD)/tg_lint/chk --assert -f $(TG_RTL_F) -f $(TG_CHK_F) || status=1; \
+	$(TG_VLT_LINT) --Mdir $(BUILD)/tg_lint/macro -DKX_TG_MACRO -f $(TG_RTL_F) $(TG_MACRO_V) || status=1; \
+	$(TG_VLT_LINT) --Mdir $(BUILD)/tg_lint/small --assert $(TG_SMALL_V) -f $(TG_RTL_F) -f $(TG_CHK_F) || status=1; \
+	$(TG_SLANG) -f $(TG_RTL_F) || status=1; \
+	$(TG_SLANG) -f $(TG_RTL_F) -f $(TG_CHK_F) || status=1; \
+	$(TG_SLANG) -DKX_TG_MACRO -f $(TG_RTL_F) $(TG_MACRO_V) || status=1; \
+	$(TG_SLANG) $(TG_SMALL_S) -f $(TG_RTL_F) -f $(TG_CHK_F) || status=1; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Elaboration
+# ----------------------------------------------------------------------------
+elab-tg:
+	@mkdir -p $(BUILD)/tg_elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/tg_elab/yosys.log -c $(TG_ELAB_TCL)
+	TMPDIR=/tmp FLOW_HOME=$(FLOW_HOME) KX_TG_MACRO=1 $(YOSYS) -q -l $(BUILD)/tg_elab/yosys_macro.log -c $(TG_ELAB_TCL)
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+# Each suite leaves PASS and FAIL lines in its own results file, collected
+# into $(RESULTS)/tg_<suite>.txt. A failing test listed in the block's
+# known-failures list is reported as KNOWN with its reason, and a suite that
+# leaves no results is a FAIL line.
+TG_KNOWN_LIST  := dv/tg/known_failures.txt
+TG_UNIT_MKS    := $(wildcard dv/tg/unit/*/unit.mk)
+TG_MODEL_MK    := dv/tg/model/model.mk
+TG_TB_MK       := dv/tg/tb/tb.mk
+TG_MODEL_RES   := $(BUILD)/tg_model/results.txt
+TG_TB_RES      := $(BUILD)/tg_tb/results.txt
+
+TG_KNOWN_FILE   = $(if $(wildcard $(TG_KNOWN_LIST)),$(TG_KNOWN_LIST),/dev/null)
+
+# The list is told apart by name, because it may be empty or absent.
+define tg_collect
+	@mkdir -p $(RESULTS)
+	@awk -v known=$(TG_KNOWN_FILE) \
+	     'FILENAME == known { if ($$1 !~ /^#/ && NF) { name[$$1] = 1; why[$$1] = $$0 }; next } \
+	     /^FAIL / && ($$2 in name) { print "KNOWN " why[$$2]; next } \
+	     /^(PASS|FAIL) / { print }' $(TG_KNOWN_FILE) $(1) > $(RESULTS)/$(2).txt
+	@cat $(RESULTS)/$(2).txt
+endef
+
+test-tg: test-tg-model test-tg-unit test-tg-top
+
+test-tg-model:
+	@mkdir -p $(BUILD)/tg_model
+	@rm -f $(TG_MODEL_RES)
+	-@test -f $(TG_MODEL_MK) && $(MAKE) --no-print-directory -f $(TG_MODEL_MK) test > $(BUILD)/tg_model.log 2>&1
+	@test -s $(TG_MODEL_RES) || \
+	  echo "FAIL tg_model_selftest no results, see $(BUILD)/tg_model.log" > $(TG_MODEL_RES)
+	$(call tg_collect,$(TG_MODEL_RES),tg_model)
+
+# A unit testbench dv/tg/unit/<unit>/unit.mk leaves its lines in
+# $(BUILD)/tg_<unit>/results.txt.
+test-tg-unit:
+	@mkdir -p $(BUILD)/tg_unit
+	@rm -f $(BUILD)/tg_unit/results.txt
+	@for mk in $(TG_UNIT_MKS); do \
+	  unit=$$(basename $$(dirname $$mk)); \
+	  rm -f $(BUILD)/tg_$$unit/results.txt; \
+	  $(MAKE) --no-print-directory -f $$mk test > $(BUILD)/tg_unit/$$unit.log 2>&1; \
+	  if [ -s $(BUILD)/tg_$$unit/results.txt ]; then cat $(BUILD)/tg_$$unit/results.txt; \
+	  else echo "FAIL tg_unit_$$unit no results, see $(BUILD)/tg_unit/$$unit.log"; fi; \
+	done >> $(BUILD)/tg_unit/results.txt
+	@test -s $(BUILD)/tg_unit/results.txt || \
+	  echo "FAIL tg_unit no unit testbench found" > $(BUILD)/tg_unit/results.txt
+	$(call tg_collect,$(BUILD)/tg_unit/results.txt,tg_unit)
+
+test-tg-top:
+	@mkdir -p $(BUILD)/tg_tb
+	@rm -f $(TG_TB_RES)
+	-@test -f $(TG_TB_MK) && $(MAKE) --no-print-directory -f $(TG_TB_MK) test > $(BUILD)/tg_tb.log 2>&1
+	@test -s $(TG_TB_RES) || \
+	  echo "FAIL tg_tb no results, see $(BUILD)/tg_tb.log" > $(TG_TB_RES)
+	$(call tg_collect,$(TG_TB_RES),tg_tb)
