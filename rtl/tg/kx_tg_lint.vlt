@@ -22,3 +22,9 @@ lint_off -rule PROCASSINIT -file "*/kx_tg_top_chk.sv" -match "*'armed_q'*"
 // The commit's block is copied whole, and its committed bit is clear by the
 // way the block is chosen.
 lint_off -rule UNUSEDSIGNAL -file "*/kx_tg_top_chk.sv" -match "*'cmt_block'*"
+
+// ----------------------------------------------------------------------------
+// kx_tg_update
+// ----------------------------------------------------------------------------
+// A record is read by its index alone, without the wrap bit of the FTQ pointer.
+lint_off -rule UNUSEDSIGNAL -file "*/kx_tg_update.v" -match "*'s_cmt_ftq'*"

@@ -18,20 +18,20 @@ module kx_tg_top #(
     input wire rst_n,
 
     // Prediction request
-    input  wire                                  s_req_valid,
-    output wire [            `KX_TG_THREADS-1:0] s_req_ready,
-    input  wire                                  s_req_thread,
-    input  wire [               `KX_TG_FTQ_W-1:0] s_req_ftq,
-    input  wire [             `KX_TG_BLOCK_W-1:0] s_req_pc,
-    input  wire [              `KX_TG_SLOTS-1:0] s_req_slot_valid,
-    input  wire [ `KX_TG_SLOTS*`KX_TG_OFF_W-1:0] s_req_slot_off,
-    input  wire [            `KX_TG_HCOUNT_W-1:0] s_req_hist_count,
-    input  wire                                  s_req_hist_dir,
+    input  wire                                 s_req_valid,
+    output wire [           `KX_TG_THREADS-1:0] s_req_ready,
+    input  wire                                 s_req_thread,
+    input  wire [             `KX_TG_FTQ_W-1:0] s_req_ftq,
+    input  wire [           `KX_TG_BLOCK_W-1:0] s_req_pc,
+    input  wire [             `KX_TG_SLOTS-1:0] s_req_slot_valid,
+    input  wire [`KX_TG_SLOTS*`KX_TG_OFF_W-1:0] s_req_slot_off,
+    input  wire [          `KX_TG_HCOUNT_W-1:0] s_req_hist_count,
+    input  wire                                 s_req_hist_dir,
 
     // Prediction response
     output wire                                  m_rsp_valid,
     output wire                                  m_rsp_thread,
-    output wire [               `KX_TG_FTQ_W-1:0] m_rsp_ftq,
+    output wire [              `KX_TG_FTQ_W-1:0] m_rsp_ftq,
     output wire [              `KX_TG_SLOTS-1:0] m_rsp_dir,
     output wire [`KX_TG_SLOTS*`KX_TG_CONF_W-1:0] m_rsp_conf,
     output wire [`KX_TG_SLOTS*`KX_TG_PROV_W-1:0] m_rsp_provider,
@@ -40,8 +40,8 @@ module kx_tg_top #(
     // Commit
     input wire                                 s_cmt_valid,
     input wire                                 s_cmt_thread,
-    input wire [              `KX_TG_FTQ_W-1:0] s_cmt_ftq,
-    input wire [            `KX_TG_BLOCK_W-1:0] s_cmt_pc,
+    input wire [             `KX_TG_FTQ_W-1:0] s_cmt_ftq,
+    input wire [           `KX_TG_BLOCK_W-1:0] s_cmt_pc,
     input wire [             `KX_TG_SLOTS-1:0] s_cmt_slot_valid,
     input wire [`KX_TG_SLOTS*`KX_TG_OFF_W-1:0] s_cmt_slot_off,
     input wire [             `KX_TG_SLOTS-1:0] s_cmt_taken,
@@ -79,66 +79,66 @@ module kx_tg_top #(
   // --------------------------------------------------------------------------
   // Nets between units
   // --------------------------------------------------------------------------
-  wire                        req_accept;
-  wire [  TABLES*IDX_W-1:0]   fold_index;
-  wire [  TABLES*TAG_W-1:0]   fold_tag;
-  wire [`KX_TG_THREADS-1:0]   rdr_take;
-  wire                        cmt_take;
-  wire [`KX_TG_THREADS-1:0]   repair;
-  wire                        stall_set;
-  wire                        stall;
-  wire                        ctrl_en;
+  wire req_accept;
+  wire [TABLES*IDX_W-1:0] fold_index;
+  wire [TABLES*TAG_W-1:0] fold_tag;
+  wire [`KX_TG_THREADS-1:0] rdr_take;
+  wire cmt_take;
+  wire [`KX_TG_THREADS-1:0] repair;
+  wire stall_set;
+  wire stall;
+  wire ctrl_en;
   wire [`KX_TG_THREADS*`KX_TG_USE_ALT_W-1:0] use_alt;
-  wire [         SLOTS-1:0]   rsp_slot_valid;
+  wire [SLOTS-1:0] rsp_slot_valid;
 
-  wire                        bank_lk_en;
-  wire [   BANKS*IDX_W-1:0]   bank_lk_index;
-  wire [   BANKS*TAG_W-1:0]   bank_lk_tag;
-  wire [         BANKS-1:0]   bank_lk_valid;
-  wire [   BANKS*CTR_W-1:0]   bank_lk_ctr;
-  wire [         BANKS-1:0]   bank_lk_useful;
-  wire [   BANKS*GEN_W-1:0]   bank_lk_gen;
+  wire bank_lk_en;
+  wire [BANKS*IDX_W-1:0] bank_lk_index;
+  wire [BANKS*TAG_W-1:0] bank_lk_tag;
+  wire [BANKS-1:0] bank_lk_valid;
+  wire [BANKS*CTR_W-1:0] bank_lk_ctr;
+  wire [BANKS-1:0] bank_lk_useful;
+  wire [BANKS*GEN_W-1:0] bank_lk_gen;
 
-  wire [   BANKS*IDX_W-1:0]   bank_cr_index;
-  wire [         BANKS-1:0]   bank_cr_valid;
-  wire [   BANKS*CTR_W-1:0]   bank_cr_ctr;
-  wire [         BANKS-1:0]   bank_cr_useful;
-  wire [   BANKS*GEN_W-1:0]   bank_cr_gen;
+  wire [BANKS*IDX_W-1:0] bank_cr_index;
+  wire [BANKS-1:0] bank_cr_valid;
+  wire [BANKS*CTR_W-1:0] bank_cr_ctr;
+  wire [BANKS-1:0] bank_cr_useful;
+  wire [BANKS*GEN_W-1:0] bank_cr_gen;
 
-  wire [         BANKS-1:0]   bank_wr_en;
-  wire [   BANKS*IDX_W-1:0]   bank_wr_index;
-  wire [         BANKS-1:0]   bank_wr_valid;
-  wire [   BANKS*CTR_W-1:0]   bank_wr_ctr;
-  wire [         BANKS-1:0]   bank_wr_useful;
-  wire [   BANKS*GEN_W-1:0]   bank_wr_gen;
-  wire [         BANKS-1:0]   bank_wr_tag_en;
-  wire [   BANKS*TAG_W-1:0]   bank_wr_tag;
+  wire [BANKS-1:0] bank_wr_en;
+  wire [BANKS*IDX_W-1:0] bank_wr_index;
+  wire [BANKS-1:0] bank_wr_valid;
+  wire [BANKS*CTR_W-1:0] bank_wr_ctr;
+  wire [BANKS-1:0] bank_wr_useful;
+  wire [BANKS*GEN_W-1:0] bank_wr_gen;
+  wire [BANKS-1:0] bank_wr_tag_en;
+  wire [BANKS*TAG_W-1:0] bank_wr_tag;
 
-  wire                        base_lk_en;
-  wire [  SLOTS*BASE_W-1:0]   base_lk_index;
-  wire [  SLOTS*BCTR_W-1:0]   base_lk_ctr;
-  wire [  SLOTS*BASE_W-1:0]   base_cr_index;
-  wire [  SLOTS*BCTR_W-1:0]   base_cr_ctr;
-  wire [         SLOTS-1:0]   base_wr_en;
-  wire [  SLOTS*BASE_W-1:0]   base_wr_index;
-  wire [  SLOTS*BCTR_W-1:0]   base_wr_ctr;
+  wire base_lk_en;
+  wire [SLOTS*BASE_W-1:0] base_lk_index;
+  wire [SLOTS*BCTR_W-1:0] base_lk_ctr;
+  wire [SLOTS*BASE_W-1:0] base_cr_index;
+  wire [SLOTS*BCTR_W-1:0] base_cr_ctr;
+  wire [SLOTS-1:0] base_wr_en;
+  wire [SLOTS*BASE_W-1:0] base_wr_index;
+  wire [SLOTS*BCTR_W-1:0] base_wr_ctr;
 
-  wire                        meta_wr_en;
-  wire                        meta_wr_thread;
-  wire [        IDXF_W-1:0]   meta_wr_index;
-  wire [         REC_W-1:0]   meta_wr_data;
-  wire                        meta_rd_en;
-  wire                        meta_rd_thread;
-  wire [        IDXF_W-1:0]   meta_rd_index;
-  wire                        meta_rd_valid;
-  wire [         REC_W-1:0]   meta_rd_data;
+  wire meta_wr_en;
+  wire meta_wr_thread;
+  wire [IDXF_W-1:0] meta_wr_index;
+  wire [REC_W-1:0] meta_wr_data;
+  wire meta_rd_en;
+  wire meta_rd_thread;
+  wire [IDXF_W-1:0] meta_rd_index;
+  wire meta_rd_valid;
+  wire [REC_W-1:0] meta_rd_data;
 
-  wire                        ev_valid;
-  wire                        ev_thread;
-  wire [         SLOTS-1:0]   ev_train;
-  wire [         SLOTS-1:0]   ev_misp;
-  wire [         SLOTS-1:0]   ev_alloc;
-  wire [         SLOTS-1:0]   ev_fail;
+  wire ev_valid;
+  wire ev_thread;
+  wire [SLOTS-1:0] ev_train;
+  wire [SLOTS-1:0] ev_misp;
+  wire [SLOTS-1:0] ev_alloc;
+  wire [SLOTS-1:0] ev_fail;
 
   // Redirect indices without the wrap bits
   wire [`KX_TG_THREADS*IDXF_W-1:0] rdr_index = {
@@ -301,10 +301,9 @@ module kx_tg_top #(
   // Training
   // --------------------------------------------------------------------------
   kx_tg_update #(
-      .FTQ_DEPTH(FTQ_DEPTH),
-      .BASE_W   (BASE_W),
-      .IDX_W    (IDX_W),
-      .REC_W    (REC_W)
+      .BASE_W(BASE_W),
+      .IDX_W (IDX_W),
+      .REC_W (REC_W)
   ) u_update (
       .clk             (clk),
       .rst_n           (rst_n),
