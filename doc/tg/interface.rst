@@ -661,5 +661,7 @@ Parameter       Default  Meaning
 ==============  =======  =====================================================
 
 Legal parameters keep ``2 * FTQ_DEPTH + LEN4 + 2`` at or below
-``2**HIST_W``, so a repair never needs a bit that has been overwritten, and
-``FTQ_DEPTH`` at or below 64.
+``2**HIST_W``, so a repair never needs a bit that has been overwritten,
+``FTQ_DEPTH`` at or below 64, ``IDX_W`` at 3 or more, and the lengths
+increasing from ``LEN1`` to ``LEN4``, each 2 or more and ``LEN4`` below
+``2**HIST_W``.
