@@ -45,10 +45,11 @@ counters to 8, and sets every register to its reset value. The tag RAMs and
 the metadata register file are not cleared, and their contents are never
 used without a valid entry or record.
 
-``s_req_ready`` and ``m_rsp_valid`` are registers that hold their reset
-values (low) from the first clock edge with ``rst_n`` low, so only the cycle
-before that edge can show other values, and ``s_req_ready`` stays low in
-cycle 0. ``s_req_valid``,
+``rst_n`` acts at the clock edge. ``s_req_ready`` and every response
+output are formed from state alone, so in the first cycle with ``rst_n``
+low they still show what the state before that cycle gives. From the first clock edge with
+``rst_n`` low they hold their reset values (low), and ``s_req_ready`` stays
+low in cycle 0. ``s_req_valid``,
 ``s_cmt_valid`` and ``s_rdr_valid`` are ignored while ``rst_n`` is low and in
 cycle 0, and an APB access is ignored while ``rst_n`` is low.
 
@@ -398,7 +399,10 @@ seen. A slot trains when all of the following hold.
 * ``s_cmt_slot_valid`` is set for the slot, and the slot is live: slot 0
   always, slot 1 only when slot 0 is not valid or not taken.
 
-For a training slot the index and tag of every table are formed as in
+A commit may clear the valid bit of a slot that its request set, as a
+front end does for slot 1 of a block that a redirect ended at slot 0, and
+that slot then does not train. For a training slot the index and tag of
+every table are formed as in
 section 6 from the commit's block address, the slot's committed offset and
 the record's folds. The predicted direction is the alternate direction
 when the alternate decided and the provider direction otherwise.
@@ -629,8 +633,9 @@ Name              Case                                          Outcome
                   dead, already committed, whose record was     In the response cycle of its own thread
                   overwritten, or with an index of              and index it trains nothing
                   ``FTQ_DEPTH`` or above
-``cmt_fields``    Commit whose block address, slot valid bits   Trains with the commit's fields and the
-                  or offsets differ from its request's          stored record
+``cmt_fields``    Commit whose block address or offsets differ  Trains with the commit's fields and the
+                  from its request's, or that sets a slot       stored record
+                  valid bit that its request left clear
 ``slot_off``      Request or commit with both slots valid at    Both slots are looked up and trained. The
                   one offset                                    base counter takes slot 1's result
 ================  ============================================  ==========================================

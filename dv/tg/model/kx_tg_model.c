@@ -475,7 +475,8 @@ static void track_kill_younger(int t, uint64_t point_seq)
     }
 }
 
-/* Offsets are compared only for valid slots */
+/* A commit may clear a slot that its request held, because a redirect at
+ * slot 0 ends the block there. Offsets are compared only for valid slots. */
 static int commit_fields_differ(const block_t *block, int64_t pc,
                                 int slot_valid, int slot_off)
 {
@@ -483,7 +484,7 @@ static int commit_fields_differ(const block_t *block, int64_t pc,
 
     if (((uint64_t)block->pc & block_mask) != ((uint64_t)pc & block_mask))
         return 1;
-    if (block->slot_valid != slot_valid)
+    if (slot_valid & ~block->slot_valid)
         return 1;
     for (int s = 0; s < SLOTS; s++)
         if ((slot_valid >> s & 1) &&
@@ -911,7 +912,7 @@ void kx_tg_model_cycle(
     m.protocol = 0;
 
     /* Outputs from the state before the cycle */
-    ready_of_cycle(&st, live);
+    ready_of_cycle(&st, !m.in_reset);
     *req_ready = st.ready;
     *rsp_valid = st.rsp.valid;
     *rsp_thread = st.rsp.valid ? st.rsp.thread : 0;

@@ -338,7 +338,10 @@ module kx_tg_top_chk #(
   wire [SLOTS*OFF_W-1:0] cmt_off_mask = {
     {OFF_W{s_cmt_slot_valid[1]}}, {OFF_W{s_cmt_slot_valid[0]}}
   };
-  wire cmt_differs = (s_cmt_pc != cmt_block.pc) || (s_cmt_slot_valid != cmt_block.slot_valid) ||
+  // A commit may clear a slot of its request, because a redirect at slot 0
+  // ends the block there.
+  wire cmt_differs = (s_cmt_pc != cmt_block.pc) ||
+      ((s_cmt_slot_valid & ~cmt_block.slot_valid) != '0) ||
       (((s_cmt_slot_off ^ cmt_block.slot_off) & cmt_off_mask) != '0);
 
   wire flag_cmt_record = commit && !cmt_own_record;
