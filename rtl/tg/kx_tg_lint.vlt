@@ -28,3 +28,25 @@ lint_off -rule UNUSEDSIGNAL -file "*/kx_tg_top_chk.sv" -match "*'cmt_block'*"
 // ----------------------------------------------------------------------------
 // A record is read by its index alone, without the wrap bit of the FTQ pointer.
 lint_off -rule UNUSEDSIGNAL -file "*/kx_tg_update.v" -match "*'s_cmt_ftq'*"
+
+// ----------------------------------------------------------------------------
+// kx_tg_hash
+// ----------------------------------------------------------------------------
+// The hashes read PC bits 32:1 at the default sizes, so the top bits of the
+// branch address are not used.
+lint_off -rule UNUSEDSIGNAL -file "*/kx_tg_hash.v" -match "*'branch_pc'*"
+
+// ----------------------------------------------------------------------------
+// kx_tg_ram and kx_tg_meta
+// ----------------------------------------------------------------------------
+// The macro words are wider than a tag or a record, so their spare read bits
+// are not used.
+lint_off -rule UNUSEDSIGNAL -file "*/kx_tg_ram.v" -match "*'macro_rdata'*"
+lint_off -rule UNUSEDSIGNAL -file "*/kx_tg_meta.v" -match "*'macro_rdata'*"
+
+// ----------------------------------------------------------------------------
+// kx_tg_top
+// ----------------------------------------------------------------------------
+// The wrap bits of the redirect pointers are read only by the protocol
+// checker, because checkpoints are kept per index.
+lint_off -rule UNUSEDSIGNAL -file "*/kx_tg_top.v" -match "*'s_rdr_ftq'*"

@@ -5,6 +5,9 @@
 `ifndef KX_TG_PARAMS_VH
 `define KX_TG_PARAMS_VH
 
+// The values are kept in columns, which the formatter would undo.
+// verilog_format: off
+
 // ----------------------------------------------------------------------------
 // Default sizes (parameters of kx_tg_top for formal and layout)
 // ----------------------------------------------------------------------------
@@ -106,5 +109,7 @@
 `define KX_TG_CNT_FAIL      12'h014
 `define KX_TG_CNT_RDR       12'h018
 `define KX_TG_THREAD_CNTS   7
+
+// verilog_format: on
 
 `endif
