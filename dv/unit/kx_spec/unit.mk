@@ -5,8 +5,12 @@
 # ----------------------------------------------------------------------------
 # Sources
 # ----------------------------------------------------------------------------
+# SPEC_COVER=1 adds line coverage in a folder of its own, and every run
+# writes its own data file into SPEC_COV_DATA.
+SPEC_COVER     ?= 0
 SPEC_DIR       := dv/unit/kx_spec
-SPEC_BUILD     := build/unit_spec
+SPEC_BUILD     := build/unit_spec$(if $(filter 1,$(SPEC_COVER)),_cov)
+SPEC_COV_DATA  ?= $(SPEC_BUILD)/coverage
 SPEC_RTL       ?= $(shell grep -E '^rtl/kx_spec[a-z_]*\.v' rtl/kx.f)
 # The checker is compiled in only when it binds itself into kx_spec.
 SPEC_CHK       := $(shell grep -lE '^[[:space:]]*bind[[:space:]]+kx_spec[[:space:]]' rtl/chk/kx_spec_chk.sv 2>/dev/null)
@@ -19,30 +23,38 @@ SPEC_SEEDS     := 1 2 3
 SPEC_TIMEOUT   ?= 300
 SPEC_MK        := $(abspath $(lastword $(MAKEFILE_LIST)))
 
-# Run slots, one per core up to four
+# Run slots, one per core up to four, unless a parent make shares its own
 UNIT_NPROC     := $(shell nproc 2>/dev/null || echo 1)
 UNIT_JOBS      ?= $(if $(filter 1 2 3 4,$(UNIT_NPROC)),$(UNIT_NPROC),4)
+UNIT_PAR        = $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(UNIT_JOBS))
 
 # Warnings stay non-fatal because the RTL carries no timescale and the bench
-# mixes int and bit freely. Low C++ optimisation keeps the build within a few
-# minutes, since the flattened per-entry arrays make very large sources.
-SPEC_VFLAGS    := --binary --assert --x-initial unique --x-assign unique -Irtl \
-                  --top-module tb_kx_spec -Wno-fatal -j 2 \
-                  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# mixes int and bit freely. The C++ is compiled at -O0, because the flattened
+# per-entry arrays make very large sources and every run takes well under a
+# second. The bench file alone takes 170 s at -O1 and 27 s at -O0.
+SPEC_VFLAGS    ?= --cc --exe --main --timing --assert --x-initial unique --x-assign unique -Irtl \
+                  --top-module tb_kx_spec -Wno-fatal -j 2 --output-groups 8 \
+                  $(if $(filter 1,$(SPEC_COVER)),--coverage-line)
+SPEC_OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 SPEC_SMALL     := -GSETS=2 -GFTQ_DEPTH=3 -GLOG_DEPTH=6 -GLOG_BANKS=2
 
 # ----------------------------------------------------------------------------
 # Build
 # ----------------------------------------------------------------------------
+# The C++ make takes the job slots of a parent make.
 $(SPEC_BUILD)/full/Vtb_kx_spec: $(SPEC_SRCS)
 	@mkdir -p $(SPEC_BUILD)/full
-	verilator $(SPEC_VFLAGS) --Mdir $(SPEC_BUILD)/full $(SPEC_SRCS) > $(SPEC_BUILD)/full/build.log 2>&1 \
-	  || { tail -40 $(SPEC_BUILD)/full/build.log; exit 1; }
+	verilator $(SPEC_VFLAGS) --Mdir $(SPEC_BUILD)/full $(SPEC_SRCS) > $(SPEC_BUILD)/full/build.log 2>&1 || \
+	    { tail -40 $(SPEC_BUILD)/full/build.log; exit 1; }
+	$(MAKE) --no-print-directory $(UNIT_PAR) -C $(SPEC_BUILD)/full -f Vtb_kx_spec.mk $(SPEC_OPT) >> $(SPEC_BUILD)/full/build.log 2>&1 || \
+	    { tail -40 $(SPEC_BUILD)/full/build.log; exit 1; }
 
 $(SPEC_BUILD)/small/Vtb_kx_spec: $(SPEC_SRCS)
 	@mkdir -p $(SPEC_BUILD)/small
-	verilator $(SPEC_VFLAGS) $(SPEC_SMALL) --Mdir $(SPEC_BUILD)/small $(SPEC_SRCS) > $(SPEC_BUILD)/small/build.log 2>&1 \
-	  || { tail -40 $(SPEC_BUILD)/small/build.log; exit 1; }
+	verilator $(SPEC_VFLAGS) $(SPEC_SMALL) --Mdir $(SPEC_BUILD)/small $(SPEC_SRCS) > $(SPEC_BUILD)/small/build.log 2>&1 || \
+	    { tail -40 $(SPEC_BUILD)/small/build.log; exit 1; }
+	$(MAKE) --no-print-directory $(UNIT_PAR) -C $(SPEC_BUILD)/small -f Vtb_kx_spec.mk $(SPEC_OPT) >> $(SPEC_BUILD)/small/build.log 2>&1 || \
+	    { tail -40 $(SPEC_BUILD)/small/build.log; exit 1; }
 
 # ----------------------------------------------------------------------------
 # Runs, as size__name__seed
@@ -60,14 +72,16 @@ SPEC_RESULTS    := $(addprefix $(SPEC_RUN)/,$(addsuffix /result,$(SPEC_RUNS)))
 
 # Each run sits in its own folder and counts as failed unless it prints its
 # own PASS line and exits with zero, so a crash, an assertion stop or a
-# time-out never reads as a pass. The launcher of the coverage build takes
-# the binary's place, so the binary is called by its absolute path.
+# time-out never reads as a pass. The binary is called by its absolute path,
+# because the run's own folder is its working directory.
 define spec_run
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@size=$(call spec_word,$*,1); name=$(call spec_word,$*,2); seed=$(call spec_word,$*,3); \
 	 label=$(call spec_label,$*); log=$(@D)/test.log; \
+	 $(if $(filter 1,$(SPEC_COVER)),mkdir -p $(abspath $(SPEC_COV_DATA)); \
+	   cover=+verilator+coverage+file+$(abspath $(SPEC_COV_DATA))/unit_$*.dat;) \
 	 ( cd $(@D) && exec timeout -k 10 $(SPEC_TIMEOUT) $(abspath $(SPEC_BUILD))/$$size/Vtb_kx_spec \
-	   +test=$$name +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 ) > $$log 2>&1; rc=$$?; \
+	   +test=$$name +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $$cover ) > $$log 2>&1; rc=$$?; \
 	 line=$$(grep -E '^(PASS|FAIL) ' $$log | head -1); \
 	 if [ $$rc -eq 124 ]; then \
 	   line="FAIL $$label time-out after $(SPEC_TIMEOUT) s, see $$log"; \
@@ -95,8 +109,8 @@ $(addprefix $(SPEC_RUN)/,$(addsuffix /result,$(SPEC_RUNS_SMALL))): $(SPEC_RUN)/%
 test: unit_spec_test
 
 unit_spec_test:
-	@rm -rf $(SPEC_RUN) $(SPEC_BUILD)/results.txt && mkdir -p $(SPEC_BUILD)
-	-@$(MAKE) --no-print-directory -f $(SPEC_MK) -k -j$(UNIT_JOBS) unit_spec_runs
+	@rm -rf $(SPEC_RUN) $(SPEC_BUILD)/results.txt $(SPEC_COV_DATA) && mkdir -p $(SPEC_BUILD)
+	-@$(MAKE) --no-print-directory -f $(SPEC_MK) -k $(UNIT_PAR) unit_spec_runs
 	@for pair in $(foreach run,$(SPEC_RUNS),$(run):$(call spec_label,$(run))); do \
 	  dir=$(SPEC_RUN)/$${pair%%:*}; \
 	  grep '^FIGURE ' $$dir/test.log 2>/dev/null; \

@@ -17,13 +17,16 @@ INSTALL_CYCLES  ?= 40000
 INSTALL_TIMEOUT ?= 300
 INSTALL_MK      := $(abspath $(lastword $(MAKEFILE_LIST)))
 INSTALL_JOBS    ?= 2
+INSTALL_PAR      = $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(INSTALL_JOBS))
 
 # Warnings stay non-fatal because the bench mixes int and bit freely, and the
-# RTL carries no timescale. The
-# small build runs at 2 sets and the smallest fill buffer.
-INSTALL_VFLAGS  := --binary --timing --assert --x-initial unique --x-assign unique -Irtl/uc \
+# RTL carries no timescale. The small build runs at 2 sets and the smallest
+# fill buffer. The C++ is compiled by a make that takes the job slots of a
+# parent make. At -O0 the runs take fifty times as long.
+INSTALL_VFLAGS  := --cc --exe --main --timing --assert --x-initial unique --x-assign unique -Irtl/uc \
                    --top-module tb_uc_install -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -j 2 \
-                   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+                   --output-groups 8
+INSTALL_OPT     ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 INSTALL_SMALL   := -GSETS=2 -GFILL_LINES=4 -GFILL_RUNS=2
 
 # ----------------------------------------------------------------------------
@@ -31,13 +34,19 @@ INSTALL_SMALL   := -GSETS=2 -GFILL_LINES=4 -GFILL_RUNS=2
 # ----------------------------------------------------------------------------
 $(INSTALL_BUILD)/full/Vtb_uc_install: $(INSTALL_SRCS)
 	@mkdir -p $(INSTALL_BUILD)/full
-	verilator $(INSTALL_VFLAGS) --Mdir $(INSTALL_BUILD)/full $(INSTALL_SRCS) > $(INSTALL_BUILD)/full/build.log 2>&1 \
-	  || { tail -40 $(INSTALL_BUILD)/full/build.log; exit 1; }
+	verilator $(INSTALL_VFLAGS) --Mdir $(INSTALL_BUILD)/full $(INSTALL_SRCS) > $(INSTALL_BUILD)/full/build.log 2>&1 || \
+	    { tail -40 $(INSTALL_BUILD)/full/build.log; exit 1; }
+	$(MAKE) --no-print-directory $(INSTALL_PAR) -C $(INSTALL_BUILD)/full -f Vtb_uc_install.mk $(INSTALL_OPT) \
+	     >> $(INSTALL_BUILD)/full/build.log 2>&1 || \
+	    { tail -40 $(INSTALL_BUILD)/full/build.log; exit 1; }
 
 $(INSTALL_BUILD)/small/Vtb_uc_install: $(INSTALL_SRCS)
 	@mkdir -p $(INSTALL_BUILD)/small
-	verilator $(INSTALL_VFLAGS) $(INSTALL_SMALL) --Mdir $(INSTALL_BUILD)/small $(INSTALL_SRCS) > $(INSTALL_BUILD)/small/build.log 2>&1 \
-	  || { tail -40 $(INSTALL_BUILD)/small/build.log; exit 1; }
+	verilator $(INSTALL_VFLAGS) $(INSTALL_SMALL) --Mdir $(INSTALL_BUILD)/small $(INSTALL_SRCS) > $(INSTALL_BUILD)/small/build.log 2>&1 || \
+	    { tail -40 $(INSTALL_BUILD)/small/build.log; exit 1; }
+	$(MAKE) --no-print-directory $(INSTALL_PAR) -C $(INSTALL_BUILD)/small -f Vtb_uc_install.mk $(INSTALL_OPT) \
+	     >> $(INSTALL_BUILD)/small/build.log 2>&1 || \
+	    { tail -40 $(INSTALL_BUILD)/small/build.log; exit 1; }
 
 # ----------------------------------------------------------------------------
 # Runs, as size__name__seed
@@ -70,7 +79,7 @@ test: unit_install_test
 
 unit_install_test:
 	@rm -rf $(INSTALL_RUN) $(INSTALL_BUILD)/results.txt && mkdir -p $(INSTALL_BUILD)
-	-@$(MAKE) --no-print-directory -f $(INSTALL_MK) -k -j$(INSTALL_JOBS) unit_install_runs
+	-@$(MAKE) --no-print-directory -f $(INSTALL_MK) -k $(INSTALL_PAR) unit_install_runs
 	@for run in $(INSTALL_RUNS); do \
 	  dir=$(INSTALL_RUN)/$$run; \
 	  line=$$(head -1 $$dir/result 2>/dev/null); \

@@ -14,9 +14,12 @@ LOOKUP_TESTS   := random backpressure redirect stream
 LOOKUP_SEEDS   := 1 2 3
 
 # Warnings stay non-fatal because the RTL carries no timescale. State starts
-# random, with a seed of its own per run.
-LOOKUP_VFLAGS  := --binary --timing --assert --x-initial unique --x-assign unique -Irtl/uc --top-module tb_kx_uc_lookup \
-                  -Wno-fatal -Wno-lint -Wno-style -j 2
+# random, with a seed of its own per run. The C++ is compiled by a make that
+# takes the job slots of a parent make.
+LOOKUP_VFLAGS  := --cc --exe --main --timing --assert --x-initial unique --x-assign unique -Irtl/uc \
+                  --top-module tb_kx_uc_lookup -Wno-fatal -Wno-lint -Wno-style -j 2 --output-groups 8
+LOOKUP_OPT     ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+LOOKUP_PAR      = $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j2)
 
 # The default bench has 4 sets and 4 response entries, the small one 2 sets
 # and 5 entries.
@@ -31,8 +34,11 @@ LOOKUP_GEN_small   := -GSETS=2 -GRSP_DEPTH=5
 
 $(LOOKUP_BUILD)/%/Vtb_kx_uc_lookup: $(LOOKUP_SRCS)
 	@mkdir -p $(LOOKUP_BUILD)/$*
-	verilator $(LOOKUP_VFLAGS) $(LOOKUP_GEN_$*) --Mdir $(LOOKUP_BUILD)/$* $(LOOKUP_SRCS) \
-	  > $(LOOKUP_BUILD)/$*/build.log 2>&1 || { tail -40 $(LOOKUP_BUILD)/$*/build.log; exit 1; }
+	verilator $(LOOKUP_VFLAGS) $(LOOKUP_GEN_$*) --Mdir $(LOOKUP_BUILD)/$* $(LOOKUP_SRCS) > $(LOOKUP_BUILD)/$*/build.log 2>&1 || \
+	    { tail -40 $(LOOKUP_BUILD)/$*/build.log; exit 1; }
+	$(MAKE) --no-print-directory $(LOOKUP_PAR) -C $(LOOKUP_BUILD)/$* -f Vtb_kx_uc_lookup.mk $(LOOKUP_OPT) \
+	     >> $(LOOKUP_BUILD)/$*/build.log 2>&1 || \
+	    { tail -40 $(LOOKUP_BUILD)/$*/build.log; exit 1; }
 
 # Every run leaves one line, PASS or FAIL, then lookup_<test>[_small].<seed>.
 # A crash, a failed assertion or a run without a result line is a FAIL.

@@ -15,9 +15,11 @@ TAG_SEEDS      := 1 2 3 4
 # The bench only drives legal traffic, and the bound checkers compare every
 # output and next state against their own reference. Low C++ optimisation
 # keeps the build short, because the checker loops unroll over every entry.
-TAG_VFLAGS     := --binary --timing --assert --x-initial unique --x-assign unique -Irtl/uc \
-                  --top-module tb_uc_tag -Wno-fatal -Wno-lint -Wno-style -j 2 \
-                  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# The C++ make takes the job slots of a parent make.
+TAG_VFLAGS     := --cc --exe --main --timing --assert --x-initial unique --x-assign unique -Irtl/uc \
+                  --top-module tb_uc_tag -Wno-fatal -Wno-lint -Wno-style -j 2 --output-groups 8
+TAG_OPT        ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+TAG_PAR         = $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j2)
 
 # Full size and the 2-set size of the formal proofs
 TAG_SIZES      := full small
@@ -31,8 +33,10 @@ TAG_GEN_small  := -GSETS=2
 
 $(TAG_BUILD)/%/Vtb_uc_tag: $(TAG_SRCS)
 	@mkdir -p $(TAG_BUILD)/$*
-	verilator $(TAG_VFLAGS) $(TAG_GEN_$*) --Mdir $(TAG_BUILD)/$* $(TAG_SRCS) \
-	  > $(TAG_BUILD)/$*/build.log 2>&1 || { tail -40 $(TAG_BUILD)/$*/build.log; exit 1; }
+	verilator $(TAG_VFLAGS) $(TAG_GEN_$*) --Mdir $(TAG_BUILD)/$* $(TAG_SRCS) > $(TAG_BUILD)/$*/build.log 2>&1 || \
+	    { tail -40 $(TAG_BUILD)/$*/build.log; exit 1; }
+	$(MAKE) --no-print-directory $(TAG_PAR) -C $(TAG_BUILD)/$* -f Vtb_uc_tag.mk $(TAG_OPT) >> $(TAG_BUILD)/$*/build.log 2>&1 || \
+	    { tail -40 $(TAG_BUILD)/$*/build.log; exit 1; }
 
 # Every run leaves one PASS or FAIL line named tag_<size>_random.<seed>, and
 # a crash, a failed assertion or a run without a result line is a FAIL.
