@@ -36,15 +36,16 @@ PROOF_FORMAT = r"eqy \S+\.eqy \S+\.sby"
 # ----------------------------------------------------------------------------
 # Build flavours
 # ----------------------------------------------------------------------------
-# Mutant copies are compiled at -O0 with one make job each, because a copy is
-# built once and runs for seconds, so compile time dominates.
-FAST_MAKE = "-MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'"
+# Mutant copies are compiled at -O0, because a copy is built once and runs for
+# seconds, so compile time dominates. The C++ files are left ungrouped, so the
+# compiler cache serves every file that a fault leaves unchanged.
+FAST_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 SMALL_DEFINES = ("+define+KX_TB_SETS=2 +define+KX_TB_FTQ_DEPTH=8 "
                  "+define+KX_TB_LOG_DEPTH=16 +define+KX_TB_LOG_BANKS=8")
-TB_FLAGS = ("--binary --timing --assert -j 1 -Wno-fatal --x-initial unique --x-assign unique "
-            "-Irtl -Idv/tb --top-module tb_top " + FAST_MAKE)
-UNIT_FLAGS = ("--binary --assert --x-initial unique --x-assign unique -Irtl --top-module tb_kx_spec "
-              "-Wno-fatal -j 1 " + FAST_MAKE)
+TB_FLAGS = ("--cc --exe --main --timing --assert -j 1 --output-groups 0 -Wno-fatal "
+            "--x-initial unique --x-assign unique -Irtl -Idv/tb --top-module tb_top")
+UNIT_FLAGS = ("--cc --exe --main --timing --assert --x-initial unique --x-assign unique -Irtl "
+              "--top-module tb_kx_spec -Wno-fatal -j 1 --output-groups 0")
 
 
 def flavour(test):
@@ -131,6 +132,37 @@ def run(command, cwd, log, timeout, env):
 
 
 # ----------------------------------------------------------------------------
+# Job slots
+# ----------------------------------------------------------------------------
+# Under a parent make every step beyond the campaign's own slot waits for a
+# token of the make's jobserver and hands it back when it ends. The builds
+# inherit MAKEFLAGS, so their compile jobs draw on the same tokens.
+class Slots:
+    def __init__(self):
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.fifo = os.open(match.group(1), os.O_RDWR) if match else None
+        self.own = threading.Semaphore(1)
+
+    def take(self):
+        if self.fifo is None or self.own.acquire(blocking=False):
+            return None
+        return os.read(self.fifo, 1)
+
+    def give(self, token):
+        if token is not None:
+            os.write(self.fifo, token)
+        elif self.fifo is not None:
+            self.own.release()
+
+    def call(self, step, *args):
+        token = self.take()
+        try:
+            return step(*args)
+        finally:
+            self.give(token)
+
+
+# ----------------------------------------------------------------------------
 # Build and run of one copy
 # ----------------------------------------------------------------------------
 def build(dest, kind, env, timeout, model):
@@ -143,13 +175,13 @@ def build(dest, kind, env, timeout, model):
         if model and os.path.exists(model):
             os.makedirs(os.path.join(dest, folder), exist_ok=True)
             shutil.copytree(model, os.path.join(dest, folder, "model"), dirs_exist_ok=True)
-        command = "make -f dv/tb/tb.mk TB_SIZE=%s TB_JOBS=1 TB_VFLAGS=\"%s\" tb-build" % (
-            "small" if small else "full", flags)
+        command = "make -f dv/tb/tb.mk TB_SIZE=%s TB_JOBS=1 TB_VFLAGS=\"%s\" TB_OPT=\"%s\" tb-build" % (
+            "small" if small else "full", flags, FAST_OPT)
         binary = folder + "/obj/kx_tb"
     else:
         size = kind.split("_")[1]
-        command = "make -f dv/unit/kx_spec/unit.mk SPEC_VFLAGS=\"%s\" build/unit_spec/%s/Vtb_kx_spec" % (
-            UNIT_FLAGS, size)
+        command = "make -f dv/unit/kx_spec/unit.mk UNIT_JOBS=1 SPEC_VFLAGS=\"%s\" SPEC_OPT=\"%s\" %s" % (
+            UNIT_FLAGS, FAST_OPT, "build/unit_spec/%s/Vtb_kx_spec" % size)
         binary = "build/unit_spec/%s/Vtb_kx_spec" % size
     code, seconds = run(command, dest, log, timeout, env)
     if code is None:
@@ -238,13 +270,14 @@ def main():
         env["CCACHE_DIR"] = os.path.join(work, "ccache")
         env["CCACHE_BASEDIR"] = work
         env["CCACHE_NOHASHDIR"] = "1"
-        env["CCACHE_SLOPPINESS"] = "time_macros,include_file_mtime,include_file_ctime"
+        env["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
         cache = "ccache"
     else:
         print("mutants: ccache not found, every copy is compiled in full", flush=True)
         cache = "no ccache"
     lines = []
     lock = threading.Lock()
+    slots = Slots()
 
     def report(text):
         with lock:
@@ -258,7 +291,7 @@ def main():
     copy_tree(root, base)
     binaries = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        built = dict((kind, pool.submit(build, base, kind, env, args.build_timeout, None)) for kind in kinds)
+        built = dict((kind, pool.submit(slots.call, build, base, kind, env, args.build_timeout, None)) for kind in kinds)
         for kind in kinds:
             binary, seconds, problem = built[kind].result()
             binaries[kind] = binary
@@ -271,7 +304,8 @@ def main():
         runs = {}
         for test in tests:
             if binaries[flavour(test)]:
-                runs[test] = pool.submit(run_test, base, binaries[flavour(test)], test, env, args.run_timeout)
+                runs[test] = pool.submit(slots.call, run_test, base, binaries[flavour(test)], test, env,
+                                          args.run_timeout)
         for test in tests:
             if test in runs:
                 result, seconds, why = runs[test].result()
@@ -298,7 +332,7 @@ def main():
 
     counts = {"KILLED": 0, "EQUIVALENT": 0, "WAIVED": 0, "SURVIVED": 0, "INVALID": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(mutant, row) for row in rows]
+        futures = [pool.submit(slots.call, mutant, row) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, result, build_time, run_time, why = future.result()
             if baseline.get(row["test"]) != "pass":

@@ -6,13 +6,16 @@ MUT_BUILD   := $(BUILD)/mutants
 MUT_JOBS    ?= 4
 MUT_TIMEOUT ?= 600
 
-.PHONY: mutants
+.PHONY: mutants mutants-lp
+
+mutants: mutants-lp
 
 # Copies and their builds are removed before each campaign, and the compiler
-# cache is kept.
-mutants:
+# cache is kept. The runner's builds and runs take the job slots of a parent
+# make, so the recipe is marked as a recursive one.
+mutants-lp:
 	@mkdir -p $(MUT_BUILD)
 	@rm -rf $(MUT_BUILD)/base $(MUT_BUILD)/m[0-9]*
 	@command -v python3 > /dev/null || { echo "FAIL mutants python3 not found"; exit 1; }
-	python3 dv/mutants/kx_mutants.py --table dv/mutants/kx_mutants.csv --work $(MUT_BUILD) \
+	+python3 dv/mutants/kx_mutants.py --table dv/mutants/kx_mutants.csv --work $(MUT_BUILD) \
 	  --jobs $(MUT_JOBS) --run-timeout $(MUT_TIMEOUT) --out $(MUT_BUILD)/results.txt

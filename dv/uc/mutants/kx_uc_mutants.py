@@ -35,10 +35,11 @@ TB_MK = "dv/uc/tb/tb.mk"
 # Build flavours
 # ----------------------------------------------------------------------------
 # A copy is built once and runs one test for seconds, so it is compiled at
-# -O0 with one job, and the compile dominates.
-FAST_MAKE = "-MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'"
-TB_FLAGS = ("--binary --timing --assert -j 1 -Wno-fatal --x-initial unique --x-assign unique "
-            "-Irtl/uc -Idv/uc/tb --top-module tb_top " + FAST_MAKE)
+# -O0, and the compile dominates. The C++ files are left ungrouped, so the
+# compiler cache serves every file that a fault leaves unchanged.
+FAST_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+TB_FLAGS = ("--cc --exe --main --timing --assert -j 1 --output-groups 0 -Wno-fatal "
+            "--x-initial unique --x-assign unique -Irtl/uc -Idv/uc/tb --top-module tb_top")
 SMALL_DEFINES = "+define+KX_UC_TB_SETS=2"
 
 
@@ -122,14 +123,45 @@ def run(command, cwd, log, timeout, env):
 
 
 # ----------------------------------------------------------------------------
+# Job slots
+# ----------------------------------------------------------------------------
+# Under a parent make every step beyond the campaign's own slot waits for a
+# token of the make's jobserver and hands it back when it ends. The builds
+# inherit MAKEFLAGS, so their compile jobs draw on the same tokens.
+class Slots:
+    def __init__(self):
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.fifo = os.open(match.group(1), os.O_RDWR) if match else None
+        self.own = threading.Semaphore(1)
+
+    def take(self):
+        if self.fifo is None or self.own.acquire(blocking=False):
+            return None
+        return os.read(self.fifo, 1)
+
+    def give(self, token):
+        if token is not None:
+            os.write(self.fifo, token)
+        elif self.fifo is not None:
+            self.own.release()
+
+    def call(self, step, *args):
+        token = self.take()
+        try:
+            return step(*args)
+        finally:
+            self.give(token)
+
+
+# ----------------------------------------------------------------------------
 # Build and run of one copy
 # ----------------------------------------------------------------------------
 def build(dest, size, env, timeout):
     log = os.path.join(dest, "build_%s.log" % size)
     folder = os.path.join(dest, "build", "uc_tb", size)
     flags = TB_FLAGS + (" " + SMALL_DEFINES if size == "small" else "")
-    command = "make --no-print-directory -f %s UC_TB_BUILD=%s UC_TB_JOBS=1 UC_TB_VFLAGS=\"%s\" uc-tb-build" % (
-        TB_MK, folder, flags)
+    command = ("make --no-print-directory -f %s UC_TB_BUILD=%s UC_TB_JOBS=1 UC_TB_VFLAGS=\"%s\" "
+               "UC_TB_OPT=\"%s\" uc-tb-build" % (TB_MK, folder, flags, FAST_OPT))
     code, seconds = run(command, dest, log, timeout, env)
     if code is None:
         return None, seconds, "build time-out after %d s" % timeout
@@ -176,7 +208,7 @@ def cache_env(work):
     env["CCACHE_DIR"] = os.path.join(work, "ccache")
     env["CCACHE_BASEDIR"] = work
     env["CCACHE_NOHASHDIR"] = "1"
-    env["CCACHE_SLOPPINESS"] = "time_macros,include_file_mtime,include_file_ctime"
+    env["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
     return env, "ccache"
 
 
@@ -213,6 +245,7 @@ def main():
     env, cache = cache_env(work)
     lines = []
     lock = threading.Lock()
+    slots = Slots()
 
     def report(text):
         with lock:
@@ -253,8 +286,8 @@ def main():
         return row, result, build_time, run_time, why
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        bases = [pool.submit(base_size, size) for size in sizes]
-        futures = [pool.submit(mutant, row) for row in rows]
+        bases = [pool.submit(slots.call, base_size, size) for size in sizes]
+        futures = [pool.submit(slots.call, mutant, row) for row in rows]
         outcomes = [future.result() for future in concurrent.futures.as_completed(futures)]
         for future in bases:
             future.result()

@@ -6,7 +6,7 @@ UC_MUT_BUILD   := $(BUILD)/uc_mutants
 MUT_JOBS       ?= 2
 UC_MUT_TIMEOUT ?= 300
 
-.PHONY: mutants-uc uc-mutants-first
+.PHONY: mutants-uc
 
 # Copies and their builds are removed before each campaign, and the compiler
 # cache is kept.
@@ -14,19 +14,5 @@ mutants-uc:
 	@mkdir -p $(UC_MUT_BUILD)
 	@rm -rf $(UC_MUT_BUILD)/base $(UC_MUT_BUILD)/m[0-9]*
 	@command -v python3 > /dev/null || { echo "FAIL uc_mutants python3 not found"; exit 1; }
-	@python3 dv/uc/mutants/kx_uc_mutants.py --table dv/uc/mutants/kx_uc_mutants.csv --work $(UC_MUT_BUILD) \
+	+@python3 dv/uc/mutants/kx_uc_mutants.py --table dv/uc/mutants/kx_uc_mutants.csv --work $(UC_MUT_BUILD) \
 	  --jobs $(MUT_JOBS) --run-timeout $(UC_MUT_TIMEOUT) --out $(UC_MUT_BUILD)/results.txt
-
-# ----------------------------------------------------------------------------
-# Mutants target of the repository
-# ----------------------------------------------------------------------------
-# Kalix-UC runs ahead of the Kalix-LP campaign. A Kalix-UC failure stops make
-# before that campaign, so it is run here, with this hook switched off,
-# before the failure is passed on.
-ifeq ($(UC_MUT_HOOK_OFF),)
-mutants: uc-mutants-first
-endif
-
-uc-mutants-first:
-	@$(MAKE) --no-print-directory mutants-uc || \
-	  { $(MAKE) --no-print-directory UC_MUT_HOOK_OFF=1 mutants; exit 1; }
