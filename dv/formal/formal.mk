@@ -7,22 +7,24 @@ FV_SBY     := dv/formal/kx_formal.sby
 FV_TASKS   ?= rewind wait log share
 FV_JOBS    ?= 4
 FV_TIMEOUT ?= 1260
+FV_PAR      = $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(FV_JOBS))
 
 # Unbounded proofs run from their own file beside the bounded tasks
 FV_PROVE   := prove_quota prove_unique prove_isolation
 FV_TASKS   += $(FV_PROVE)
 $(addprefix fv-task-,$(FV_PROVE)): FV_SBY := dv/formal/kx_prove.sby
 
-.PHONY: formal
+.PHONY: formal formal-lp fv-runs
 
-# Tasks run in parallel, each under its own time-out. Every task must end in
-# PASS, so a failed, undecided or timed-out task fails the target.
-formal:
-	@mkdir -p $(FV_BUILD)
+formal: formal-lp
+
+# Tasks run side by side, each under its own time-out, and leave a result
+# file each. Every task must end in PASS, so a failed, undecided or timed-out
+# task fails the target.
+formal-lp:
 	@command -v sby > /dev/null || { echo "FAIL formal sby not found"; exit 1; }
-	@rm -f $(addprefix $(FV_BUILD)/,$(addsuffix .result,$(FV_TASKS)))
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -j$(FV_JOBS) $(addprefix fv-task-,$(FV_TASKS)); \
+	$(MAKE) --no-print-directory $(FV_PAR) fv-runs; \
 	echo "formal wall time $$(( $$(date +%s) - start )) s"
 	@status=0; \
 	for task in $(FV_TASKS); do \
@@ -31,10 +33,21 @@ formal:
 	  grep -q '^PASS ' $(FV_BUILD)/$$task.result 2> /dev/null || status=1; \
 	done; exit $$status
 
+fv-runs: $(addprefix fv-task-,$(FV_TASKS))
+
+# Full forms of the bounded tasks that make formal runs shortened, outside
+# continuous integration
+FV_FULL_TASKS := rewind_full
+
+.PHONY: formal-full
+formal-full:
+	@$(MAKE) --no-print-directory formal-lp FV_TASKS="$(FV_FULL_TASKS)"
+
 # Each task carries its own sby time-out. The outer one is longer and only
 # catches a hung sby.
 fv-task-%:
-	@rm -rf $(FV_BUILD)/$*
+	@mkdir -p $(FV_BUILD)
+	@rm -rf $(FV_BUILD)/$* $(FV_BUILD)/$*.result
 	@start=$$(date +%s); \
 	TMPDIR=/tmp timeout -k 10 $(FV_TIMEOUT) sby -f $(FV_SBY) -d $(FV_BUILD)/$* $* > $(FV_BUILD)/$*.log 2>&1; \
 	rc=$$?; took=$$(( $$(date +%s) - start )); \

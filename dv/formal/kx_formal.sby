@@ -13,8 +13,11 @@
 #
 # rewind keeps redirects free up to step 10. From step 11 it allows only one
 # request and the commits of its block, and only after a redirect that
-# squashed a full FTQ, and every input is idle from step 19. Its depth of 24
-# includes steps 15, 20 and 23 above.
+# squashed a full FTQ, and every input is idle from step 19. rewind_full runs
+# it to depth 24, which includes steps 15, 20 and 23 above, and takes about
+# 13 CPU minutes. rewind, the short form of make formal, stops at depth 16,
+# which includes the full rewind and the count compare at the quiet point of
+# step 15 but not the later commit.
 #
 # wait keeps thread 0 free up to step 10 and lets thread 1, which never
 # requests, redirect in step 11 while a rewind of thread 0 runs. That
@@ -36,7 +39,8 @@
 # to step 12. They are not part of make formal.
 
 [tasks]
-rewind     logset window
+rewind      logset window rewind_setup
+rewind_full logset window rewind_setup
 wait       logset bmc
 log        logset bmc
 share      shareset bmc
@@ -46,7 +50,8 @@ reach_wait logset cover
 
 [options]
 window: mode bmc
-rewind: depth 24
+rewind: depth 16
+rewind_full: depth 24
 bmc: mode bmc
 wait: depth 19
 log: depth 12
@@ -64,7 +69,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-rewind: read_slang -D FORMAL -D FV_P_FIFO -D FV_P_COUNT -D FV_RDR_WINDOW=11 -D FV_WINDOW=19 -D FV_FULL_TAIL -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
+rewind_setup: read_slang -D FORMAL -D FV_P_FIFO -D FV_P_COUNT -D FV_RDR_WINDOW=11 -D FV_WINDOW=19 -D FV_FULL_TAIL -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
 wait: read_slang -D FORMAL -D FV_P_COUNT -D FV_P_PROGRESS -D FV_WINDOW=11 -D FV_RDR_WINDOW=12 -D FV_T1_WAIT -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
 log: read_slang -D FORMAL -D FV_P_FIFO -D FV_P_COUNT -D FV_P_PROGRESS -D FV_NO_APB -D FV_NO_FLUSH -D FV_FEW_PC -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
 reach_both: read_slang -D FORMAL -D FV_NO_APB -D FV_NO_FLUSH -D FV_ONE_PC -D FV_WINDOW=13 -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
