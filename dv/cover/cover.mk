@@ -3,96 +3,45 @@
 # ============================================================================
 
 COV_BUILD   := $(BUILD)/cover
-COV_TB      := $(abspath $(COV_BUILD))/tb
-COV_UNIT    := $(COV_BUILD)/unit_spec
-COV_DATA    := $(abspath $(COV_BUILD))/data
-COV_JOBS    ?= 2
-COV_TIMEOUT ?= 1800
-COV_SRCS    := $(abspath dv/cover/kx_shadow.sv dv/cover/kx_cover.sv)
+COV_TB      := $(BUILD)/tb_cov
+COV_UNIT    := $(BUILD)/unit_spec_cov
+COV_DIRS    := $(COV_TB)/coverage $(COV_UNIT)/coverage
 
-# Same flags as the test builds, with coverage and the cover module added.
-# Low C++ optimisation keeps the instrumented build short.
-COV_TB_FLAGS := --binary --timing --assert -j $(COV_JOBS) -Wno-fatal \
-                --x-initial unique --x-assign unique -Irtl -Idv/tb --top-module tb_top \
-                --coverage-line --coverage-user $(COV_SRCS) \
-                -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
-COV_UNIT_FLAGS := --binary --assert --x-initial unique --x-assign unique -Irtl \
-                  --top-module tb_kx_spec -Wno-fatal -j $(COV_JOBS) --coverage-line \
-                  -o Vtb_kx_spec_bin -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
-
-.PHONY: coverage coverage-build coverage-run coverage-report cov-build-tb cov-build-full \
-        cov-build-small cov-run-tb cov-run-unit
-
-coverage: coverage-run
-	@$(MAKE) --no-print-directory coverage-report
+.PHONY: coverage coverage-reports coverage-report
 
 # ----------------------------------------------------------------------------
-# Instrumented builds
+# Data of the test runs
 # ----------------------------------------------------------------------------
-# Each run writes its own data file. The test makefiles name the binary they
-# run, so a small launcher takes the binary's place and adds the file name.
-define cov_launcher
-	@printf '%s\n' '#!/bin/sh' \
-	  'name=$$(printf "%s_" "$$@" | tr -c "A-Za-z0-9_=" "_")' \
-	  'exec $(1) "$$@" +verilator+coverage+file+$(COV_DATA)/$(2)_$$name.dat' > $(3)
-	@chmod +x $(3)
-endef
+# The top-level and kx_spec builds of make test carry the coverage flags and
+# the cover module, and each of their runs writes its own data file, so the
+# reports read the runs of make test and run nothing again. make coverage
+# runs the tests first, and coverage-reports reads the data as it stands.
+coverage:
+	-@$(MAKE) --no-print-directory test
+	@$(MAKE) --no-print-directory coverage-reports
 
-# The test makefile does not know the cover module, so a change of it forces
-# a rebuild.
-coverage-build:
-	@rm -rf $(COV_DATA) && mkdir -p $(COV_DATA) $(COV_TB) $(COV_UNIT)/full $(COV_UNIT)/small
-	@if [ -n "$$(find $(COV_SRCS) dv/cover/cover.mk -newer $(COV_TB)/obj/kx_tb 2>/dev/null)" ]; then \
-	  rm -f $(COV_TB)/obj/kx_tb; fi
-	@$(MAKE) --no-print-directory -j3 cov-build-tb cov-build-full cov-build-small
-
-cov-build-tb:
-	@$(MAKE) --no-print-directory -f dv/tb/tb.mk TB_BUILD=$(COV_TB) TB_JOBS=$(COV_JOBS) \
-	  TB_VFLAGS='$(COV_TB_FLAGS)' tb-build
-	$(call cov_launcher,$(COV_TB)/obj/kx_tb,tb,$(COV_TB)/kx_tb_cov)
-
-cov-build-full cov-build-small: cov-build-%:
-	@rm -f $(COV_UNIT)/$*/Vtb_kx_spec
-	@$(MAKE) --no-print-directory -f dv/unit/kx_spec/unit.mk SPEC_BUILD=$(COV_UNIT) \
-	  SPEC_VFLAGS='$(COV_UNIT_FLAGS)' $(COV_UNIT)/$*/Vtb_kx_spec
-	@test -x $(COV_UNIT)/$*/Vtb_kx_spec_bin || { echo "FAIL coverage unit build $* missing"; exit 1; }
-	$(call cov_launcher,$(abspath $(COV_UNIT))/$*/Vtb_kx_spec_bin,unit_$*,$(COV_UNIT)/$*/Vtb_kx_spec)
-
-# ----------------------------------------------------------------------------
-# Runs of the test suite
-# ----------------------------------------------------------------------------
-# The launchers are newer than every source, so the test makefiles run them
-# without rebuilding. The unit runs go beside the top-level runs.
-coverage-run: coverage-build
-	@rm -rf $(COV_TB)/run
-	-@$(MAKE) --no-print-directory -j2 cov-run-tb cov-run-unit
-
-cov-run-tb:
-	-@$(MAKE) --no-print-directory -f dv/tb/tb.mk TB_BUILD=$(COV_TB) TB_BIN=$(COV_TB)/kx_tb_cov \
-	  TB_TIMEOUT=$(COV_TIMEOUT) -j$(COV_JOBS) tb-results
-	@$(MAKE) --no-print-directory -f dv/tb/tb.mk TB_BUILD=$(COV_TB) tb-collect > $(COV_BUILD)/tb_results.txt
-
-# A unit run that leaves no results file must not let the report read the
-# file of an earlier run, so the old copy is removed first.
-cov-run-unit:
-	@rm -f $(COV_BUILD)/unit_results.txt $(COV_UNIT)/results.txt
-	-@$(MAKE) --no-print-directory -f dv/unit/kx_spec/unit.mk SPEC_BUILD=$(COV_UNIT) \
-	  SPEC_VFLAGS='$(COV_UNIT_FLAGS)' UNIT_JOBS=$(COV_JOBS) unit_spec_test > $(COV_BUILD)/unit_run.log 2>&1
-	@if [ -f $(COV_UNIT)/results.txt ]; then cp $(COV_UNIT)/results.txt $(COV_BUILD)/unit_results.txt; \
-	 else echo "FAIL unit_spec_coverage no results, see $(COV_BUILD)/unit_run.log" > $(COV_BUILD)/unit_results.txt; fi
+coverage-reports: coverage-report
 
 # ----------------------------------------------------------------------------
 # Report
 # ----------------------------------------------------------------------------
+# Both suites must have left their results and data, so a build that failed
+# or a suite that did not run is a failure and never a figure of older runs.
 coverage-report:
-	@ls $(COV_DATA)/*.dat > /dev/null 2>&1 || { echo "FAIL coverage no data files in $(COV_DATA)"; exit 1; }
-	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_DATA)/*.dat
+	@mkdir -p $(COV_BUILD)
+	@for dir in $(COV_DIRS); do \
+	  ls $$dir/*.dat > /dev/null 2>&1 || { echo "FAIL coverage no data files in $$dir"; exit 1; }; \
+	 done
+	@for file in $(COV_TB)/results.txt $(COV_UNIT)/results.txt; do \
+	  test -s $$file || { echo "FAIL coverage no run results in $$file"; exit 1; }; \
+	 done
+	verilator_coverage --write $(COV_BUILD)/merged.dat $(addsuffix /*.dat,$(COV_DIRS))
 	verilator_coverage --write-info $(COV_BUILD)/merged.info $(COV_BUILD)/merged.dat
 	@rm -rf $(COV_BUILD)/annotate
 	verilator_coverage --annotate $(COV_BUILD)/annotate --annotate-min 1 $(COV_BUILD)/merged.dat > /dev/null
 	python3 dv/cover/kx_cov_report.py --info $(COV_BUILD)/merged.info --dat $(COV_BUILD)/merged.dat \
-	  --exclude dv/cover/kx_cov_exclude.txt --results $(COV_BUILD)/tb_results.txt \
-	  --results $(COV_BUILD)/unit_results.txt --out $(COV_BUILD)/report.txt
+	  --exclude dv/cover/kx_cov_exclude.txt --results $(COV_TB)/results.txt \
+	  --results $(COV_UNIT)/results.txt --out $(COV_BUILD)/report.txt
 
 # ----------------------------------------------------------------------------
 # Continuous integration
@@ -111,7 +60,7 @@ endef
 
 .PHONY: ci-coverage ci-formal ci-mutants
 ci-coverage:
-	$(call ci_lines,coverage)
+	$(call ci_lines,coverage-reports)
 ci-formal:
 	$(call ci_lines,formal)
 ci-mutants:

@@ -7,6 +7,10 @@ TB_MK      := $(abspath $(lastword $(MAKEFILE_LIST)))
 TB_JOBS    ?= 2
 TB_TIMEOUT ?= 900
 
+# Under a parent make's job slots the runs and the C++ compile take those
+# slots, and alone they take TB_JOBS.
+TB_PAR      = $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(TB_JOBS))
+
 # --------------------------------------------------------------------------
 # Build options
 # --------------------------------------------------------------------------
@@ -26,6 +30,10 @@ TB_DUT_SRCS   ?= -f rtl/kx.f -f rtl/kx_chk.f
 # that their tests state.
 TB_CHECKER    ?= 1
 
+# TB_COVER=1 adds line and user coverage and the cover module, and every run
+# writes its own data file into TB_COV_DATA.
+TB_COVER      ?= 0
+
 ifeq ($(TB_SIZE),small)
 TB_SETS      ?= 2
 TB_FTQ_DEPTH ?= 8
@@ -44,11 +52,13 @@ TB_DEFINES := +define+KX_TB_SETS=$(TB_SETS) +define+KX_TB_FTQ_DEPTH=$(TB_FTQ_DEP
               $(if $(filter 0,$(TB_DUT_PARAMS)),+define+KX_TB_NO_DUT_PARAMS)
 
 # Each option set builds in its own folder
-TB_NAME    ?= tb$(if $(filter small,$(TB_SIZE)),_small)$(if $(filter 1,$(TB_PORTS_ONLY)),_ports)
+TB_NAME    ?= tb$(if $(filter small,$(TB_SIZE)),_small)$(if $(filter 1,$(TB_PORTS_ONLY)),_ports)$(if \
+              $(filter 1,$(TB_COVER)),_cov)
 TB_BUILD   := $(TB_ROOT)/build/$(TB_NAME)
 TB_OBJ     := $(TB_BUILD)/obj
 TB_BIN     := $(TB_OBJ)/kx_tb
 TB_RUN     := $(TB_BUILD)/run
+TB_COV_DATA ?= $(TB_BUILD)/coverage
 
 VERILATOR  ?= verilator
 TB_CC      ?= gcc
@@ -114,9 +124,16 @@ TB_RESULTS := $(addprefix $(TB_RUN)/,$(addsuffix .result,$(TB_TESTS)))
 
 # -Wno-fatal keeps width and style warnings of RTL under development from
 # stopping the simulation build, because those are enforced by the lint target.
-TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) -Wno-fatal \
-             --x-initial unique --x-assign unique \
-             -Irtl -Idv/tb --top-module tb_top $(TB_DEFINES)
+# The C++ is compiled by a make of this file's own, which takes job slots. At
+# -O1 the runs are as fast as at -Os and the compile is a quarter shorter,
+# and at -O0 the runs are eight times slower.
+TB_COVER_SRCS := $(TB_ROOT)/dv/cover/kx_shadow.sv $(TB_ROOT)/dv/cover/kx_cover.sv
+
+TB_VFLAGS := --cc --exe --main --timing --assert -j 2 -Wno-fatal \
+             --x-initial unique --x-assign unique --output-groups 12 \
+             -Irtl -Idv/tb --top-module tb_top $(TB_DEFINES) \
+             $(if $(filter 1,$(TB_COVER)),--coverage-line --coverage-user $(TB_COVER_SRCS))
+TB_OPT    ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 TB_SRCS := $(TB_ROOT)/dv/tb/kx_tb_pkg.sv $(TB_ROOT)/dv/tb/kx_bench.svh \
            $(TB_ROOT)/dv/tb/kx_tests.svh $(TB_ROOT)/dv/tb/kx_tests_iso.svh \
@@ -132,9 +149,9 @@ TB_MODEL_LIB  := $(TB_BUILD)/model/libkxmodel.a
 .PHONY: test test-small test-ports test-small-ports tb-build tb-results tb-collect
 
 test:
-	@rm -rf $(TB_RUN)
+	@rm -rf $(TB_RUN) $(TB_COV_DATA)
 	@$(MAKE) --no-print-directory -f $(TB_MK) tb-build
-	-@$(MAKE) --no-print-directory -f $(TB_MK) -j$(TB_JOBS) tb-results
+	-@$(MAKE) --no-print-directory -f $(TB_MK) $(TB_PAR) tb-results
 	@$(MAKE) --no-print-directory -f $(TB_MK) tb-collect > $(TB_BUILD)/results.txt
 	@cat $(TB_RUN)/*.log | grep '^FIGURE ' > $(TB_BUILD)/figures.txt || true
 	@cat $(TB_BUILD)/figures.txt $(TB_BUILD)/results.txt
@@ -172,11 +189,13 @@ $(TB_MODEL_LIB): $(TB_MODEL_OBJS)
 	rm -f $@
 	ar rcs $@ $^
 
-$(TB_BIN): $(TB_SRCS) $(TB_RTL) $(TB_MODEL_LIB)
+$(TB_BIN): $(TB_SRCS) $(TB_RTL) $(TB_MODEL_LIB) $(if $(filter 1,$(TB_COVER)),$(TB_COVER_SRCS))
 	@mkdir -p $(TB_BUILD)
 	cd $(TB_ROOT) && $(VERILATOR) $(TB_VFLAGS) $(TB_DUT_SRCS) \
 	    dv/tb/kx_tb_pkg.sv dv/tb/tb_top.sv -LDFLAGS $(TB_MODEL_LIB) \
 	    --Mdir $(TB_OBJ) -o kx_tb > $(TB_BUILD)/build.log 2>&1 || \
+	    { grep -m 20 '%Error' $(TB_BUILD)/build.log; echo "testbench build failed, see $(TB_BUILD)/build.log"; exit 1; }
+	$(MAKE) --no-print-directory $(TB_PAR) -C $(TB_OBJ) -f Vtb_top.mk $(TB_OPT) >> $(TB_BUILD)/build.log 2>&1 || \
 	    { grep -m 20 '%Error' $(TB_BUILD)/build.log; echo "testbench build failed, see $(TB_BUILD)/build.log"; exit 1; }
 
 # --------------------------------------------------------------------------
@@ -216,6 +235,7 @@ $(TB_RUN)/%.result: $(TB_BIN)
 	 extra=$(if $(filter mc,$(word 3,$(subst __, ,$*))),+mode_changes); \
 	 label=$${name}$(if $(filter mc,$(word 3,$(subst __, ,$*))),_mc); \
 	 log=$(TB_RUN)/$*.log; \
+	 $(if $(filter 1,$(TB_COVER)),mkdir -p $(TB_COV_DATA); extra="$$extra +verilator+coverage+file+$(TB_COV_DATA)/tb_$*.dat";) \
 	 timeout $(TB_TIMEOUT) $(TB_BIN) +test=$$name +seed=$$seed $$extra +verilator+seed+$$seed \
 	     +verilator+rand+reset+2 +verilator+error+limit+100 > $$log 2>&1; rc=$$?; \
 	 line=$$(grep -E '^(PASS|FAIL) ' $$log | head -1); \

@@ -19,6 +19,9 @@ UC_VLT_LINT := $(VERILATOR) --lint-only -Wall --top-module $(UC_TOP) $(UC_LINT_V
 lint: lint-uc
 elab: elab-uc
 test: test-uc
+coverage-reports: coverage-uc-report
+formal: formal-uc
+mutants: mutants-uc
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -58,7 +61,7 @@ elab-uc:
 UC_KNOWN_LIST  := dv/uc/known_failures.txt
 UC_UNIT_MKS    := $(wildcard dv/uc/unit/*/unit.mk)
 UC_TB_MK       := dv/uc/tb/tb.mk
-UC_TB_RESULTS  ?= $(BUILD)/uc_tb/results.txt
+UC_TB_RESULTS  ?= $(BUILD)/uc_tb_cov/results.txt
 
 UC_KNOWN_FILE   = $(if $(wildcard $(UC_KNOWN_LIST)),$(UC_KNOWN_LIST),/dev/null)
 
@@ -83,35 +86,40 @@ test-uc-model:
 	$(call uc_collect,$(BUILD)/uc_model/results.txt,uc_model)
 
 # A unit testbench dv/uc/unit/<unit>/unit.mk leaves its lines in
-# $(BUILD)/uc_<unit>/results.txt.
-test-uc-unit:
+# $(BUILD)/uc_<unit>/results.txt. The units build and run side by side.
+UC_UNITS       := $(foreach mk,$(UC_UNIT_MKS),$(notdir $(patsubst %/,%,$(dir $(mk)))))
+
+test-uc-unit: $(addprefix uc-unit-,$(UC_UNITS))
 	@mkdir -p $(BUILD)/uc_unit
-	@rm -f $(BUILD)/uc_unit/results.txt
-	@for mk in $(UC_UNIT_MKS); do \
-	  unit=$$(basename $$(dirname $$mk)); \
-	  rm -f $(BUILD)/uc_$$unit/results.txt; \
-	  $(MAKE) --no-print-directory -f $$mk test > $(BUILD)/uc_unit/$$unit.log 2>&1; \
+	@for unit in $(UC_UNITS); do \
 	  if [ -s $(BUILD)/uc_$$unit/results.txt ]; then cat $(BUILD)/uc_$$unit/results.txt; \
 	  else echo "FAIL uc_unit_$$unit no results, see $(BUILD)/uc_unit/$$unit.log"; fi; \
-	done >> $(BUILD)/uc_unit/results.txt
-	@touch $(BUILD)/uc_unit/results.txt
+	done > $(BUILD)/uc_unit/results.txt
 	$(call uc_collect,$(BUILD)/uc_unit/results.txt,uc_unit)
 
+uc-unit-%:
+	@mkdir -p $(BUILD)/uc_unit
+	@rm -f $(BUILD)/uc_$*/results.txt
+	-@$(MAKE) --no-print-directory -f dv/uc/unit/$*/unit.mk test > $(BUILD)/uc_unit/$*.log 2>&1
+
+# The top-level build carries coverage, so its runs are also the data of
+# make coverage. The workloads replay on it.
 test-uc-top:
 	@mkdir -p $(BUILD)
 	@rm -f $(UC_TB_RESULTS)
-	-@test -f $(UC_TB_MK) && $(MAKE) --no-print-directory -f $(UC_TB_MK) test > $(BUILD)/uc_tb.log 2>&1
+	-@test -f $(UC_TB_MK) && $(MAKE) --no-print-directory -f $(UC_TB_MK) test UC_TB_COVER=1 > $(BUILD)/uc_tb.log 2>&1
 	@test -s $(UC_TB_RESULTS) || \
 	  { mkdir -p $(dir $(UC_TB_RESULTS)); echo "FAIL uc_tb no results, see $(BUILD)/uc_tb.log" > $(UC_TB_RESULTS); }
 	$(call uc_collect,$(UC_TB_RESULTS),uc_tb)
 
-# Workload replay, which reuses the bench of the top-level tests
+# Workload replay, which reuses the coverage build of the top-level tests
+UCW_TB_COVER := 1
 include dv/uc/workload/workload.mk
 
 test-uc: test-uc-workload
 test-uc-workload: test-uc-top
 
-# Coverage and mutants, which join the repository's coverage and mutants
-# targets
+# Coverage and mutants, which join the repository's coverage-reports and
+# mutants targets
 include dv/uc/cover/cover.mk
 include dv/uc/mutants/mutants.mk

@@ -8,9 +8,13 @@ WL_DIR      := $(WL_ROOT)/dv/workload
 WL_CASES    := $(WL_ROOT)/dv/tests/cases
 WL_BUILD    := $(WL_ROOT)/build/workload
 WL_RUN      := $(WL_BUILD)/run
-WL_TB_BUILD ?= $(WL_ROOT)/build/tb
+# WL_TB_COVER=1 replays on the coverage build of make test, whose data of
+# these runs stays in the run folder and is not merged.
+WL_TB_COVER ?= 0
+WL_TB_BUILD ?= $(WL_ROOT)/build/tb$(if $(filter 1,$(WL_TB_COVER)),_cov)
 WL_TB_BIN   := $(WL_TB_BUILD)/obj/kx_tb
 WL_JOBS     ?= 4
+WL_PAR       = $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(WL_JOBS))
 WL_SEED     ?= 1
 WL_TIMEOUT  ?= 900
 WL_LIMIT    ?= 60000
@@ -50,10 +54,10 @@ test:
 	 if [ $$status -ne 0 ]; then \
 	     grep -v '^make' $(WL_BUILD)/tools.log; \
 	     grep -v '^make' $(WL_BUILD)/tools.log | sed 's/^/FAIL workload_tools /' > $(WL_BUILD)/results.txt; \
-	 elif ! $(MAKE) --no-print-directory -f $(WL_ROOT)/dv/tb/tb.mk TB_BUILD=$(WL_TB_BUILD) tb-build; then \
+	 elif ! $(MAKE) --no-print-directory -f $(WL_ROOT)/dv/tb/tb.mk TB_BUILD=$(WL_TB_BUILD) TB_COVER=$(WL_TB_COVER) tb-build; then \
 	     echo "FAIL workload_tb_build see $(WL_TB_BUILD)/build.log" > $(WL_BUILD)/results.txt; \
 	 else \
-	     $(MAKE) --no-print-directory -k -j$(WL_JOBS) -f $(WL_MK) results; \
+	     $(MAKE) --no-print-directory -k $(WL_PAR) -f $(WL_MK) results; \
 	     for k in $(WL_KERNELS); do \
 	         if [ -f $(WL_RUN)/$$k.result ]; then cat $(WL_RUN)/$$k.result; \
 	         else echo "FAIL workload_$${k}_s$(WL_SEED) no branch stream, see $(WL_BUILD)/$$k.*.log"; fi; \
@@ -116,7 +120,7 @@ $(WL_RUN)/%.result: $(WL_BUILD)/%.stream $(WL_TB_BIN)
 	@mkdir -p $(WL_RUN)
 	@name=workload_$*_s$(WL_SEED); log=$(WL_RUN)/$*.log; \
 	 timeout $(WL_TIMEOUT) $(WL_TB_BIN) +test=workload +stream=$< +limit=$(WL_LIMIT) +seed=$(WL_SEED) +verilator+seed+$(WL_SEED) \
-	     +verilator+rand+reset+2 +verilator+error+limit+100 > $$log 2>&1; rc=$$?; \
+	     +verilator+rand+reset+2 +verilator+error+limit+100 +verilator+coverage+file+$(WL_RUN)/$*.dat > $$log 2>&1; rc=$$?; \
 	 line=$$(grep -E '^(PASS|FAIL) ' $$log | head -1); \
 	 simerr=$$(grep -m 1 -E '^(\[[0-9]+\] )?%Error' $$log); \
 	 if [ $$rc -eq 124 ]; then line="FAIL $$name time-out after $(WL_TIMEOUT) s"; \

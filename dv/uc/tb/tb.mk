@@ -7,6 +7,14 @@ UC_TB_MK      := $(abspath $(lastword $(MAKEFILE_LIST)))
 UC_TB_JOBS    ?= 2
 UC_TB_TIMEOUT ?= 900
 
+# Under a parent make's job slots the runs and the C++ compile take those
+# slots, and alone they take UC_TB_JOBS.
+UC_TB_PAR      = $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(UC_TB_JOBS))
+
+# UC_TB_COVER=1 adds line and user coverage and the cover module in a folder
+# of its own, and every run writes its own data file into UC_TB_COV_DATA.
+UC_TB_COVER   ?= 0
+
 # UC_TB_SIZE=small builds the bench, the model and the design at 2 sets, the
 # size of the formal proofs, in a folder of its own.
 UC_TB_SIZE    ?= full
@@ -24,9 +32,13 @@ else
 UC_TB_BUILD   := $(UC_TB_ROOT)/build/uc_tb
 UC_TB_DEFINES :=
 endif
+ifeq ($(UC_TB_COVER),1)
+UC_TB_BUILD   := $(UC_TB_BUILD)_cov
+endif
 UC_TB_OBJ     := $(UC_TB_BUILD)/obj
 UC_TB_BIN     := $(UC_TB_OBJ)/kx_uc_tb
 UC_TB_RUN     := $(UC_TB_BUILD)/run
+UC_TB_COV_DATA ?= $(UC_TB_BUILD)/coverage
 
 VERILATOR     ?= verilator
 UC_TB_CC      ?= gcc
@@ -87,9 +99,14 @@ UC_TB_RESULTS := $(addprefix $(UC_TB_RUN)/,$(addsuffix .result,$(UC_TB_TESTS)))
 
 # -Wno-fatal keeps width and style warnings of RTL under development from
 # stopping the simulation build, because those are enforced by the lint target.
-UC_TB_VFLAGS := --binary --timing --assert -j $(UC_TB_JOBS) -Wno-fatal \
-                --x-initial unique --x-assign unique \
-                -Irtl/uc -Idv/uc/tb --top-module tb_top $(UC_TB_DEFINES)
+# The C++ is compiled by a make of this file's own, which takes job slots.
+UC_TB_COVER_SRCS := $(UC_TB_ROOT)/dv/uc/cover/kx_uc_cover.sv
+
+UC_TB_VFLAGS := --cc --exe --main --timing --assert -j 2 -Wno-fatal \
+                --x-initial unique --x-assign unique --output-groups 12 \
+                -Irtl/uc -Idv/uc/tb --top-module tb_top $(UC_TB_DEFINES) \
+                $(if $(filter 1,$(UC_TB_COVER)),--coverage-line --coverage-user $(UC_TB_COVER_SRCS))
+UC_TB_OPT    ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 UC_TB_SRCS := $(wildcard $(UC_TB_ROOT)/dv/uc/tb/*.sv $(UC_TB_ROOT)/dv/uc/tb/*.svh)
 UC_TB_RTL  := $(wildcard $(UC_TB_ROOT)/rtl/uc/*.v $(UC_TB_ROOT)/rtl/uc/*.vh $(UC_TB_ROOT)/rtl/uc/chk/*.sv) \
@@ -101,11 +118,11 @@ UC_TB_MODEL_OBJ := $(UC_TB_BUILD)/model/kx_uc_model.o
 
 # The model self-test leaves one line of its own in the results.
 test:
-	@rm -rf $(UC_TB_RUN)
+	@rm -rf $(UC_TB_RUN) $(UC_TB_COV_DATA)
 	@mkdir -p $(UC_TB_BUILD)
 	-@$(MAKE) --no-print-directory -f $(UC_TB_ROOT)/dv/uc/model/model.mk test > $(UC_TB_BUILD)/model.log 2>&1
 	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) uc-tb-build UC_TB_SIZE=$(UC_TB_SIZE)
-	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) -j$(UC_TB_JOBS) uc-tb-results UC_TB_SIZE=$(UC_TB_SIZE)
+	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) $(UC_TB_PAR) uc-tb-results UC_TB_SIZE=$(UC_TB_SIZE)
 	@if [ -s $(UC_TB_ROOT)/build/uc_model/results.txt ] && ! grep -q '^FAIL ' $(UC_TB_ROOT)/build/uc_model/results.txt; \
 	 then echo "PASS uc_model_selftest ($$(grep -c '^PASS ' $(UC_TB_ROOT)/build/uc_model/results.txt) cases)"; \
 	 else echo "FAIL uc_model_selftest see $(UC_TB_BUILD)/model.log"; fi > $(UC_TB_BUILD)/results.txt
@@ -147,11 +164,13 @@ $(UC_TB_MODEL_OBJ): $(UC_TB_ROOT)/dv/uc/model/kx_uc_model.c $(UC_TB_ROOT)/dv/uc/
 	@mkdir -p $(dir $@)
 	$(UC_TB_CC) -std=c99 -O2 -Wall -fPIC -I$(UC_TB_ROOT)/dv/uc/model -c $< -o $@
 
-$(UC_TB_BIN): $(UC_TB_SRCS) $(UC_TB_RTL) $(UC_TB_MODEL_OBJ)
+$(UC_TB_BIN): $(UC_TB_SRCS) $(UC_TB_RTL) $(UC_TB_MODEL_OBJ) $(if $(filter 1,$(UC_TB_COVER)),$(UC_TB_COVER_SRCS))
 	@mkdir -p $(UC_TB_BUILD)
 	cd $(UC_TB_ROOT) && $(VERILATOR) $(UC_TB_VFLAGS) $(UC_TB_DUT_SRCS) \
 	    dv/uc/tb/kx_uc_tb_pkg.sv dv/uc/tb/tb_top.sv -LDFLAGS $(UC_TB_MODEL_OBJ) \
 	    --Mdir $(UC_TB_OBJ) -o kx_uc_tb > $(UC_TB_BUILD)/build.log 2>&1 || \
+	    { grep -m 20 '%Error' $(UC_TB_BUILD)/build.log; echo "testbench build failed, see $(UC_TB_BUILD)/build.log"; exit 1; }
+	$(MAKE) --no-print-directory $(UC_TB_PAR) -C $(UC_TB_OBJ) -f Vtb_top.mk $(UC_TB_OPT) >> $(UC_TB_BUILD)/build.log 2>&1 || \
 	    { grep -m 20 '%Error' $(UC_TB_BUILD)/build.log; echo "testbench build failed, see $(UC_TB_BUILD)/build.log"; exit 1; }
 
 # --------------------------------------------------------------------------
@@ -184,8 +203,9 @@ $(UC_TB_RUN)/%.result: $(UC_TB_BIN)
 	@mkdir -p $(UC_TB_RUN)
 	@name=$(word 1,$(subst __, ,$*)); seed=$(word 2,$(subst __, ,$*)); \
 	 log=$(UC_TB_RUN)/$*.log; \
+	 $(if $(filter 1,$(UC_TB_COVER)),mkdir -p $(UC_TB_COV_DATA); cover=+verilator+coverage+file+$(UC_TB_COV_DATA)/tb_$*.dat;) \
 	 timeout $(UC_TB_TIMEOUT) $(UC_TB_BIN) +test=$$name +seed=$$seed +verilator+seed+$$seed \
-	     +verilator+rand+reset+2 +verilator+error+limit+100 > $$log 2>&1; rc=$$?; \
+	     +verilator+rand+reset+2 +verilator+error+limit+100 $$cover > $$log 2>&1; rc=$$?; \
 	 line=$$(grep -E '^(PASS|FAIL) ' $$log | head -1); \
 	 simerr=$$($(UC_TB_SIMERR) $$log); \
 	 if [ $$rc -eq 124 ]; then line="FAIL $${name}_s$${seed} time-out after $(UC_TB_TIMEOUT) s"; \

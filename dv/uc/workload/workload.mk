@@ -8,9 +8,13 @@ UCW_DIR      := $(UCW_ROOT)/dv/uc/workload
 UCW_BUILD    := $(UCW_ROOT)/build/uc_workload
 UCW_RUN      := $(UCW_BUILD)/run
 UCW_TB_MK    := $(UCW_ROOT)/dv/uc/tb/tb.mk
-UCW_TB_BUILD ?= $(UCW_ROOT)/build/uc_tb
+# UCW_TB_COVER=1 replays on the coverage build of make test, whose data of
+# these runs stays in the run folder and is not merged.
+UCW_TB_COVER ?= 0
+UCW_TB_BUILD ?= $(UCW_ROOT)/build/uc_tb$(if $(filter 1,$(UCW_TB_COVER)),_cov)
 UCW_TB_BIN   := $(UCW_TB_BUILD)/obj/kx_uc_tb
 UCW_JOBS     ?= 2
+UCW_PAR       = $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(UCW_JOBS))
 UCW_SEED     ?= 1
 UCW_TIMEOUT  ?= 600
 UCW_BLOCKS   ?= 20000
@@ -56,7 +60,7 @@ UCW_COMMITS  := $(addprefix $(UCW_BUILD)/,$(addsuffix .commits,$(UCW_KERNELS)))
 # from the top Makefile, the results also go through the block's
 # known-failures list into the results folder.
 test-uc-workload:
-	-@$(MAKE) --no-print-directory -f $(UCW_MK) ucw-flow UCW_BLOCKS=$(UCW_BLOCKS)
+	-@$(MAKE) --no-print-directory -f $(UCW_MK) ucw-flow UCW_BLOCKS=$(UCW_BLOCKS) UCW_TB_COVER=$(UCW_TB_COVER)
 	@test -s $(UCW_BUILD)/results.txt || echo "FAIL uc_workload_flow no results" > $(UCW_BUILD)/results.txt
 	$(if $(uc_collect),$(call uc_collect,$(UCW_BUILD)/results.txt,uc_workload))
 
@@ -72,11 +76,11 @@ ucw-flow:
 	 $(MAKE) --no-print-directory -f $(UCW_MK) ucw-tools > $(UCW_BUILD)/tools.log 2>&1 || status=1; \
 	 if [ $$status -ne 0 ]; then \
 	     grep -v '^make' $(UCW_BUILD)/tools.log | sed 's/^/FAIL uc_workload_tools /' > $(UCW_BUILD)/results.txt; \
-	 elif ! $(MAKE) --no-print-directory -f $(UCW_TB_MK) UC_TB_BUILD=$(UCW_TB_BUILD) uc-tb-build \
+	 elif ! $(MAKE) --no-print-directory -f $(UCW_TB_MK) UC_TB_BUILD=$(UCW_TB_BUILD) UC_TB_COVER=$(UCW_TB_COVER) uc-tb-build \
 	          > $(UCW_BUILD)/tb_build.log 2>&1; then \
 	     echo "FAIL uc_workload_tb_build see $(UCW_BUILD)/tb_build.log" > $(UCW_BUILD)/results.txt; \
 	 else \
-	     $(MAKE) --no-print-directory -k -j$(UCW_JOBS) -f $(UCW_MK) ucw-results UCW_BLOCKS=$(UCW_BLOCKS); \
+	     $(MAKE) --no-print-directory -k $(UCW_PAR) -f $(UCW_MK) ucw-results UCW_BLOCKS=$(UCW_BLOCKS); \
 	     for p in $(UCW_PAIRS); do \
 	         if [ -s $(UCW_RUN)/$$p.result ]; then cat $(UCW_RUN)/$$p.result; \
 	         else echo "FAIL uc_workload_$${p}_s$(UCW_SEED) no block stream, see $(UCW_BUILD)/*.log"; fi; \
@@ -148,6 +152,7 @@ $(UCW_RUN)/%.result: $(UCW_TB_BIN) $(UCW_STREAMS)
 	 ready=$(if $(word 3,$(call ucw_pair,$*)),700,1000); \
 	 timeout $(UCW_TIMEOUT) $(UCW_TB_BIN) +test=workload +seed=$(UCW_SEED) +verilator+seed+$(UCW_SEED) \
 	     +verilator+rand+reset+2 +verilator+error+limit+100 +blocks=$(UCW_BLOCKS) +rsp_ready=$$ready \
+	     +verilator+coverage+file+$(UCW_RUN)/$*.dat \
 	     +stream0=$(UCW_BUILD)/$$first.stream +stream1=$(UCW_BUILD)/$$second.stream > $$log.raw 2>&1; rc=$$?; \
 	 sed "s/^\(PASS\|FAIL\|FIGURE\) workload_s$(UCW_SEED)\b/\1 $$name/" $$log.raw > $$log; rm -f $$log.raw; \
 	 line=$$(grep -E '^(PASS|FAIL) ' $$log | head -1); \
