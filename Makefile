@@ -16,13 +16,30 @@ VERIBLE    ?= verible-verilog-format
 
 VLT_LINT   := $(VERILATOR) --lint-only -Wall --top-module $(TOP)
 
+# ----------------------------------------------------------------------------
+# Compiler cache and job slots
+# ----------------------------------------------------------------------------
+# Verilator's makefiles compile through $(OBJCACHE). The cache sits in the
+# build folder, so it works with an empty HOME and is kept between runs.
+ifneq ($(shell command -v ccache 2> /dev/null),)
+export OBJCACHE          ?= ccache
+export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR    ?= $(CURDIR)
+export CCACHE_NOHASHDIR  ?= 1
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
+# CI_JOBS slots are shared by every build, run and proof of make ci.
+CI_JOBS ?= $(shell nproc 2> /dev/null || echo 2)
+
 # Verible's default style is the house style. The same flags format and check.
 # Verible takes more than one file only with --inplace, which --verify turns
 # into a check that writes nothing.
 FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2
 FORMAT_FILES := $(wildcard rtl/*.v rtl/*.vh rtl/chk/*.sv dv/cover/*.sv dv/formal/*.sv dv/mutants/eq/*.sv)
 
-.PHONY: all lint format elab test test-model test-unit test-top test-known test-workload test-workload-full ci ci-lint ci-elab clean
+.PHONY: all lint lint-lp format elab elab-lp test test-model test-unit test-top test-known test-workload \
+        test-workload-full ci ci-stages ci-lint ci-elab clean
 
 all: lint elab
 
@@ -32,7 +49,9 @@ all: lint elab
 # Every run goes ahead after a failure so that one pass reports them all.
 # Verilator -Wall fails on any warning that no waiver in $(LINT_VLT) covers,
 # slang runs with -Werror, and a file that Verible would change fails.
-lint:
+lint: lint-lp
+
+lint-lp:
 	@mkdir -p $(BUILD)/lint
 	@status=0; \
 	$(VERIBLE) $(FORMAT_FLAGS) --verify --inplace $(FORMAT_FILES) || { echo "FAIL format, run make format"; status=1; }; \
@@ -48,7 +67,9 @@ format:
 # ----------------------------------------------------------------------------
 # Elaboration
 # ----------------------------------------------------------------------------
-elab:
+elab: elab-lp
+
+elab-lp:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -s $(ELAB_YS)
 
@@ -88,25 +109,26 @@ test-known:
 	$(call collect,$(BUILD)/known_results.txt,known)
 	@cat $(RESULTS)/known.txt
 
-# UNIT_JOBS sets the parallel kx_spec runs, by default one per core up to four
+# The kx_spec and top-level builds carry coverage, so their runs are also
+# the data of make coverage. The workloads replay on the top-level build.
 test-unit:
-	@mkdir -p $(BUILD)/unit_spec
-	@rm -f $(BUILD)/unit_spec/results.txt
-	-@$(MAKE) --no-print-directory -f dv/unit/kx_spec/unit.mk test
-	@test -f $(BUILD)/unit_spec/results.txt || echo "FAIL unit_spec_build no results" > $(BUILD)/unit_spec/results.txt
-	$(call collect,$(BUILD)/unit_spec/results.txt,unit_spec)
+	@mkdir -p $(BUILD)/unit_spec_cov
+	@rm -f $(BUILD)/unit_spec_cov/results.txt
+	-@$(MAKE) --no-print-directory -f dv/unit/kx_spec/unit.mk test SPEC_COVER=1
+	@test -f $(BUILD)/unit_spec_cov/results.txt || echo "FAIL unit_spec_build no results" > $(BUILD)/unit_spec_cov/results.txt
+	$(call collect,$(BUILD)/unit_spec_cov/results.txt,unit_spec)
 
 test-top:
-	@mkdir -p $(BUILD)/tb
-	@rm -f $(BUILD)/tb/results.txt
-	-@$(MAKE) --no-print-directory -f dv/tb/tb.mk test
-	@test -f $(BUILD)/tb/results.txt || echo "FAIL tb_build no results" > $(BUILD)/tb/results.txt
-	$(call collect,$(BUILD)/tb/results.txt,tb)
+	@mkdir -p $(BUILD)/tb_cov
+	@rm -f $(BUILD)/tb_cov/results.txt
+	-@$(MAKE) --no-print-directory -f dv/tb/tb.mk test TB_COVER=1
+	@test -f $(BUILD)/tb_cov/results.txt || echo "FAIL tb_build no results" > $(BUILD)/tb_cov/results.txt
+	$(call collect,$(BUILD)/tb_cov/results.txt,tb)
 
 test-workload: test-top
 	@mkdir -p $(BUILD)/workload
 	@rm -f $(BUILD)/workload/results.txt
-	-@$(MAKE) --no-print-directory -f dv/workload/workload.mk test
+	-@$(MAKE) --no-print-directory -f dv/workload/workload.mk test WL_TB_COVER=1
 	@test -f $(BUILD)/workload/results.txt || echo "FAIL workload_flow no results" > $(BUILD)/workload/results.txt
 	$(call collect,$(BUILD)/workload/results.txt,workload)
 
@@ -132,9 +154,19 @@ ci-elab:
 	 else tail -20 $(BUILD)/elab.log; echo "FAIL elab see $(BUILD)/elab.log" > $(RESULTS)/elab.txt; fi
 	@cat $(RESULTS)/elab.txt
 
-ci: ci-lint ci-elab test ci-coverage ci-formal ci-mutants
-	@cat $(RESULTS)/*.txt | awk '/^PASS /{p++} /^FAIL /{f++} /^KNOWN /{k++} \
-	     END { printf "%d passed, %d failed, %d known failures\n", p, f, k }'
+# Every stage of both blocks runs in one make with CI_JOBS slots, so the
+# builds, runs and proofs of all stages share the cores. The coverage reports
+# read the data of the test runs and wait for them.
+ci:
+	@status=0; \
+	$(MAKE) --no-print-directory -j$(CI_JOBS) ci-stages || status=$$?; \
+	cat $(RESULTS)/*.txt | awk '/^PASS /{p++} /^FAIL /{f++} /^KNOWN /{k++} \
+	     END { printf "%d passed, %d failed, %d known failures\n", p, f, k }'; \
+	exit $$status
+
+ci-stages: ci-formal ci-mutants test ci-lint ci-elab ci-coverage
+
+ci-coverage: test
 
 # ----------------------------------------------------------------------------
 # Synthesis and timing (outside continuous integration)
