@@ -180,8 +180,8 @@ def build(dest, kind, env, timeout, model):
         binary = folder + "/obj/kx_tb"
     else:
         size = kind.split("_")[1]
-        command = "make -f dv/unit/kx_spec/unit.mk UNIT_JOBS=1 SPEC_VFLAGS=\"%s\" SPEC_OPT=\"%s\" %s" % (
-            UNIT_FLAGS, FAST_OPT, "build/unit_spec/%s/Vtb_kx_spec" % size)
+        command = "make -f dv/unit/kx_spec/unit.mk UNIT_JOBS=1 SPEC_VFLAGS=\"%s\" SPEC_OPT_%s=\"%s\" %s" % (
+            UNIT_FLAGS, size, FAST_OPT, "build/unit_spec/%s/Vtb_kx_spec" % size)
         binary = "build/unit_spec/%s/Vtb_kx_spec" % size
     code, seconds = run(command, dest, log, timeout, env)
     if code is None:
