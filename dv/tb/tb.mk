@@ -172,7 +172,11 @@ test-small-ports:
 
 tb-build: $(TB_BIN)
 
-tb-results: $(TB_RESULTS)
+# The longest runs start first, so that none of them is left to run alone at
+# the end. Results are still listed in test order.
+TB_FIRST := alloc_beside_overflow__1 fairness__1 fairness__2
+
+tb-results: $(addprefix $(TB_RUN)/,$(addsuffix .result,$(filter $(TB_FIRST),$(TB_TESTS)))) $(TB_RESULTS)
 
 # A listed run without a result, after a failed build for example, is a failure.
 tb-collect:
