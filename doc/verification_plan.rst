@@ -613,11 +613,14 @@ block committed eight blocks after its prediction, for quick studies.
 7.1 Coverage
 ------------
 
-``make coverage`` rebuilds the top-level testbench and both kx_spec unit
-builds with Verilator line and branch coverage (``--coverage-line``) and runs
-the whole ``make test`` suite of sections 3 and 4 on them, each run writing its
-own data file. The top-level build also binds ``kx_cover`` into kx_top with
-``--coverage-user``. The files are merged with ``verilator_coverage``, and
+The top-level testbench and both kx_spec unit builds of ``make test`` are
+built with Verilator line and branch coverage (``--coverage-line``), and the
+whole suite of sections 3 and 4 runs on them, each run writing its own data
+file. The top-level build also binds ``kx_cover`` into kx_top with
+``--coverage-user``, so its cover points and port-level properties are checked
+in every test run. ``make coverage`` runs ``make test`` and then the report,
+and continuous integration reads the data of its own test runs, so the suite
+runs once. The files are merged with ``verilator_coverage``, and
 ``dv/cover/kx_cov_report.py`` reports lines and branches per unit, the cover
 point counts read from the merged data file, and the unreached lines. The
 report is left in ``build/cover/report.txt``.
@@ -767,7 +770,7 @@ yices took 106 s for ``log`` at depth 12, where ``abc bmc3`` took 53 to 94 s.
 ============  ==================  =====  ==========================================
 Task          Properties          Depth  Inputs
 ============  ==================  =====  ==========================================
-``rewind``    log_fifo, count     24     Thread 0 only, no flush and no APB access;
+``rewind``    log_fifo, count     16     Thread 0 only, no flush and no APB access;
                                          one block address with both slots in one
                                          4-byte word; redirects free through step
                                          10; from step 11 one request and the
@@ -800,8 +803,11 @@ and commits in step 18, and its commit result is compared with the shadow
 log in step 20 (goal ``c_retire_after_full``). The counts are compared again
 at the quiet point in step 23 (goal ``c_count_after_retire``).
 
-The ``rewind`` task therefore runs to depth 24, which includes steps 15, 20
-and 23. It leaves out the progress property, which ``wait`` checks for the
+The full form of the task, ``rewind_full`` in ``make formal-full``, therefore
+runs to depth 24, which includes steps 15, 20 and 23. ``make formal`` runs the
+short form ``rewind`` to depth 16, which includes the full rewind and the
+count compare at the quiet point of step 15 but not the commit after it.
+Both leave out the progress property, which ``wait`` checks for the
 same full rewind in step 16. With progress, which now holds ready high in
 every cycle outside the rewind budgets, ``rewind`` passed in 606 s on a
 lightly loaded machine and timed out after 1,203 s in a ``make formal`` run
@@ -965,9 +971,11 @@ flavour named in the table and runs every named test there, which must pass.
 It then applies each row to a copy of its own, builds the testbench in that
 copy and runs the named test. The flavours are the top-level testbench at
 full size or at ``TB_SIZE=small`` and the kx_spec unit testbench. Mutant
-builds compile the Verilator output at ``-O0`` with one make job each, use
-ccache when it is installed, and take the model library from the unmodified
-copy. ``MUT_JOBS`` copies (4 by default) are built and run at a time.
+builds compile the Verilator output at ``-O0``, ungrouped so that ccache
+serves the files a fault leaves unchanged, and take the model library from
+the unmodified copy. ``MUT_JOBS`` copies (4 by default) are built and run at
+a time, and under a parent make each build or run also waits for a job slot
+of that make.
 
 A fault is killed only when its test fails by its own check, which is a
 model mismatch, a bound assertion or the cycle watchdog. A build error, a
@@ -1089,10 +1097,10 @@ requirements.
      - all
      - 77 of 77 top-level runs and 40 of 40 unit runs
      - ``make coverage``
-   * - ``rewind`` at depth 24
+   * - ``rewind`` at depth 24, now ``rewind_full``
      - pass
      - pass, 415 s
-     - ``make formal``
+     - ``make formal`` of an earlier tree
    * - ``wait`` at depth 19
      - pass
      - pass, 240 s

@@ -834,9 +834,9 @@ a valid line and a RAM write into a set in which a request holds ways.
 install in both-active mode, a mode change that kills a line of a single
 owner and the third response of one request.
 
-The make target ``formal`` runs the tasks four at a time, each under a
-time-out of 540 s, and an undecided, failed or timed-out task fails it. It
-then builds the top-level bench at 2 sets with ``kx_uc_fv_props`` bound into
+The make target ``formal`` runs the tasks, each under a time-out of 540 s,
+and an undecided, failed or timed-out task fails it. Beside them it builds
+the top-level bench at 2 sets with ``kx_uc_fv_props`` bound into
 ``kx_uc_top`` and runs the concurrent assertions in 22 of its tests. The
 results are listed below.
 
@@ -877,7 +877,8 @@ Coverage is measured on the top-level testbench at 32 sets. The build is the
 one of ``dv/uc/tb/tb.mk`` with ``--coverage-line --coverage-user`` added and
 the cover module ``dv/uc/cover/kx_uc_cover.sv`` bound into ``kx_uc_top``,
 and it runs every test and seed of the test list of section 3.2 with random
-initial state and assertions on. Each run writes its own data file, and
+initial state and assertions on. It is the build of ``make test``, so the
+test runs are the coverage runs and the suite runs once. Each run writes its own data file, and
 ``verilator_coverage`` merges them. The unit testbenches are not part of the
 measurement.
 
