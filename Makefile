@@ -39,7 +39,7 @@ FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2
 FORMAT_FILES := $(wildcard rtl/*.v rtl/*.vh rtl/chk/*.sv dv/cover/*.sv dv/formal/*.sv dv/mutants/eq/*.sv)
 
 .PHONY: all lint lint-lp format elab elab-lp test test-model test-unit test-top test-known test-workload \
-        test-workload-full ci ci-stages ci-lint ci-elab clean
+        test-workload-full ci ci-stages ci-lint ci-elab ci-test clean
 
 all: lint elab
 
@@ -140,33 +140,55 @@ test-workload-full:
 # ----------------------------------------------------------------------------
 # Continuous integration
 # ----------------------------------------------------------------------------
+# Each stage adds its wall time and the CPU time of all its jobs, from the
+# shell's times, to $(STAGE_TIMES).
+STAGE_TIMES := $(BUILD)/stage_times.txt
+
+define stage_time
+times > $(BUILD)/times_$(1).txt; \
+echo "$(1) wall $$(( $$(date +%s) - start )) s, cpu user and sys $$(tail -n 1 $(BUILD)/times_$(1).txt)" >> $(STAGE_TIMES)
+endef
+
 ci-lint:
 	@mkdir -p $(RESULTS)
-	@if $(MAKE) --no-print-directory lint > $(BUILD)/lint.log 2>&1; \
+	@start=$$(date +%s); \
+	 if $(MAKE) --no-print-directory lint > $(BUILD)/lint.log 2>&1; \
 	 then echo "PASS lint" > $(RESULTS)/lint.txt; \
-	 else tail -20 $(BUILD)/lint.log; echo "FAIL lint see $(BUILD)/lint.log" > $(RESULTS)/lint.txt; fi
+	 else tail -20 $(BUILD)/lint.log; echo "FAIL lint see $(BUILD)/lint.log" > $(RESULTS)/lint.txt; fi; \
+	 $(call stage_time,lint)
 	@cat $(RESULTS)/lint.txt
 
 ci-elab:
 	@mkdir -p $(RESULTS)
-	@if $(MAKE) --no-print-directory elab > $(BUILD)/elab.log 2>&1; \
+	@start=$$(date +%s); \
+	 if $(MAKE) --no-print-directory elab > $(BUILD)/elab.log 2>&1; \
 	 then echo "PASS elab" > $(RESULTS)/elab.txt; \
-	 else tail -20 $(BUILD)/elab.log; echo "FAIL elab see $(BUILD)/elab.log" > $(RESULTS)/elab.txt; fi
+	 else tail -20 $(BUILD)/elab.log; echo "FAIL elab see $(BUILD)/elab.log" > $(RESULTS)/elab.txt; fi; \
+	 $(call stage_time,elab)
 	@cat $(RESULTS)/elab.txt
+
+# The test targets write their own results files.
+ci-test:
+	@mkdir -p $(RESULTS)
+	@start=$$(date +%s); status=0; \
+	 $(MAKE) --no-print-directory test || status=$$?; \
+	 $(call stage_time,test); exit $$status
 
 # Every stage of both blocks runs in one make with CI_JOBS slots, so the
 # builds, runs and proofs of all stages share the cores. The coverage reports
 # read the data of the test runs and wait for them.
 ci:
-	@status=0; \
+	@mkdir -p $(BUILD) && rm -f $(STAGE_TIMES)
+	@status=0; start=$$(date +%s); \
 	$(MAKE) --no-print-directory -j$(CI_JOBS) ci-stages || status=$$?; \
+	$(call stage_time,ci); cat $(STAGE_TIMES); \
 	cat $(RESULTS)/*.txt | awk '/^PASS /{p++} /^FAIL /{f++} /^KNOWN /{k++} \
 	     END { printf "%d passed, %d failed, %d known failures\n", p, f, k }'; \
 	exit $$status
 
-ci-stages: ci-formal ci-mutants test ci-lint ci-elab ci-coverage
+ci-stages: ci-formal ci-mutants ci-test ci-lint ci-elab ci-coverage
 
-ci-coverage: test
+ci-coverage: ci-test
 
 # ----------------------------------------------------------------------------
 # Synthesis and timing (outside continuous integration)

@@ -50,11 +50,13 @@ coverage-report:
 # that stops without one gets a FAIL line of its own.
 define ci_lines
 	@mkdir -p $(RESULTS)
-	@$(MAKE) --no-print-directory $(1) > $(BUILD)/$(1).log 2>&1; rc=$$?; \
+	@start=$$(date +%s); \
+	 $(MAKE) --no-print-directory $(1) > $(BUILD)/$(1).log 2>&1; rc=$$?; \
 	 grep -E '^(PASS|FAIL) ' $(BUILD)/$(1).log > $(RESULTS)/$(1).txt; \
 	 if [ $$rc -ne 0 ] && ! grep -q '^FAIL ' $(RESULTS)/$(1).txt; then \
 	   tail -20 $(BUILD)/$(1).log; echo "FAIL $(1) exit code $$rc, see $(BUILD)/$(1).log" >> $(RESULTS)/$(1).txt; fi; \
-	 if [ ! -s $(RESULTS)/$(1).txt ]; then echo "FAIL $(1) no verdict, see $(BUILD)/$(1).log" > $(RESULTS)/$(1).txt; fi
+	 if [ ! -s $(RESULTS)/$(1).txt ]; then echo "FAIL $(1) no verdict, see $(BUILD)/$(1).log" > $(RESULTS)/$(1).txt; fi; \
+	 $(call stage_time,$(1))
 	@cat $(RESULTS)/$(1).txt
 endef
 
