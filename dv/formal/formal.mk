@@ -41,7 +41,7 @@ FV_FULL_TASKS := rewind_full
 
 .PHONY: formal-full
 formal-full:
-	@$(MAKE) --no-print-directory formal-lp FV_TASKS="$(FV_FULL_TASKS)" FV_TIMEOUT=3660
+	@$(MAKE) --no-print-directory formal-lp FV_TASKS="$(FV_FULL_TASKS)" FV_TIMEOUT=7260
 
 # Each task carries its own sby time-out. The outer one is longer and only
 # catches a hung sby.

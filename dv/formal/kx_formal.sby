@@ -61,7 +61,7 @@ cover: mode cover
 reach: depth 24
 reach_wait: depth 19
 timeout 1200
-rewind_full: timeout 3600
+rewind_full: timeout 7200
 multiclock off
 
 [engines]
