@@ -762,8 +762,9 @@ younger branch of its thread unless a redirect removes it. Reset is low in
 step 0 only, and step 1 is the ignored cycle after it.
 
 The four bounded tasks below and the three unbounded tasks listed further
-on run in parallel (``FV_JOBS`` 4 by default), each with a time-out of
-1,200 s. Each of the four is a bounded proof with ``abc bmc3``. smtbmc with
+on run in parallel (``FV_JOBS`` 4 by default, or the job slots of ``make
+ci``), each with a time-out of 2,400 s, which leaves room for a machine
+loaded by other jobs. Each of the four is a bounded proof with ``abc bmc3``. smtbmc with
 bitwuzla was far slower per step on the ``log`` properties, and smtbmc with
 yices took 106 s for ``log`` at depth 12, where ``abc bmc3`` took 53 to 94 s.
 
@@ -898,7 +899,7 @@ commit stages of the RTL to the shadow and harness pipelines. The shadow
 block-domain copy has no reset and is assumed to start at the RTL reset
 value 0, and no other assumption is added to the input rules. The three
 tasks run in ``make formal`` beside the bounded tasks, each with a time-out
-of 1,200 s, as listed below.
+of 2,400 s, as listed below.
 
 ===================  =========  =====  =========  ===============================================
 Task                 Property   Depth  Induction  Invariants

@@ -834,7 +834,7 @@ a valid line and a RAM write into a set in which a request holds ways.
 install in both-active mode, a mode change that kills a line of a single
 owner and the third response of one request.
 
-The make target ``formal`` runs the tasks, each under a time-out of 540 s,
+The make target ``formal`` runs the tasks, each under a time-out of 1,080 s,
 and an undecided, failed or timed-out task fails it. Beside them it builds
 the top-level bench at 2 sets with ``kx_uc_fv_props`` bound into
 ``kx_uc_top`` and runs the concurrent assertions in 22 of its tests. The

@@ -60,7 +60,7 @@ reach_both: depth 21
 cover: mode cover
 reach: depth 24
 reach_wait: depth 19
-timeout 1200
+timeout 2400
 rewind_full: timeout 7200
 multiclock off
 

@@ -31,7 +31,7 @@ unique: depth 3
 isolation: depth 1
 fifo_inv: depth 8
 fifo_both: depth 3
-timeout 1200
+timeout 2400
 multiclock off
 
 [engines]

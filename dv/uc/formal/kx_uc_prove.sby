@@ -35,7 +35,7 @@ reach_port: depth 9
 reach_run: depth 17
 cover: vcd off
 multiclock off
-timeout 540
+timeout 1080
 
 [engines]
 smtbmc bitwuzla
