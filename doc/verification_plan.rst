@@ -1102,6 +1102,10 @@ requirements.
      - pass
      - pass, 415 s
      - ``make formal`` of an earlier tree
+   * - ``rewind`` at depth 16
+     - pass
+     - pass, 1,022 s beside every other stage on a loaded machine
+     - ``make ci``
    * - ``wait`` at depth 19
      - pass
      - pass, 240 s

@@ -14,10 +14,11 @@
 # rewind keeps redirects free up to step 10. From step 11 it allows only one
 # request and the commits of its block, and only after a redirect that
 # squashed a full FTQ, and every input is idle from step 19. rewind_full runs
-# it to depth 24, which includes steps 15, 20 and 23 above, and takes about
-# 13 CPU minutes. rewind, the short form of make formal, stops at depth 16,
-# which includes the full rewind and the count compare at the quiet point of
-# step 15 but not the later commit.
+# it to depth 24, which includes steps 15, 20 and 23 above, in make
+# formal-full, and its last steps are the slowest of every task. rewind, the
+# short form of make formal, stops at depth 16, which includes the full
+# rewind and the count compare at the quiet point of step 15 but not the
+# later commit.
 #
 # wait keeps thread 0 free up to step 10 and lets thread 1, which never
 # requests, redirect in step 11 while a rewind of thread 0 runs. That
