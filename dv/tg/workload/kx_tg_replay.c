@@ -8,12 +8,9 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "kx_gshare.h"
 #include "kx_tg_model.h"
 #include "kx_tg_replay.h"
-
-/* The testbench build compiles this file alone, so the gshare baseline of
- * the loop-predictor flow is built into it from its own source. */
-#include "../../model/kx_gshare.c"
 
 /* --------------------------------------------------------------------------
  * Sizes
