@@ -210,5 +210,11 @@ include dv/uc/uc.mk
 include syn/uc/synth.mk
 include dv/uc/formal/formal.mk
 
+# ----------------------------------------------------------------------------
+# Kalix-TG, whose targets join the targets above
+# ----------------------------------------------------------------------------
+include dv/tg/tg.mk
+include syn/tg/synth.mk
+
 clean:
 	rm -rf $(BUILD)

@@ -28,7 +28,8 @@ TG_FORMAT_FILES := $(wildcard rtl/tg/*.v rtl/tg/*.vh rtl/tg/chk/*.sv dv/tg/forma
 TG_VLT_LINT := $(VERILATOR) --lint-only -Wall --top-module $(TG_TOP) $(TG_LINT_VLT)
 TG_SLANG    := $(SLANG) -Werror --top $(TG_TOP)
 
-.PHONY: lint-tg elab-tg test-tg test-tg-model test-tg-unit test-tg-top
+.PHONY: lint-tg elab-tg test-tg test-tg-model test-tg-unit test-tg-top test-tg-workload \
+        test-tg-workload-full formal-tg
 
 lint: lint-tg
 elab: elab-tg
@@ -90,7 +91,7 @@ define tg_collect
 	@cat $(RESULTS)/$(2).txt
 endef
 
-test-tg: test-tg-model test-tg-unit test-tg-top
+test-tg: test-tg-model test-tg-unit test-tg-top test-tg-workload
 
 test-tg-model:
 	@mkdir -p $(BUILD)/tg_model
@@ -123,3 +124,35 @@ test-tg-top:
 	@test -s $(TG_TB_RES) || \
 	  echo "FAIL tg_tb no results, see $(BUILD)/tg_tb.log" > $(TG_TB_RES)
 	$(call tg_collect,$(TG_TB_RES),tg_tb)
+
+# ----------------------------------------------------------------------------
+# Workloads
+# ----------------------------------------------------------------------------
+# The short form runs in CI, and the whole streams in test-tg-workload-full.
+TG_WL_MK  := dv/tg/workload/workload.mk
+TG_WL_RES := $(BUILD)/tg_workload/results.txt
+
+test-tg-workload:
+	@mkdir -p $(BUILD)/tg_workload
+	@rm -f $(TG_WL_RES)
+	-@test -f $(TG_WL_MK) && $(MAKE) --no-print-directory -f $(TG_WL_MK) test > $(BUILD)/tg_workload.log 2>&1
+	@test -s $(TG_WL_RES) || \
+	  echo "FAIL tg_workload no results, see $(BUILD)/tg_workload.log" > $(TG_WL_RES)
+	$(call tg_collect,$(TG_WL_RES),tg_workload)
+
+test-tg-workload-full:
+	@$(MAKE) --no-print-directory -f $(TG_WL_MK) test-full
+
+# ----------------------------------------------------------------------------
+# Formal
+# ----------------------------------------------------------------------------
+include dv/tg/formal/hist.mk
+include dv/tg/formal/top.mk
+
+formal: formal-tg
+
+formal-tg:
+	@status=0; \
+	$(MAKE) --no-print-directory formal-tg-hist || status=1; \
+	$(MAKE) --no-print-directory formal-tg-top || status=1; \
+	exit $$status
