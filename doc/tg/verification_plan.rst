@@ -34,8 +34,8 @@ Workloads            Kernels on Spike replayed along the predicted path,   ``dv/
 Bound checkers       Unit rules, the history invariant and the protocol    ``rtl/tg/chk``
                      errors, in every simulation
 Formal               Folds after a repair, the history invariant, no       ``make formal-tg``
-                     lookup in a tag write cycle, every commit reading its
-                     own record
+                     lookup in a tag write cycle, every commit reading
+                     its own record
 ===================  ====================================================  =====================
 
 The model engineer read, besides the specification, a brief of the design
