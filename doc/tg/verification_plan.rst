@@ -60,17 +60,17 @@ into the design by the checker file list, and its ``proto_flag`` vector is
 read through the hierarchy. The classes of ``kx_tg_tb_pkg`` are listed
 below.
 
-==================  ==========================================================
-Class               Role
-==================  ==========================================================
-``kx_tg_driver``    Drives the inputs of a cycle and samples the outputs
-``kx_tg_scoreboard`` Calls the model once per cycle and compares the outputs
-``kx_tg_front``     Front-end state: blocks in flight per thread, FTQ
-                    pointers, history carried by the next request, head
-                    pointers, repair windows
-``kx_tg_cover``     Covergroups of the transaction-level cover points
-``kx_tg_bench``     Cycle runner, stimulus, register port and the tests
-==================  ==========================================================
+====================  ==========================================================
+Class                 Role
+====================  ==========================================================
+``kx_tg_driver``      Drives the inputs of a cycle and samples the outputs
+``kx_tg_scoreboard``  Calls the model once per cycle and compares the outputs
+``kx_tg_front``       Front-end state: blocks in flight per thread, FTQ
+                      pointers, history carried by the next request, head
+                      pointers, repair windows
+``kx_tg_cover``       Covergroups of the transaction-level cover points
+``kx_tg_bench``       Cycle runner, stimulus, register port and the tests
+====================  ==========================================================
 
 Each cycle runs in one order. The bench reads the registered ready bits,
 lets the test or the random generator place its transactions, drives them
@@ -360,30 +360,30 @@ The cover points of the testbench are listed below. The covergroups are
 sampled by the bench and the cover properties are placed in ``tb_top``.
 Both are counted with ``TG_TB_COVERAGE=1``.
 
-=========================  ===================================================
-Cover point                Bins
-=========================  ===================================================
-``cg_slot``                Provider 0 to 4 per valid slot, crossed with the
-                           alternate deciding, direction and confidence
-``cg_redirect``            Point stage (response cycle, recent, old, oldest)
-                           and kind (single, both threads, in repair, with a
-                           commit, full queue)
-``cg_ready``               Repair of one or both threads, stall, stall beside
-                           a repair
-``cg_proto``               Each protocol flag
-``cg_apb``                 Each register group and unmapped, read and write
-``cg_commit``              One or two training slots, wrong direction, with a
-                           redirect of its thread
-``cg_depth``               Queue empty, partly full and full per thread
-``c_rdr_both``             Redirects of both threads in one cycle
-``c_rdr_restart_1/2``      Redirect in ``r + 1`` and ``r + 2``
-``c_rdr_with_response``    Point responding in the redirect cycle
-``c_rdr_with_request``     Request squashed in its acceptance cycle
-``c_ready_one_thread``     One thread ready and the other not
-``c_commit_with_response`` Commit in the response cycle of its record
-``c_rdr_with_commit``      Redirect and commit of one thread in one cycle
-``c_apb_error``            Access with ``PSLVERR``
-=========================  ===================================================
+===========================  ===================================================
+Cover point                  Bins
+===========================  ===================================================
+``cg_slot``                  Provider 0 to 4 per valid slot, crossed with the
+                             alternate deciding, direction and confidence
+``cg_redirect``              Point stage (response cycle, recent, old, oldest)
+                             and kind (single, both threads, in repair, with a
+                             commit, full queue)
+``cg_ready``                 Repair of one or both threads, stall, stall beside
+                             a repair
+``cg_proto``                 Each protocol flag
+``cg_apb``                   Each register group and unmapped, read and write
+``cg_commit``                One or two training slots, wrong direction, with a
+                             redirect of its thread
+``cg_depth``                 Queue empty, partly full and full per thread
+``c_rdr_both``               Redirects of both threads in one cycle
+``c_rdr_restart_1/2``        Redirect in ``r + 1`` and ``r + 2``
+``c_rdr_with_response``      Point responding in the redirect cycle
+``c_rdr_with_request``       Request squashed in its acceptance cycle
+``c_ready_one_thread``       One thread ready and the other not
+``c_commit_with_response``   Commit in the response cycle of its record
+``c_rdr_with_commit``        Redirect and commit of one thread in one cycle
+``c_apb_error``              Access with ``PSLVERR``
+===========================  ===================================================
 
 6 Running
 =========

@@ -132,7 +132,9 @@ test-tg-top:
 TG_WL_MK  := dv/tg/workload/workload.mk
 TG_WL_RES := $(BUILD)/tg_workload/results.txt
 
-test-tg-workload:
+# The replay uses the default build of the top-level tests, so it waits for
+# them instead of building it a second time.
+test-tg-workload: test-tg-top
 	@mkdir -p $(BUILD)/tg_workload
 	@rm -f $(TG_WL_RES)
 	-@test -f $(TG_WL_MK) && $(MAKE) --no-print-directory -f $(TG_WL_MK) test > $(BUILD)/tg_workload.log 2>&1
