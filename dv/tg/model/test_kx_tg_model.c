@@ -737,8 +737,9 @@ static void case_reset(void)
     SLOT(o, 0, 0, 0, 0, 0);
     SLOT(o, 1, 0, 0, 0, 0);
 
-    /* A commit in flight is lost with the rest of the state, and the
-     * response due in the first reset cycle is still shown */
+    /* A commit in flight is lost with the rest of the state. The response
+     * due in the first reset cycle and the ready bits of that cycle are
+     * still shown, because reset acts at the clock edge. */
     put_cmt(&b, 3);
     tick();
     request(&a, 1, 1, __LINE__);
@@ -748,7 +749,7 @@ static void case_reset(void)
     o = tick();
     EXPECT(o.rsp_valid, 1);
     EXPECT(o.rsp_ftq, 0);
-    EXPECT(o.ready, 0);
+    EXPECT(o.ready, 3);
     bench.in.rst_n = 0;
     put_read(REG_CTRL);
     o = tick();
