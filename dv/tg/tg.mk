@@ -40,22 +40,45 @@ test: test-tg
 # ----------------------------------------------------------------------------
 # Shipped builds: simulation with and without checkers, the macro build on
 # the behavioural macro models, and the small build of the proofs with
-# checkers. Every run goes ahead after a failure, and a missing macro model
-# fails the macro runs.
-lint-tg:
-	@mkdir -p $(BUILD)/tg_lint
+# checkers. Each run is a target of its own, so the runs take separate job
+# slots, and each leaves a PASS or FAIL line. lint-tg fails on any FAIL or
+# missing line after every run has ended, and a missing macro model fails
+# the macro runs.
+#
+# -fno-dfg-peephole skips the DFG peephole optimisation, which took two
+# thirds of every Verilator run on this design and issues no warning. The
+# cycle breaking of DFG still runs, so combinational loops are judged as in
+# the simulation build.
+TG_LINT_RUNS := format vlt_rtl vlt_chk vlt_macro vlt_small slang_rtl slang_chk slang_macro slang_small
+TG_VLT_RUN   := $(TG_VLT_LINT) -fno-dfg-peephole
+
+TG_LINT_format      = $(VERIBLE) $(TG_FORMAT_FLAGS) --verify --inplace $(TG_FORMAT_FILES)
+TG_LINT_vlt_rtl     = $(TG_VLT_RUN) --Mdir $(BUILD)/tg_lint/rtl -f $(TG_RTL_F)
+TG_LINT_vlt_chk     = $(TG_VLT_RUN) --Mdir $(BUILD)/tg_lint/chk --assert -f $(TG_RTL_F) -f $(TG_CHK_F)
+TG_LINT_vlt_macro   = $(TG_VLT_RUN) --Mdir $(BUILD)/tg_lint/macro -DKX_TG_MACRO -f $(TG_RTL_F) $(TG_MACRO_V)
+TG_LINT_vlt_small   = $(TG_VLT_RUN) --Mdir $(BUILD)/tg_lint/small --assert $(TG_SMALL_V) -f $(TG_RTL_F) -f $(TG_CHK_F)
+TG_LINT_slang_rtl   = $(TG_SLANG) -f $(TG_RTL_F)
+TG_LINT_slang_chk   = $(TG_SLANG) -f $(TG_RTL_F) -f $(TG_CHK_F)
+TG_LINT_slang_macro = $(TG_SLANG) -DKX_TG_MACRO -f $(TG_RTL_F) $(TG_MACRO_V)
+TG_LINT_slang_small = $(TG_SLANG) $(TG_SMALL_S) -f $(TG_RTL_F) -f $(TG_CHK_F)
+
+.PHONY: $(addprefix tg-lint-,$(TG_LINT_RUNS))
+
+lint-tg: $(addprefix tg-lint-,$(TG_LINT_RUNS))
 	@status=0; \
-	$(VERIBLE) $(TG_FORMAT_FLAGS) --verify --inplace $(TG_FORMAT_FILES) || \
-	  { echo "FAIL format of rtl/tg and dv/tg/formal"; status=1; }; \
-	$(TG_VLT_LINT) --Mdir $(BUILD)/tg_lint/rtl -f $(TG_RTL_F) || status=1; \
-	$(TG_VLT_LINT) --Mdir $(BUILD)/tg_lint/chk --assert -f $(TG_RTL_F) -f $(TG_CHK_F) || status=1; \
-	$(TG_VLT_LINT) --Mdir $(BUILD)/tg_lint/macro -DKX_TG_MACRO -f $(TG_RTL_F) $(TG_MACRO_V) || status=1; \
-	$(TG_VLT_LINT) --Mdir $(BUILD)/tg_lint/small --assert $(TG_SMALL_V) -f $(TG_RTL_F) -f $(TG_CHK_F) || status=1; \
-	$(TG_SLANG) -f $(TG_RTL_F) || status=1; \
-	$(TG_SLANG) -f $(TG_RTL_F) -f $(TG_CHK_F) || status=1; \
-	$(TG_SLANG) -DKX_TG_MACRO -f $(TG_RTL_F) $(TG_MACRO_V) || status=1; \
-	$(TG_SLANG) $(TG_SMALL_S) -f $(TG_RTL_F) -f $(TG_CHK_F) || status=1; \
-	exit $$status
+	for run in $(TG_LINT_RUNS); do \
+	  line=$$(cat $(BUILD)/tg_lint/$$run.result 2> /dev/null); \
+	  case "$$line" in PASS*) ;; *) status=1; cat $(BUILD)/tg_lint/$$run.log 2> /dev/null; \
+	    echo "$${line:-FAIL tg_lint_$$run no result}" ;; esac; \
+	done; exit $$status
+
+# The result file is removed first, so a run that cannot start leaves none.
+$(addprefix tg-lint-,$(TG_LINT_RUNS)): tg-lint-%:
+	@mkdir -p $(BUILD)/tg_lint
+	@rm -f $(BUILD)/tg_lint/$*.result
+	@if $(TG_LINT_$*) > $(BUILD)/tg_lint/$*.log 2>&1; \
+	 then echo "PASS tg_lint_$*" > $(BUILD)/tg_lint/$*.result; \
+	 else echo "FAIL tg_lint_$*, see $(BUILD)/tg_lint/$*.log" > $(BUILD)/tg_lint/$*.result; fi
 
 # ----------------------------------------------------------------------------
 # Elaboration

@@ -28,21 +28,40 @@ mutants: mutants-uc
 # ----------------------------------------------------------------------------
 # Shipped builds: the simulation build with and without checkers, the macro
 # build at full size and at 8 sets (64 words), and the 2-set build of the
-# proofs. Every run goes ahead after a failure.
-lint-uc:
-	@mkdir -p $(BUILD)/uc_lint
+# proofs. Each run is a target of its own, so the runs take separate job
+# slots, and each leaves a PASS or FAIL line. lint-uc fails on any FAIL or
+# missing line after every run has ended.
+UC_LINT_RUNS := vlt_rtl vlt_chk vlt_small vlt_macro vlt_macro64 \
+                slang_rtl slang_chk slang_small slang_macro slang_macro64
+
+UC_LINT_vlt_rtl       = $(UC_VLT_LINT) --Mdir $(BUILD)/uc_lint/rtl -f $(UC_RTL_F)
+UC_LINT_vlt_chk       = $(UC_VLT_LINT) --Mdir $(BUILD)/uc_lint/chk --assert -f $(UC_RTL_F) -f $(UC_CHK_F)
+UC_LINT_vlt_small     = $(UC_VLT_LINT) --Mdir $(BUILD)/uc_lint/small --assert -GSETS=2 -f $(UC_RTL_F) -f $(UC_CHK_F)
+UC_LINT_vlt_macro     = $(UC_VLT_LINT) --Mdir $(BUILD)/uc_lint/macro -DKX_UC_RAM_MACRO -f $(UC_RTL_F) $(UC_MACRO_V)
+UC_LINT_vlt_macro64   = $(UC_VLT_LINT) --Mdir $(BUILD)/uc_lint/macro64 -DKX_UC_RAM_MACRO -GSETS=8 -f $(UC_RTL_F) $(UC_MACRO_V)
+UC_LINT_slang_rtl     = $(SLANG) -Werror --top $(UC_TOP) -f $(UC_RTL_F)
+UC_LINT_slang_chk     = $(SLANG) -Werror --top $(UC_TOP) -f $(UC_RTL_F) -f $(UC_CHK_F)
+UC_LINT_slang_small   = $(SLANG) -Werror --top $(UC_TOP) -GSETS=2 -f $(UC_RTL_F) -f $(UC_CHK_F)
+UC_LINT_slang_macro   = $(SLANG) -Werror --top $(UC_TOP) -DKX_UC_RAM_MACRO -f $(UC_RTL_F) $(UC_MACRO_V)
+UC_LINT_slang_macro64 = $(SLANG) -Werror --top $(UC_TOP) -DKX_UC_RAM_MACRO -GSETS=8 -f $(UC_RTL_F) $(UC_MACRO_V)
+
+.PHONY: $(addprefix uc-lint-,$(UC_LINT_RUNS))
+
+lint-uc: $(addprefix uc-lint-,$(UC_LINT_RUNS))
 	@status=0; \
-	$(UC_VLT_LINT) --Mdir $(BUILD)/uc_lint/rtl -f $(UC_RTL_F) || status=1; \
-	$(UC_VLT_LINT) --Mdir $(BUILD)/uc_lint/chk --assert -f $(UC_RTL_F) -f $(UC_CHK_F) || status=1; \
-	$(UC_VLT_LINT) --Mdir $(BUILD)/uc_lint/small --assert -GSETS=2 -f $(UC_RTL_F) -f $(UC_CHK_F) || status=1; \
-	$(UC_VLT_LINT) --Mdir $(BUILD)/uc_lint/macro -DKX_UC_RAM_MACRO -f $(UC_RTL_F) $(UC_MACRO_V) || status=1; \
-	$(UC_VLT_LINT) --Mdir $(BUILD)/uc_lint/macro64 -DKX_UC_RAM_MACRO -GSETS=8 -f $(UC_RTL_F) $(UC_MACRO_V) || status=1; \
-	$(SLANG) -Werror --top $(UC_TOP) -f $(UC_RTL_F) || status=1; \
-	$(SLANG) -Werror --top $(UC_TOP) -f $(UC_RTL_F) -f $(UC_CHK_F) || status=1; \
-	$(SLANG) -Werror --top $(UC_TOP) -GSETS=2 -f $(UC_RTL_F) -f $(UC_CHK_F) || status=1; \
-	$(SLANG) -Werror --top $(UC_TOP) -DKX_UC_RAM_MACRO -f $(UC_RTL_F) $(UC_MACRO_V) || status=1; \
-	$(SLANG) -Werror --top $(UC_TOP) -DKX_UC_RAM_MACRO -GSETS=8 -f $(UC_RTL_F) $(UC_MACRO_V) || status=1; \
-	exit $$status
+	for run in $(UC_LINT_RUNS); do \
+	  line=$$(cat $(BUILD)/uc_lint/$$run.result 2> /dev/null); \
+	  case "$$line" in PASS*) ;; *) status=1; cat $(BUILD)/uc_lint/$$run.log 2> /dev/null; \
+	    echo "$${line:-FAIL uc_lint_$$run no result}" ;; esac; \
+	done; exit $$status
+
+# The result file is removed first, so a run that cannot start leaves none.
+$(addprefix uc-lint-,$(UC_LINT_RUNS)): uc-lint-%:
+	@mkdir -p $(BUILD)/uc_lint
+	@rm -f $(BUILD)/uc_lint/$*.result
+	@if $(UC_LINT_$*) > $(BUILD)/uc_lint/$*.log 2>&1; \
+	 then echo "PASS uc_lint_$*" > $(BUILD)/uc_lint/$*.result; \
+	 else echo "FAIL uc_lint_$*, see $(BUILD)/uc_lint/$*.log" > $(BUILD)/uc_lint/$*.result; fi
 
 # ----------------------------------------------------------------------------
 # Elaboration
