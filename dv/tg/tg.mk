@@ -125,20 +125,23 @@ test-tg-model:
 	$(call tg_collect,$(TG_MODEL_RES),tg_model)
 
 # A unit testbench dv/tg/unit/<unit>/unit.mk leaves its lines in
-# $(BUILD)/tg_<unit>/results.txt.
-test-tg-unit:
+# $(BUILD)/tg_<unit>/results.txt. The units build and run side by side.
+TG_UNITS := $(foreach mk,$(TG_UNIT_MKS),$(notdir $(patsubst %/,%,$(dir $(mk)))))
+
+test-tg-unit: $(addprefix tg-unit-,$(TG_UNITS))
 	@mkdir -p $(BUILD)/tg_unit
-	@rm -f $(BUILD)/tg_unit/results.txt
-	@for mk in $(TG_UNIT_MKS); do \
-	  unit=$$(basename $$(dirname $$mk)); \
-	  rm -f $(BUILD)/tg_$$unit/results.txt; \
-	  $(MAKE) --no-print-directory -f $$mk test > $(BUILD)/tg_unit/$$unit.log 2>&1; \
+	@for unit in $(TG_UNITS); do \
 	  if [ -s $(BUILD)/tg_$$unit/results.txt ]; then cat $(BUILD)/tg_$$unit/results.txt; \
 	  else echo "FAIL tg_unit_$$unit no results, see $(BUILD)/tg_unit/$$unit.log"; fi; \
-	done >> $(BUILD)/tg_unit/results.txt
+	done > $(BUILD)/tg_unit/results.txt
 	@test -s $(BUILD)/tg_unit/results.txt || \
 	  echo "FAIL tg_unit no unit testbench found" > $(BUILD)/tg_unit/results.txt
 	$(call tg_collect,$(BUILD)/tg_unit/results.txt,tg_unit)
+
+tg-unit-%:
+	@mkdir -p $(BUILD)/tg_unit
+	@rm -f $(BUILD)/tg_$*/results.txt
+	-@$(MAKE) --no-print-directory -f dv/tg/unit/$*/unit.mk test > $(BUILD)/tg_unit/$*.log 2>&1
 
 test-tg-top:
 	@mkdir -p $(BUILD)/tg_tb

@@ -9,6 +9,7 @@ TG_FV_TOP_TASKS   := lookup_write record folds reach
 TG_FV_TOP_PROVE   := lookup_write record folds
 TG_FV_TOP_JOBS    ?= 2
 TG_FV_TOP_TIMEOUT ?= 660
+TG_FV_TOP_PAR      = $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(TG_FV_TOP_JOBS))
 
 # Solver of each task
 TG_FV_TOP_SOLVER_lookup_write := yices-smt2
@@ -18,14 +19,14 @@ TG_FV_TOP_SOLVER_reach        := boolector
 
 .PHONY: formal-tg-top
 
-# At most two tasks run at once. Every task must end in PASS, so a failed,
-# undecided or timed-out task, a missing tool or a missing result fails the
-# target.
+# Under a parent make the tasks take its job slots, and alone at most two
+# run at once. Every task must end in PASS, so a failed, undecided or
+# timed-out task, a missing tool or a missing result fails the target.
 formal-tg-top:
 	@mkdir -p $(TG_FV_TOP_BUILD)
 	@rm -f $(addprefix $(TG_FV_TOP_BUILD)/,$(addsuffix .result,$(TG_FV_TOP_TASKS)))
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -f $(TG_FV_TOP_MK) -j$(TG_FV_TOP_JOBS) \
+	$(MAKE) --no-print-directory -f $(TG_FV_TOP_MK) $(TG_FV_TOP_PAR) \
 	  $(addprefix tg-fv-top-,$(TG_FV_TOP_TASKS)); \
 	echo "formal_tg_top wall time $$(( $$(date +%s) - start )) s"
 	@status=0; \

@@ -14,6 +14,11 @@ VERILATOR     ?= verilator
 TG_TB_CC      ?= gcc
 OBJCACHE      ?= $(shell command -v ccache 2>/dev/null)
 
+# Under a parent make's job slots the C++ builds and the runs take those
+# slots, and alone they take TB_JOBS.
+TG_TB_PAR        := $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(TB_JOBS))
+TG_TB_BUILD_JOBS := $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,--build-jobs $(TB_JOBS))
+
 TG_MODEL_SRC  ?= $(TG_TB_ROOT)/dv/tg/model/kx_tg_model.c
 TG_RTL_F      ?= rtl/tg/kx_tg.f
 TG_CHK_F      ?= rtl/tg/kx_tg_chk.f
@@ -59,7 +64,7 @@ TG_TB_DEF_default  := $(if $(TG_REPLAY_SRC),+define+KX_TG_TB_REPLAY)
 # wait on the clock. -Wno-fatal keeps width and style warnings of RTL under
 # development from stopping the build, because the lint target enforces them.
 # -O1 keeps the C++ build of the full-size design short.
-TG_TB_VFLAGS := --binary --timing --assert --build-jobs $(TB_JOBS) -Wno-fatal -Wno-WIDTH \
+TG_TB_VFLAGS := --binary --timing --assert $(TG_TB_BUILD_JOBS) -Wno-fatal -Wno-WIDTH \
                 --x-initial unique --x-assign unique \
                 -Irtl/tg -Idv/tg/tb --top-module tb_top \
                 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)" \
@@ -219,12 +224,12 @@ endef
 test:
 	@rm -rf $(TG_TB_RUN)
 	-@$(MAKE) --no-print-directory -f $(TG_TB_MK) -k build
-	-@$(MAKE) --no-print-directory -f $(TG_TB_MK) -j$(TB_JOBS) tg-tb-results
+	-@$(MAKE) --no-print-directory -f $(TG_TB_MK) $(TG_TB_PAR) tg-tb-results
 	$(call tg_tb_collect,$(TG_TB_BUILD)/results.txt,$(TG_TB_RESULTS))
 
 test-long:
 	@rm -rf $(TG_TB_RUN)/long
 	-@$(MAKE) --no-print-directory -f $(TG_TB_MK) $(call tg_tb_bin,default)
-	-@$(MAKE) --no-print-directory -f $(TG_TB_MK) -j$(TB_JOBS) tg-tb-long-results \
+	-@$(MAKE) --no-print-directory -f $(TG_TB_MK) $(TG_TB_PAR) tg-tb-long-results \
 	    TG_TB_TIMEOUT=7200
 	$(call tg_tb_collect,$(TG_TB_BUILD)/results_long.txt,$(TG_TB_LONG_RESULTS))

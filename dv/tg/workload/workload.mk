@@ -65,7 +65,7 @@ test:
 	          > $(TGW_BUILD)/tb_build.log 2>&1; then \
 	     echo "FAIL workload_tg_tb_build see $(TGW_BUILD)/tb_build.log" > $(TGW_BUILD)/results.txt; \
 	 else \
-	     $(MAKE) --no-print-directory -k -j$(TGW_JOBS) -f $(TGW_MK) tgw-results; \
+	     $(MAKE) --no-print-directory -k $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(TGW_JOBS)) -f $(TGW_MK) tgw-results; \
 	     for k in $(TGW_RUNS); do \
 	         if [ -s $(TGW_RUN)/$$k.result ]; then cat $(TGW_RUN)/$$k.result; \
 	         else echo "FAIL workload_tg_$$k no block stream, see $(TGW_BUILD)/*.log"; fi; \

@@ -18,6 +18,10 @@ HIST_SEEDS   := 1 2 3 4
 HIST_TIMEOUT ?= 600
 HIST_JOBS    ?= 2
 
+# Under a parent make's job slots the build and the runs take those slots.
+HIST_PAR     := $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(HIST_JOBS))
+HIST_PAR_V   := $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j 2)
+
 # The bench runs at the default size and at a small one, whose 64-bit buffer
 # wraps every few dozen requests.
 HIST_SMALL   := -GFTQ_DEPTH=8 -GIDX_W=5 -GHIST_W=6 -GLEN1=3 -GLEN2=7 -GLEN3=12 -GLEN4=30
@@ -25,7 +29,7 @@ HIST_SMALL   := -GFTQ_DEPTH=8 -GIDX_W=5 -GHIST_W=6 -GLEN1=3 -GLEN2=7 -GLEN3=12 -
 # Warnings of the bench stay non-fatal. The RTL and checker are linted with
 # -Wall by the lint target.
 HIST_VFLAGS  := --binary --assert --x-initial unique --x-assign unique -Irtl/tg \
-                --top-module tb_kx_tg_hist -Wno-fatal -j 2 \
+                --top-module tb_kx_tg_hist -Wno-fatal $(HIST_PAR_V) \
                 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # ----------------------------------------------------------------------------
@@ -87,7 +91,7 @@ $(addprefix $(HIST_RUN)/,$(addsuffix /result,$(HIST_RUNS_SMALL))): $(HIST_RUN)/%
 .PHONY: test hist_runs
 test:
 	@rm -rf $(HIST_RUN) $(HIST_BUILD)/results.txt && mkdir -p $(HIST_BUILD)
-	-@$(MAKE) --no-print-directory -f $(HIST_MK) -k -j$(HIST_JOBS) hist_runs
+	-@$(MAKE) --no-print-directory -f $(HIST_MK) -k $(HIST_PAR) hist_runs
 	@for pair in $(foreach run,$(HIST_RUNS),$(run):$(call hist_label,$(run))); do \
 	  dir=$(HIST_RUN)/$${pair%%:*}; \
 	  line=$$(head -1 $$dir/result 2>/dev/null); \

@@ -19,7 +19,8 @@ UPDATE_TIMEOUT ?= 300
 # Warnings stay non-fatal because the RTL carries no timescale. State starts
 # random, with a seed of its own per run.
 UPDATE_VFLAGS  := --binary --timing --assert --x-initial unique --x-assign unique -Irtl/tg \
-                  --top-module tb_kx_tg_update -Wno-fatal -Wno-lint -Wno-style -j 2
+                  --top-module tb_kx_tg_update -Wno-fatal -Wno-lint -Wno-style \
+                  $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j 2)
 
 # ----------------------------------------------------------------------------
 # Build and run
