@@ -65,9 +65,13 @@ timeout 2400
 rewind_full: timeout 7200
 multiclock off
 
+# The bounded engines rewrite the logic between registers with &dc2 before
+# bmc3, which shortens the slow last frames of rewind and wait severalfold.
+# The rewrite keeps every input and register, so a trace still replays on
+# the model.
 [engines]
-window: abc bmc3
-bmc: abc bmc3
+window: abc &get -n; &dc2; &put; bmc3
+bmc: abc &get -n; &dc2; &put; bmc3
 cover: smtbmc yices
 
 [script]
