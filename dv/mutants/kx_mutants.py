@@ -37,15 +37,18 @@ PROOF_FORMAT = r"eqy \S+\.eqy \S+\.sby"
 # Build flavours
 # ----------------------------------------------------------------------------
 # Mutant copies are compiled at -O0, because a copy is built once and runs for
-# seconds, so compile time dominates. The C++ files are left ungrouped, so the
-# compiler cache serves every file that a fault leaves unchanged.
+# seconds, so compile time dominates. The C++ is compiled in four groups. A
+# fault that adds or drops a variable changes the model's headers and misses
+# the compiler cache in every file, and fewer, larger compiles cost less then.
+# A fault that leaves the headers alone recompiles only the groups that hold
+# its code.
 FAST_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 SMALL_DEFINES = ("+define+KX_TB_SETS=2 +define+KX_TB_FTQ_DEPTH=8 "
                  "+define+KX_TB_LOG_DEPTH=16 +define+KX_TB_LOG_BANKS=8")
-TB_FLAGS = ("--cc --exe --main --timing --assert -j 1 --output-groups 0 -Wno-fatal "
+TB_FLAGS = ("--cc --exe --main --timing --assert -j 1 --output-groups 4 -Wno-fatal "
             "--x-initial unique --x-assign unique -Irtl -Idv/tb --top-module tb_top")
 UNIT_FLAGS = ("--cc --exe --main --timing --assert --x-initial unique --x-assign unique -Irtl "
-              "--top-module tb_kx_spec -Wno-fatal -j 1 --output-groups 0")
+              "--top-module tb_kx_spec -Wno-fatal -j 1 --output-groups 4")
 
 
 def flavour(test):

@@ -35,10 +35,13 @@ TB_MK = "dv/uc/tb/tb.mk"
 # Build flavours
 # ----------------------------------------------------------------------------
 # A copy is built once and runs one test for seconds, so it is compiled at
-# -O0, and the compile dominates. The C++ files are left ungrouped, so the
-# compiler cache serves every file that a fault leaves unchanged.
+# -O0, and the compile dominates. The C++ is compiled in four groups. A fault
+# that adds or drops a variable changes the model's headers and misses the
+# compiler cache in every file, and fewer, larger compiles cost less then. A
+# fault that leaves the headers alone recompiles only the groups that hold its
+# code.
 FAST_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-TB_FLAGS = ("--cc --exe --main --timing --assert -j 1 --output-groups 0 -Wno-fatal "
+TB_FLAGS = ("--cc --exe --main --timing --assert -j 1 --output-groups 4 -Wno-fatal "
             "--x-initial unique --x-assign unique -Irtl/uc -Idv/uc/tb --top-module tb_top")
 SMALL_DEFINES = "+define+KX_UC_TB_SETS=2"
 
