@@ -612,8 +612,22 @@ dead when it is younger (accepted later by the same thread) than a later
 redirect point of its thread, or squashed, until its index is requested
 again. A block is in flight through the end of its commit cycle, so a
 redirect to it in that cycle is legal, and so is a request of its index in
-that cycle, which the commit frees. With two blocks of one thread in flight
-at one index, a commit refers to the older.
+that cycle, which the commit frees.
+
+Blocks of a thread are ordered by acceptance, whatever their FTQ pointers.
+The point of a redirect to index ``i`` is the youngest block of the thread
+accepted at ``i`` since reset, in any state, also at an index of
+``FTQ_DEPTH`` or above. The redirect kills every block of the thread that
+was accepted after its point and is not committed, also when the point is
+an error (``rdr_point``). When no block of the thread has been accepted at
+``i`` since reset, the redirect kills only the requests that it squashes.
+
+A request of a live index (``req_live``) leaves the older block in flight
+beside the new one. A commit of that index refers to the oldest block of
+the index that is not committed, dead or not, and retires that block alone,
+so the younger stays in flight for the next commit of the index. At most
+four blocks are kept per index, and the oldest is forgotten when a fifth is
+accepted.
 
 ================  ============================================  ==========================================
 Name              Case                                          Outcome
