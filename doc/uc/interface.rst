@@ -410,10 +410,11 @@ ways it holds from cycle ``x + 1`` on.
 --------------
 
 After the place step each line of the run is written to its target way,
-one line per cycle, in a cycle in which no lookup read uses the RAM port. A
-line takes the port at the latest after ``FILL_WAIT`` cycles (section 11.3)
-in which it found the port in use, and the lookup read of that cycle then
-waits.
+one line per cycle in part order, from the cycle after the place step on.
+A line is written in the first cycle in which no lookup read uses the RAM
+port, or in which it takes the port. A line takes the port at the latest
+after ``FILL_WAIT`` cycles (section 11.3) in which it found the port in
+use, and the lookup read of that cycle then waits.
 
 8.3 Held ways
 -------------
@@ -457,11 +458,39 @@ the end cycle. Otherwise the written ways stay invalid and the run is
 counted as stale. Because the last beat compared the ticket with the epoch
 after that cycle's advances, this is the ticket compare of section 7.3
 carried forward, and it holds also when the 8-bit epoch wraps while the run
-waits in the install queue. An install may also end
-as stale earlier, in any cycle from the one in which its thread's epoch
-advances, and it then takes no further step. It may still take a step in
-the cycle of the advance. Lines of a run never become valid one
-at a time, so a run is whole or absent.
+waits in the install queue. An install can also end as stale before its
+last write, in the cycle that section 8.6 gives, and it then takes no
+further step or write. Lines of a run never become valid one at a time, so
+a run is whole or absent.
+
+8.6 Timing
+----------
+
+A run reaches the head of the install queue in the cycle after its last
+beat when no other run is queued, and otherwise in the cycle after the
+install ahead of it ends. From that cycle up to its end the install acts in
+every cycle. It takes one step per cycle up to and including the place
+step, and waits only in a cycle in which the evict step has no candidate
+(section 8.1). It then writes its lines as section 8.2 gives, and ends in
+the cycle after the last write (section 8.5).
+
+A run of ``n`` lines that reaches the head in cycle ``h``, finds ``n`` free
+ways in a half and finds the port free therefore takes its place step in
+cycle ``h``, writes in cycles ``h + 1`` to ``h + n`` and commits in cycle
+``h + n + 1``. A request accepted in that cycle or later hits the run
+(section 10). A run whose last beat is in cycle ``b`` and that finds the
+queue empty is thus visible from cycle ``b + n + 2``, and queued runs
+install back to back in ``n + 2`` cycles each. Each replace or evict step,
+each cycle of waiting for a candidate and each cycle of waiting for the
+port adds one cycle.
+
+An install whose thread's epoch advances after the cycle of its run's last
+beat ends as stale. With ``a`` the first cycle of such an advance, the
+install ends in cycle ``a`` when that is the cycle after its last write.
+Otherwise it ends in cycle ``a + 1`` or, when the run reaches the head
+later, in the cycle in which it reaches the head. It takes no step or write
+in the cycle in which it ends, while a step or write of cycle ``a`` itself
+still takes place.
 
 9 Partitions, invalidation, flush and epochs
 ============================================
@@ -688,10 +717,11 @@ micro-ops can be installed. This is not detected.
 13 Observation signals
 ======================
 
-The install decides when it takes each step, so the testbench takes the
-cycle of each step from the nets below, which lie in ``kx_uc_top``. The
-outcome of each step is given by section 8 and is checked against the
-reference model. The nets are not ports.
+The install's writes wait for lookup reads of the RAM port, which are not
+seen at the ports, so the testbench takes the cycle of each step and end
+from the nets below, which lie in ``kx_uc_top``. The outcome of each step
+is given by section 8 and its cycle by section 8.6, and both are checked
+against the reference model. The nets are not ports.
 
 =======================  =====  ==================================================
 Net                      Width  Meaning
