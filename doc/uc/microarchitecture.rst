@@ -175,7 +175,7 @@ Port                   Width                Dir  Peer                  Meaning
 ``epoch_next``         16                   in   inval                 Epochs after this cycle's advances
 ``queue_valid``        1                    out  install               A completed run is at the head
 ``queue_thread``       1                    out  install               Its thread
-``queue_set``          SET_W                out  install               Set
+``queue_set``          SET_W                out  install               Set, from a register
 ``queue_tag``          TAG_W                out  install               Tag
 ``queue_entry``        5                    out  install               Entry offset
 ``queue_ticket``       8                    out  install               Ticket
@@ -695,6 +695,7 @@ Register               Size                         Content
 ``queue_head_reg``,    log2(FILL_RUNS) each,        Queue pointers and occupancy
 ``queue_tail_reg``,    log2(FILL_RUNS + 1)
 ``queue_count_reg``
+``queue_set_reg``      log2(SETS)                   Set of the head run, reset
 =====================  ===========================  ==========================================
 
 7.3 Buffer and shares
@@ -726,6 +727,16 @@ header registers, and ``queue_word`` selects the buffer line of part
 ``queue_part`` of the head run, so the word reaches the RAM from flops
 through two multiplexer levels.
 
+``queue_set`` is the exception. It comes from ``queue_set_reg``, which is
+loaded in every cycle with the set of the run that will be at the head in
+the next cycle. When a run stays queued after the release of the cycle,
+that is the set of the entry at the head pointer after the release.
+Otherwise it is the set of the run that completes in the cycle, taken from
+``s_fill_addr`` on a first beat and from the open header on a later one.
+The register keeps its value when the queue stays empty. The set therefore
+feeds the view multiplexer of kx_uc_tag from a flop in the cycle in which
+the run reaches the head.
+
 7.5 Timing
 ----------
 
@@ -756,7 +767,8 @@ Assertion                    Property
 ``a_drop_*``                 Drops count only in the beat's thread, at most one cause per
                              run and a restart exactly with a first beat on an open run
 ``a_queue_*``                The queue stays within ``FILL_RUNS``, is released only when
-                             valid and its head names an allocated header
+                             valid, its head names an allocated header and
+                             ``queue_set`` is the set of that header
 ===========================  ==============================================================
 
 8 kx_uc_install
@@ -765,31 +777,35 @@ Assertion                    Property
 8.1 Design
 ----------
 
-kx_uc_install takes the run at the head of the install queue through four
-states. In ``IDLE`` it registers the run's set, which drives ``view_set``
-and ``held_set`` from the next cycle. In ``STEP`` it takes at most one step
-per cycle, a replace, a place or an evict, until a place step chooses the
-targets. In ``WRITE`` it writes one line per cycle to the RAM. ``END`` is the
-cycle after the last write, in which the run commits or ends as stale. A run
-of ``n`` lines therefore ends at the earliest ``n + 3`` cycles after it
-reaches the head, and ``busy`` is ``queue_valid``.
+kx_uc_install takes the run at the head of the install queue through three
+states. ``STEP`` is also the state of an empty queue, so a run takes its
+first step in the cycle in which it reaches the head, which is the cycle
+after its last beat or after the end of the run ahead of it. In ``STEP`` the
+install takes at most one step per cycle, a replace, a place or an evict,
+until a place step chooses the targets. In ``WRITE`` it writes one line per
+cycle to the RAM. ``END`` is the cycle after the last write, in which the
+run commits or ends as stale, and the next run steps in the cycle after it.
+A run of ``n`` lines therefore ends at the earliest ``n + 1`` cycles after it
+reaches the head, so queued runs install in ``n + 2`` cycles each, and
+``busy`` is ``queue_valid``.
 
 The install states are listed below.
 
 =============  ===================================================================
 State          Action
 =============  ===================================================================
-``IDLE``       Register the head run's set when the queue is not empty
-``STEP``       Replace, place or evict, or wait
+``STEP``       With a run at the head, replace, place or evict, or wait
 ``WRITE``      Write line ``part_reg`` to target ``part_reg`` when the port is free
                or taken
 ``END``        Commit when ``epoch_next`` of the thread equals the ticket, else
                end as stale, and release the head
 =============  ===================================================================
 
-The run's key, ticket, lines and offsets are read from the ``queue_*``
-outputs of kx_uc_fill, which stay fixed while the run is at the head, and
-only the set is copied, because it feeds the view multiplexer of kx_uc_tag.
+The run's set, key, ticket, lines and offsets are read from the ``queue_*``
+outputs of kx_uc_fill, which stay fixed while the run is at the head. The
+set drives ``view_set``, ``held_set`` and the set of the RAM address, and it
+comes from ``queue_set_reg`` of kx_uc_fill (section 7.4), because it feeds
+the view multiplexer of kx_uc_tag.
 
 8.2 Steps
 ---------
@@ -812,9 +828,11 @@ once, and the install applies them in the order replace, place, evict.
   line. It waits when every valid run of the half is held.
 
 An install ends as stale before its next step or write in any cycle in which
-the stale bit of its run header is set. kx_uc_fill sets that bit in every
-cycle after the run's last beat in which its thread's epoch advances. It also ends as
-stale from ``STEP`` when its thread owns no ways. A change that takes a
+the stale bit of its run header is set, its first cycle at the head
+included. kx_uc_fill sets that bit in every cycle after the run's last beat
+in which its thread's epoch advances, so the bit is seen from the cycle
+after the advance. It also ends as stale from ``STEP`` when its thread owns
+no ways. A change that takes a
 thread's ways advances that thread's epoch, so this term only guards the
 case in which the run's stale bit is already set.
 
@@ -854,8 +872,9 @@ The step is the timing-critical path of the unit. It starts at the set
 register and the tag entries, runs through the 32-to-1 view multiplexer in
 kx_uc_tag, and ends at the valid flops of kx_uc_tag through ``free_ways`` or
 at ``target_way_reg`` and the install state. The victim keeps it short in
-three ways. The set comes from a register of the install rather than through
-the queue multiplexers of kx_uc_fill. The 28 key compares of every pair of
+three ways. The set comes from ``queue_set_reg`` rather than through the
+queue multiplexers of kx_uc_fill, and the multiplexers that choose the next
+head's set lie before that register. The 28 key compares of every pair of
 ways run beside the tree walk, so the candidate's run mask is an 8-bit row
 selected by the one-hot candidate instead of a key multiplexer followed by
 eight compares. The replace and place results do not depend on the tree, so
@@ -868,7 +887,8 @@ The worst slack of each path group is reported by ``make synth-uc``.
 
 The bound checker kx_uc_install_chk holds the assertions below, and covers a
 replace of a held run, a wait on a held candidate, an evict, a forced port
-take, a three-line commit, and an early and an end stale.
+take, a three-line commit, an early and an end stale, and a step in the
+cycle after the end of the run ahead.
 
 =========================  ===================================================================
 Assertion                  Property
@@ -882,6 +902,10 @@ Assertion                  Property
 ``a_commit_ways``          The committed ways are the targets
 ``a_one_step``             At most one step per cycle, and none after the place step
 ``a_step_ticket``          A step is taken only on a current ticket
+``a_stale_end``            A run at the head with its stale bit set ends as stale in that
+                           cycle
+``a_head_acts``            Every cycle with a run at the head takes a step, a write or
+                           the end, or waits for an evict candidate or for the port
 ``a_free_valid``           A free names valid ways only
 ``a_replace_run``          A replace frees every line of the run's key
 ``a_free_whole``           A free takes every valid way of each key it touches

@@ -118,6 +118,7 @@ module kx_uc_fill #(
   reg [HDR_IDX_W-1:0] queue_head_reg;
   reg [HDR_IDX_W-1:0] queue_tail_reg;
   reg [HDR_CNT_W-1:0] queue_count_reg;
+  reg [SET_W-1:0] queue_set_reg;
 
   // --------------------------------------------------------------------------
   // Beat fields
@@ -499,6 +500,23 @@ module kx_uc_fill #(
     end
   end
 
+  // Set of the next head
+  wire [HDR_CNT_W-1:0] queue_kept = queue_count_reg - {{(HDR_CNT_W - 1) {1'b0}}, queue_release};
+  wire [HDR_IDX_W-1:0] next_head = queue_release ? head_step : queue_head_reg;
+  wire [SET_W-1:0] kept_set = hdr_addr_reg[queue_index_reg[next_head]][SET_W-1:0];
+  wire [SET_W-1:0] complete_set = s_fill_first ? s_fill_addr[SET_W-1:0] :
+                                                 hdr_addr_reg[open_header][SET_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_set_reg <= {SET_W{1'b0}};
+    end else if (queue_kept != {HDR_CNT_W{1'b0}}) begin
+      queue_set_reg <= kept_set;
+    end else if (complete) begin
+      queue_set_reg <= complete_set;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Queue head outputs
   // --------------------------------------------------------------------------
@@ -509,7 +527,7 @@ module kx_uc_fill #(
 
   assign queue_valid  = (queue_count_reg != {HDR_CNT_W{1'b0}});
   assign queue_thread = head_thread;
-  assign queue_set    = hdr_addr_reg[head_header][SET_W-1:0];
+  assign queue_set    = queue_set_reg;
   assign queue_tag    = hdr_addr_reg[head_header][`KX_UC_WIN_W-1:SET_W];
   assign queue_entry  = hdr_entry_reg[head_header];
   assign queue_ticket = hdr_ticket_reg[head_header];

@@ -93,22 +93,22 @@ module kx_uc_install #(
   localparam OBS_SET_W = 5;
 
   // Install states
-  localparam [1:0] INS_IDLE = 2'd0;
-  localparam [1:0] INS_STEP = 2'd1;
-  localparam [1:0] INS_WRITE = 2'd2;
-  localparam [1:0] INS_END = 2'd3;
+  localparam [1:0] INS_STEP = 2'd0;
+  localparam [1:0] INS_WRITE = 2'd1;
+  localparam [1:0] INS_END = 2'd2;
 
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
   reg [1:0] state_reg;
-  reg [SET_W-1:0] run_set_reg;
   reg [PART_W-1:0] part_reg;
   reg [PARTS*WAY_W-1:0] target_way_reg;
   reg [WAIT_W-1:0] wait_reg;
   reg armed_reg;
 
-  wire in_step = (state_reg == INS_STEP);
+  // STEP is also the state of an empty queue, so a run steps in the cycle in
+  // which it reaches the head.
+  wire in_step = queue_valid && (state_reg == INS_STEP);
   wire in_write = (state_reg == INS_WRITE);
   wire in_end = (state_reg == INS_END);
 
@@ -189,7 +189,7 @@ module kx_uc_install #(
   assign rd_grant   = rd_request && !take;
   assign ram_ce     = write || rd_grant;
   assign ram_we     = write;
-  assign ram_addr   = write ? {run_set_reg, write_way} : rd_addr;
+  assign ram_addr   = write ? {queue_set, write_way} : rd_addr;
   assign ram_wdata  = queue_word;
   assign queue_part = part_reg;
 
@@ -224,27 +224,20 @@ module kx_uc_install #(
   always @* begin
     state_next = state_reg;
     case (state_reg)
-      INS_IDLE: begin
-        if (queue_valid) begin
-          state_next = INS_STEP;
-        end
-      end
       INS_STEP: begin
-        if (early_stale) begin
-          state_next = INS_IDLE;
-        end else if (do_place) begin
+        if (do_place) begin
           state_next = INS_WRITE;
         end
       end
       INS_WRITE: begin
         if (early_stale) begin
-          state_next = INS_IDLE;
+          state_next = INS_STEP;
         end else if (last_write) begin
           state_next = INS_END;
         end
       end
       default: begin
-        state_next = INS_IDLE;
+        state_next = INS_STEP;
       end
     endcase
   end
@@ -263,11 +256,10 @@ module kx_uc_install #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg   <= INS_IDLE;
-      part_reg    <= {PART_W{1'b0}};
-      wait_reg    <= {WAIT_W{1'b0}};
-      armed_reg   <= 1'b0;
-      run_set_reg <= {SET_W{1'b0}};
+      state_reg <= INS_STEP;
+      part_reg  <= {PART_W{1'b0}};
+      wait_reg  <= {WAIT_W{1'b0}};
+      armed_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
       wait_reg  <= wait_next;
@@ -276,9 +268,6 @@ module kx_uc_install #(
         part_reg <= {PART_W{1'b0}};
       end else if (write) begin
         part_reg <= part_reg + 1'b1;
-      end
-      if (state_reg == INS_IDLE) begin
-        run_set_reg <= queue_set;
       end
     end
   end
@@ -289,8 +278,10 @@ module kx_uc_install #(
     end
   end
 
-  assign view_set = run_set_reg;
-  assign held_set = run_set_reg;
+  // The set of the head comes from a register of kx_uc_fill, loaded from the
+  // next head, so the view multiplexer starts at a flop.
+  assign view_set = queue_set;
+  assign held_set = queue_set;
 
   // --------------------------------------------------------------------------
   // Observation
@@ -299,9 +290,9 @@ module kx_uc_install #(
 
   generate
     if (SET_W < OBS_SET_W) begin : g_obs_narrow
-      assign obs_set = {{(OBS_SET_W - SET_W) {1'b0}}, run_set_reg};
+      assign obs_set = {{(OBS_SET_W - SET_W) {1'b0}}, queue_set};
     end else begin : g_obs_full
-      assign obs_set = run_set_reg;
+      assign obs_set = queue_set;
     end
   endgenerate
 

@@ -23,9 +23,9 @@ module kx_uc_fv_inv #(
 
   // Assembly and install states
   localparam [1:0] ASM_OPEN = 2'd1;
-  localparam [1:0] INS_IDLE = 2'd0;
-  localparam [1:0] INS_WRITE = 2'd2;
-  localparam [1:0] INS_END = 2'd3;
+  localparam [1:0] INS_STEP = 2'd0;
+  localparam [1:0] INS_WRITE = 2'd1;
+  localparam [1:0] INS_END = 2'd2;
 
   // ==========================================================================
   // Register, mode and epoch copies against the port model
@@ -103,7 +103,8 @@ module kx_uc_fv_inv #(
 `ifdef FV_I_INSTALL
   wire [1:0] state = u_install.state_reg;
   wire placed = (state == INS_WRITE) || (state == INS_END);
-  wire [SET_W-1:0] run_set = u_install.run_set_reg;
+  wire [SET_W-1:0] run_set = u_fill.queue_set_reg;
+  wire [SET_W-1:0] head_set = u_fill.hdr_addr_reg[u_fill.head_header][SET_W-1:0];
   wire [1:0] lines = u_fill.queue_lines;
   wire [EPOCH_W-1:0] run_epoch = u_inval.epoch_reg[u_fill.queue_thread*EPOCH_W+:EPOCH_W];
 
@@ -116,10 +117,9 @@ module kx_uc_fv_inv #(
   always_comb begin
     integer p, q, w;
     install_ok = 1'b1;
-    if (state != INS_IDLE) begin
-      if (!u_fill.queue_valid) install_ok = 1'b0;
-      if (run_set != u_fill.queue_set) install_ok = 1'b0;
-    end
+    if (state != INS_STEP && !u_fill.queue_valid) install_ok = 1'b0;
+    if (state != INS_STEP && state != INS_WRITE && state != INS_END) install_ok = 1'b0;
+    if (u_fill.queue_valid && run_set != head_set) install_ok = 1'b0;
     if (placed) begin
       if (state == INS_WRITE && u_install.part_reg >= lines) install_ok = 1'b0;
       if (state == INS_END && u_install.part_reg != lines) install_ok = 1'b0;

@@ -5,6 +5,7 @@
 `include "kx_uc_params.vh"
 
 module kx_uc_fill_chk #(
+    parameter SETS       = `KX_UC_SETS,
     parameter FILL_LINES = `KX_UC_FILL_LINES,
     parameter FILL_RUNS  = `KX_UC_FILL_RUNS
 ) (
@@ -44,6 +45,8 @@ module kx_uc_fill_chk #(
     input logic                                               queue_valid,
     input logic                                               queue_release,
     input logic                                               queue_stale,
+    input logic [                           $clog2(SETS)-1:0] queue_set,
+    input logic [                           $clog2(SETS)-1:0] head_set,
     input logic                                               complete,
     input logic [(FILL_RUNS > 1 ? $clog2(FILL_RUNS) : 1)-1:0] accept_header,
     input logic [                              FILL_RUNS-1:0] hdr_thread_reg,
@@ -161,6 +164,11 @@ module kx_uc_fill_chk #(
   a_queue_header :
   assert property (@(posedge clk) disable iff (!rst_n) queue_valid |-> hdr_valid_reg[head_header]);
 
+  // The set register holds the head's set from the cycle the run reaches the
+  // head
+  a_queue_set :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_valid |-> queue_set == head_set);
+
   // --------------------------------------------------------------------------
   // Stale bits
   // --------------------------------------------------------------------------
@@ -220,6 +228,7 @@ module kx_uc_fill_chk #(
 endmodule
 
 bind kx_uc_fill kx_uc_fill_chk #(
+    .SETS      (SETS),
     .FILL_LINES(FILL_LINES),
     .FILL_RUNS (FILL_RUNS)
 ) u_kx_uc_fill_chk (
@@ -251,6 +260,8 @@ bind kx_uc_fill kx_uc_fill_chk #(
     .queue_valid    (queue_valid),
     .queue_release  (queue_release),
     .queue_stale    (queue_stale),
+    .queue_set      (queue_set),
+    .head_set       (hdr_addr_reg[head_header][$clog2(SETS)-1:0]),
     .complete       (complete),
     .accept_header  (accept_header),
     .hdr_thread_reg (hdr_thread_reg),

@@ -79,6 +79,7 @@ module kx_uc_install_chk #(
   logic [        3:0] wait_count;
   logic               placed;
   logic               wrote_last;
+  logic               ended;
 
   wire                ram_write_way_hit = ram_we && (ram_addr[WAY_W+:SET_W] == view_set);
 
@@ -89,8 +90,10 @@ module kx_uc_install_chk #(
       wait_count  <= '0;
       placed      <= 1'b0;
       wrote_last  <= 1'b0;
+      ended       <= 1'b0;
     end else begin
       wrote_last <= ram_we && (32'(write_count) + 1 == 32'(queue_lines));
+      ended      <= obs_end_valid;
       if (obs_end_valid) begin
         target_ways <= '0;
         write_count <= '0;
@@ -148,15 +151,15 @@ module kx_uc_install_chk #(
   a_one_step :
   assert property (@(posedge clk) disable iff (!rst_n) !(free_valid && obs_place_valid));
 
-  // A stale run takes no step and no write, and ends at the latest in the
-  // cycle after its thread's epoch advances
+  // A stale run takes no step and no write, and ends in the cycle after its
+  // thread's epoch advances or in its first cycle at the head
   a_step_current :
   assert property (@(posedge clk) disable iff (!rst_n)
       free_valid || obs_place_valid || ram_we |-> queue_valid && !queue_stale);
 
   a_stale_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      queue_valid && queue_stale && placed |-> obs_end_valid && !obs_end_commit);
+      queue_valid && queue_stale |-> obs_end_valid && !obs_end_commit);
 
   a_free_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -237,6 +240,14 @@ module kx_uc_install_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       step_ok && !replace_valid && !place_valid |->
           (evict_valid == ref_evict_valid) && (!free_valid || (free_ways == ref_evict_ways)));
+
+  // Every cycle with a run at the head takes a step, a write or the end,
+  // unless no evict candidate exists or a lookup read holds the port
+  a_head_acts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_valid |-> free_valid || obs_place_valid || ram_we || obs_end_valid ||
+                      (placed && rd_request) ||
+                      (!placed && !replace_valid && !place_valid && !ref_evict_valid));
 
   // --------------------------------------------------------------------------
   // Writes and commit
@@ -322,6 +333,9 @@ module kx_uc_install_chk #(
 
   c_end_stale :
   cover property (@(posedge clk) disable iff (!rst_n) obs_end_valid && !obs_end_commit && wrote_last);
+
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) ended && (free_valid || obs_place_valid));
 
 endmodule
 
