@@ -176,3 +176,46 @@ specification. Each now has a directed test of its own in ``make test``.
      - The sentence is corrected. The term stays as a guard beside the
        stale bit.
      - ``mode_back_to_back``
+
+3 Install throughput change
+===========================
+
+The install was changed after the reviews above so that a run takes its
+first step in the cycle in which it reaches the head of the install queue
+(interface section 8.6). The change was worked through cycle by cycle by its
+designer and has not had an independent review. The cases were a release
+and a completion in one cycle with the queue otherwise empty, a release with
+a run queued behind the head, a run that reaches the head in the cycle after
+a commit to its own set, a stale run that reaches the head, a mode change in
+the first cycle at the head, and reset with runs queued. They held, and the
+findings that led to the change are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 34 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - Two one-line runs of thread 0 complete in cycles 10 and 11. The
+       install spends cycle 11 registering the first run's set and commits
+       it in cycle 14, then spends cycle 15 in the same way and commits the
+       second run in cycle 18. A run of ``n`` lines takes ``n + 3`` cycles,
+       and fills that arrive meanwhile find the buffer full and drop as
+       ``SPACE``.
+     - Moderate, install throughput
+     - kx_uc_fill registers the set of the next head in ``queue_set_reg``,
+       and the state of an empty queue is the step state, so the two runs
+       commit in cycles 13 and 16 and queued runs take ``n + 2`` cycles
+       each. The view multiplexer still starts at a flop.
+     - ``a_head_acts``, ``a_queue_set``, ``c_back_to_back``, ``make
+       test-uc``, ``make synth-uc``
+   * - The specification let a stale install end in any cycle from the
+       advance of its epoch on, so neither the model nor a checker could
+       tell a stale run left waiting at the head from one that ends.
+     - Minor, ambiguous specification
+     - The stale end is exact: in the end cycle when the advance falls in
+       it, otherwise in the cycle after the advance or in the first cycle at
+       the head, whichever is later (interface section 8.6).
+     - ``a_stale_end``, ``inv_during_install``, ``epoch_wrap_queued``
