@@ -70,10 +70,13 @@ class kx_uc_bench;
   string            scenario_first;
 
   function new(virtual kx_uc_bus b, string t, int unsigned s);
+    string suffix;
     bus            = b;
     test_name      = t;
     seed           = s;
     name           = $sformatf("%s_s%0d", t, s);
+    // Build tag of the run, for example _macro256
+    if ($value$plusargs("suffix=%s", suffix)) name = {name, suffix};
     run_name       = name;
     rng_seed(s);
     drv            = new(b);

@@ -35,6 +35,23 @@ endif
 ifeq ($(UC_TB_COVER),1)
 UC_TB_BUILD   := $(UC_TB_BUILD)_cov
 endif
+
+# UC_TB_MACRO=1 puts the RAM wrapper on the behavioural macro models of
+# dv/uc/macro, in a folder of its own: two fakeram7_256x256 at 32 sets and
+# two fakeram7_64x256 at 8 sets (UC_TB_SIZE=alt). The 2-set size has no
+# macro. Its runs carry the macro in their names, so that their lines can
+# stand in the results of the full-size runs.
+UC_TB_MACRO   ?= 0
+UC_TB_SUFFIX  :=
+ifeq ($(UC_TB_MACRO),1)
+ifeq ($(UC_TB_SIZE),small)
+$(error UC_TB_MACRO=1 needs UC_TB_SIZE=full or alt, because no macro has 16 words)
+endif
+UC_TB_BUILD   := $(UC_TB_BUILD)_macro
+UC_TB_DEFINES += +define+KX_UC_RAM_MACRO
+UC_TB_SUFFIX  := $(if $(filter alt,$(UC_TB_SIZE)),_macro64,_macro256)
+endif
+
 UC_TB_OBJ     := $(UC_TB_BUILD)/obj
 UC_TB_BIN     := $(UC_TB_OBJ)/kx_uc_tb
 UC_TB_RUN     := $(UC_TB_BUILD)/run
@@ -44,6 +61,8 @@ VERILATOR     ?= verilator
 UC_TB_CC      ?= gcc
 
 UC_TB_DUT_SRCS ?= -f rtl/uc/kx_uc.f -f rtl/uc/kx_uc_chk.f
+UC_TB_MACRO_SRCS := $(if $(filter 1,$(UC_TB_MACRO)),$(wildcard $(UC_TB_ROOT)/dv/uc/macro/*.v))
+UC_TB_DUT_SRCS   += $(UC_TB_MACRO_SRCS)
 
 # A failing run named here, as test_s<seed>, is reported as KNOWN with its
 # reason and does not fail the target.
@@ -72,7 +91,8 @@ UC_TB_TESTS_FULL := smoke__1 regs__1 \
                random_err__1 random_err__2 random_storm__1 random_storm__2 \
                mode_back_to_back__1 mode_back_to_back__2 \
                partition__1 partition__2 partition_t1__1 \
-               plru_three_line__1 evict_hot_run__1 epoch_wrap_queued__1 mut_drop_first__1
+               plru_three_line__1 evict_hot_run__1 epoch_wrap_queued__1 mut_drop_first__1 \
+               install_rate__1
 
 # At 2 sets the directed tests fold their set numbers into the two sets, so
 # more of their windows share a set than at full size.
@@ -83,7 +103,15 @@ UC_TB_TESTS_ALT := reset_traffic__1 reset_outputs__1 reset_ignore__1 random__1 r
                    random_bp__1 random_mode__1 random_small_set__1 random_err__1 random_storm__1 \
                    partition__1 partition_t1__1
 
-ifeq ($(UC_TB_SIZE),small)
+# The macro builds run the lists of their sizes
+UC_TB_TESTS_MACRO256 := $(UC_TB_TESTS_FULL)
+UC_TB_TESTS_MACRO64  := $(UC_TB_TESTS_ALT)
+
+ifeq ($(UC_TB_MACRO)$(UC_TB_SIZE),1full)
+UC_TB_TESTS := $(UC_TB_TESTS_MACRO256)
+else ifeq ($(UC_TB_MACRO)$(UC_TB_SIZE),1alt)
+UC_TB_TESTS := $(UC_TB_TESTS_MACRO64)
+else ifeq ($(UC_TB_SIZE),small)
 UC_TB_TESTS := $(UC_TB_TESTS_SMALL)
 else ifeq ($(UC_TB_SIZE),alt)
 UC_TB_TESTS := $(UC_TB_TESTS_ALT)
@@ -110,23 +138,32 @@ UC_TB_OPT    ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 UC_TB_SRCS := $(wildcard $(UC_TB_ROOT)/dv/uc/tb/*.sv $(UC_TB_ROOT)/dv/uc/tb/*.svh)
 UC_TB_RTL  := $(wildcard $(UC_TB_ROOT)/rtl/uc/*.v $(UC_TB_ROOT)/rtl/uc/*.vh $(UC_TB_ROOT)/rtl/uc/chk/*.sv) \
-              $(wildcard $(UC_TB_ROOT)/rtl/uc/*.f)
+              $(wildcard $(UC_TB_ROOT)/rtl/uc/*.f) $(UC_TB_MACRO_SRCS)
 
 UC_TB_MODEL_OBJ := $(UC_TB_BUILD)/model/kx_uc_model.o
 
-.PHONY: test test-small test-alt uc-tb-build uc-tb-results uc-tb-collect uc-tb-list
+# The full-size test also builds and runs the macro build, beside its own
+# build, and its results take the macro runs' lines. UC_TB_MACRO_RUNS=0
+# leaves it out.
+UC_TB_MACRO_RUNS ?= 1
+UC_TB_MACRO_GOAL := $(if $(filter 1full0,$(UC_TB_MACRO_RUNS)$(UC_TB_SIZE)$(UC_TB_MACRO)),uc-tb-macro)
+UC_TB_MACRO_ARGS := UC_TB_MACRO=1 UC_TB_COVER=0 UC_TB_SIZE=full
+
+.PHONY: test test-small test-alt test-macro test-macro64 uc-tb-build uc-tb-results uc-tb-collect uc-tb-list \
+        uc-tb-macro uc-tb-rerun
 
 # The model self-test leaves one line of its own in the results.
 test:
 	@rm -rf $(UC_TB_RUN) $(UC_TB_COV_DATA)
 	@mkdir -p $(UC_TB_BUILD)
 	-@$(MAKE) --no-print-directory -f $(UC_TB_ROOT)/dv/uc/model/model.mk test > $(UC_TB_BUILD)/model.log 2>&1
-	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) uc-tb-build UC_TB_SIZE=$(UC_TB_SIZE)
+	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) $(UC_TB_PAR) uc-tb-build $(UC_TB_MACRO_GOAL) UC_TB_SIZE=$(UC_TB_SIZE)
 	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) $(UC_TB_PAR) uc-tb-results UC_TB_SIZE=$(UC_TB_SIZE)
 	@if [ -s $(UC_TB_ROOT)/build/uc_model/results.txt ] && ! grep -q '^FAIL ' $(UC_TB_ROOT)/build/uc_model/results.txt; \
 	 then echo "PASS uc_model_selftest ($$(grep -c '^PASS ' $(UC_TB_ROOT)/build/uc_model/results.txt) cases)"; \
 	 else echo "FAIL uc_model_selftest see $(UC_TB_BUILD)/model.log"; fi > $(UC_TB_BUILD)/results.txt
-	@$(uc_tb_collect) | \
+	@{ $(uc_tb_collect); \
+	   $(if $(UC_TB_MACRO_GOAL),$(MAKE) -s --no-print-directory -f $(UC_TB_MK) uc-tb-collect $(UC_TB_MACRO_ARGS);) } | \
 	 awk 'NR == FNR { if ($$1 !~ /^#/ && NF) { name[$$1] = 1; why[$$1] = $$0 }; next } \
 	      /^FAIL / && ($$2 in name) { print "KNOWN " why[$$2]; next } { print }' \
 	     $(UC_TB_KNOWN) - >> $(UC_TB_BUILD)/results.txt
@@ -144,6 +181,19 @@ test-small:
 test-alt:
 	@$(MAKE) --no-print-directory -f $(UC_TB_MK) test UC_TB_SIZE=alt
 
+test-macro:
+	@$(MAKE) --no-print-directory -f $(UC_TB_MK) test UC_TB_MACRO=1 UC_TB_SIZE=full
+
+test-macro64:
+	@$(MAKE) --no-print-directory -f $(UC_TB_MK) test UC_TB_MACRO=1 UC_TB_SIZE=alt
+
+uc-tb-macro:
+	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) uc-tb-rerun $(UC_TB_MACRO_ARGS)
+
+uc-tb-rerun:
+	@rm -rf $(UC_TB_RUN)
+	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) uc-tb-results
+
 uc-tb-list:
 	@for run in $(UC_TB_TESTS); do echo $$run; done
 
@@ -154,7 +204,7 @@ uc-tb-results: $(UC_TB_RESULTS)
 # A listed run without a result, after a failed build for example, is a failure.
 uc_tb_collect = for run in $(UC_TB_TESTS); do \
 	   if [ -s $(UC_TB_RUN)/$$run.result ]; then cat $(UC_TB_RUN)/$$run.result; \
-	   else echo "FAIL $$(echo $$run | sed 's/__\([0-9]*\)$$/_s\1/') no result"; fi; \
+	   else echo "FAIL $$(echo $$run | sed 's/__\([0-9]*\)$$/_s\1/')$(UC_TB_SUFFIX) no result"; fi; \
 	 done
 
 uc-tb-collect:
@@ -205,10 +255,12 @@ $(UC_TB_RUN)/%.result: $(UC_TB_BIN)
 	 log=$(UC_TB_RUN)/$*.log; \
 	 $(if $(filter 1,$(UC_TB_COVER)),mkdir -p $(UC_TB_COV_DATA); cover=+verilator+coverage+file+$(UC_TB_COV_DATA)/tb_$*.dat;) \
 	 timeout $(UC_TB_TIMEOUT) $(UC_TB_BIN) +test=$$name +seed=$$seed +verilator+seed+$$seed \
-	     +verilator+rand+reset+2 +verilator+error+limit+100 $$cover > $$log 2>&1; rc=$$?; \
+	     +verilator+rand+reset+2 +verilator+error+limit+100 $$cover $(if $(UC_TB_SUFFIX),+suffix=$(UC_TB_SUFFIX)) \
+	     > $$log 2>&1; rc=$$?; \
 	 line=$$(grep -E '^(PASS|FAIL) ' $$log | head -1); \
 	 simerr=$$($(UC_TB_SIMERR) $$log); \
-	 if [ $$rc -eq 124 ]; then line="FAIL $${name}_s$${seed} time-out after $(UC_TB_TIMEOUT) s"; \
-	 elif [ -n "$$simerr" ]; then line="FAIL $${name}_s$${seed} simulator error: $$simerr"; \
-	 elif [ $$rc -ne 0 ] || [ -z "$$line" ]; then line="FAIL $${name}_s$${seed} exit code $$rc without a verdict"; fi; \
+	 run=$${name}_s$${seed}$(UC_TB_SUFFIX); \
+	 if [ $$rc -eq 124 ]; then line="FAIL $$run time-out after $(UC_TB_TIMEOUT) s"; \
+	 elif [ -n "$$simerr" ]; then line="FAIL $$run simulator error: $$simerr"; \
+	 elif [ $$rc -ne 0 ] || [ -z "$$line" ]; then line="FAIL $$run exit code $$rc without a verdict"; fi; \
 	 echo "$$line" > $@
