@@ -17,6 +17,11 @@
 #define IQ_MAX      16
 #define ERR_LEN     512
 
+/* Cycles after a redirect in which a squashed hit may still read the RAM
+ * port. The specification is silent, so the window is wide enough for any
+ * read already issued, which only loosens the bound on install writes. */
+#define SQUASH_READS 2
+
 #define ASM_IDLE     0
 #define ASM_OPEN     1
 #define ASM_DROPPING 2
@@ -56,6 +61,12 @@ typedef struct {
     int64_t  place_cycle;
     int      max_wait;
     int      advanced;
+    int64_t  head_cycle;
+    int64_t  advance_cycle;
+    int      slow_lines;
+    int      slow_wait;
+    int64_t  slow_last;
+    int      late;
 } run_t;
 
 typedef struct {
@@ -123,6 +134,7 @@ static struct {
 
     rsp_t    rq[RSP_MAX];
     int      rq_n;
+    int64_t  squash_reads_until;
 
     int      touch_set;
     int      touch_mask;
@@ -299,6 +311,7 @@ void kx_uc_model_reset(void)
     m.active      = 3;
     m.mode_active = 3;
     m.fill_wait   = 4;
+    m.squash_reads_until = -1;
 }
 
 /* --------------------------------------------------------------------------
@@ -455,6 +468,102 @@ static int evict_candidate(const run_t *r, int mode, int *held)
 }
 
 /* --------------------------------------------------------------------------
+ * Install timing
+ * -------------------------------------------------------------------------- */
+
+#define DUE_NONE    0
+#define DUE_REPLACE 1
+#define DUE_PLACE   2
+#define DUE_EVICT   3
+#define DUE_WAIT    4
+
+static const char *due_name[] = {"no", "replace", "place", "evict", "wait"};
+
+/* Step that the head must take in the current cycle, on the state at its
+ * start. It acts in every cycle from the one in which it reaches the head,
+ * up to its place step, and waits only for an evict candidate. */
+static int step_due(const run_t *r, int mode)
+{
+    int targets[KX_UC_PARTS];
+    int held;
+
+    if (r->placed || r->head_cycle < 0 || m.now < r->head_cycle)
+        return DUE_NONE;
+    if (r->advance_cycle >= 0 && r->advance_cycle < m.now)
+        return DUE_NONE;
+    if (key_mask(r->set, r->thread, r->tag, r->entry))
+        return DUE_REPLACE;
+    if (place_targets(r, mode, targets))
+        return DUE_PLACE;
+    if (evict_candidate(r, mode, &held))
+        return DUE_EVICT;
+    return DUE_WAIT;
+}
+
+/* A lookup read may use the RAM port in the current cycle while a hit
+ * accepted in an earlier cycle has a part not yet handed over. Misses read
+ * nothing. */
+static int port_may_read(void)
+{
+    if (m.now <= m.squash_reads_until)
+        return 1;
+    for (int i = 0; i < m.rq_n; i++)
+        if (m.rq[i].hit && m.rq[i].accepted <= m.now - 1)
+            return 1;
+    return 0;
+}
+
+/* Writes of a placed run in the slowest order that the port rule allows:
+ * a line waits in every cycle in which a read may use the port, up to the
+ * largest FILL_WAIT in effect, and then takes it. The fastest order writes
+ * in the cycles after the place step, so the end lies from place + n + 1 to
+ * the cycle after the slowest last write. */
+static void slow_write(run_t *r)
+{
+    if (!r->placed || r->place_cycle >= m.now || r->slow_lines >= r->lines)
+        return;
+    if (!port_may_read() || r->slow_wait >= r->max_wait) {
+        r->slow_lines++;
+        r->slow_wait = 0;
+        if (r->slow_lines == r->lines)
+            r->slow_last = m.now;
+    } else {
+        r->slow_wait++;
+    }
+}
+
+/* Whether the head may end, and must end, in the current cycle */
+static void end_window(const run_t *r, int *may, int *must)
+{
+    int64_t a = r->advance_cycle;
+    int     done_fast = r->placed && r->place_cycle + r->lines <= m.now - 1;
+    int     done_slow = r->placed && r->slow_last >= 0 && r->slow_last <= m.now - 1;
+
+    *may  = 0;
+    *must = 0;
+    if (a < 0) {
+        *may  = done_fast;
+        *must = done_slow;
+        return;
+    }
+
+    /* Stale: in the cycle of the advance when it follows the last write,
+     * else in the cycle after it or when the run reaches the head */
+    {
+        int64_t later = a + 1 > r->head_cycle ? a + 1 : r->head_cycle;
+
+        if (m.now == a && done_fast)
+            *may = 1;
+        if (m.now == a && done_slow)
+            *must = 1;
+        if (r->head_cycle >= 0 && m.now == later) {
+            *may  = 1;
+            *must = 1;
+        }
+    }
+}
+
+/* --------------------------------------------------------------------------
  * Kill phase
  * -------------------------------------------------------------------------- */
 
@@ -495,7 +604,20 @@ void kx_uc_model_kills(int flush_valid, int flush_all, int flush_thread,
         m.mode_change = 0;
     }
 
-    /* Install steps on the state left by earlier cycles */
+    /* Install steps on the state left by earlier cycles, the step due
+     * taken first */
+    if (head) {
+        int due = step_due(head, m.mode_active);
+
+        if (due != DUE_NONE && due != DUE_WAIT && !evict_valid && !place_valid)
+            fail("install of thread %d set %d takes no step, where a %s step is due %lld cycles after it reached the head",
+                 head->thread, head->set, due_name[due], (long long)(m.now - head->head_cycle));
+        if ((evict_valid || place_valid) && !head->placed && due == DUE_NONE)
+            fail("install step of thread %d set %d in cycle %lld, %s",
+                 head->thread, head->set, (long long)m.now,
+                 (head->head_cycle < 0 || m.now < head->head_cycle) ? "before the run reaches the head"
+                                                                     : "after the cycle in which its stale end is due");
+    }
     if ((evict_valid || place_valid) && !head) {
         fail("install step (evict %d place %d) with no completed run queued",
              evict_valid, place_valid);
@@ -610,10 +732,30 @@ void kx_uc_model_kills(int flush_valid, int flush_all, int flush_thread,
 
     /* Queued runs whose thread's epoch advances after their last beat */
     for (int i = 0; i < m.iq_n; i++)
-        if (advance[m.iq[i].thread & 1])
-            m.iq[i].advanced = 1;
+        if (advance[m.iq[i].thread & 1] && !m.iq[i].advanced) {
+            m.iq[i].advanced      = 1;
+            m.iq[i].advance_cycle = m.now;
+        }
 
-    /* Install end */
+    /* Install end, in its window, with no step of its own cycle */
+    if (head) {
+        int may, must;
+
+        end_window(head, &may, &must);
+        if (end_valid && !may && !head->late)
+            fail("install of thread %d set %d (%d lines, %s) ends %lld cycles after it reached the head%s",
+                 head->thread, head->set, head->lines, head->advanced ? "stale" : "current",
+                 (long long)(m.now - head->head_cycle),
+                 head->placed ? ", outside the cycles that its writes allow" : " without a place step");
+        if (!end_valid && must && !head->late) {
+            fail("install of thread %d set %d (%d lines, %s, placed %lld cycles ago) does not end in cycle %lld",
+                 head->thread, head->set, head->lines, head->advanced ? "stale" : "current",
+                 head->placed ? (long long)(m.now - head->place_cycle) : -1LL, (long long)m.now);
+            head->late = 1;
+        }
+        if (end_valid && (evict_valid || place_valid))
+            fail("install of thread %d set %d takes a step in the cycle of its end", head->thread, head->set);
+    }
     if (end_valid && !head) {
         fail("install end with no completed run queued");
     } else if (end_valid) {
@@ -630,17 +772,6 @@ void kx_uc_model_kills(int flush_valid, int flush_all, int flush_thread,
         else if (!end_commit && current)
             fail("install of thread %d set %d ends as stale with no epoch advance since its last beat",
                  t, head->set);
-        if (end_commit && head->placed) {
-            int64_t min_end = head->place_cycle + head->lines + 1;
-            int64_t max_end = head->place_cycle + (int64_t)head->lines * (head->max_wait + 1) + 1;
-            if (m.now < min_end)
-                fail("install of thread %d set %d ends %lld cycles after its place step, before its %d writes",
-                     t, head->set, (long long)(m.now - head->place_cycle), head->lines);
-            if (m.now > max_end)
-                fail("install of thread %d set %d ends %lld cycles after its place step, past the FILL_WAIT bound of %lld",
-                     t, head->set, (long long)(m.now - head->place_cycle),
-                     (long long)(max_end - head->place_cycle));
-        }
 
         if (end_commit && head->placed && current) {
             for (int p = 0; p < head->lines; p++) {
@@ -674,6 +805,10 @@ void kx_uc_model_kills(int flush_valid, int flush_all, int flush_thread,
         for (int i = 1; i < m.iq_n; i++)
             m.iq[i - 1] = m.iq[i];
         m.iq_n--;
+        if (m.iq_n > 0)
+            m.iq[0].head_cycle = m.now + 1;
+    } else if (head) {
+        slow_write(head);
     }
 }
 
@@ -810,9 +945,12 @@ void kx_uc_model_redirect(int thread)
 {
     int k = 0;
 
-    for (int i = 0; i < m.rq_n; i++)
+    for (int i = 0; i < m.rq_n; i++) {
         if (m.rq[i].thread != (thread & 1))
             m.rq[k++] = m.rq[i];
+        else if (m.rq[i].hit)
+            m.squash_reads_until = m.now + SQUASH_READS;
+    }
     m.rq_n = k;
 }
 
@@ -957,8 +1095,13 @@ void kx_uc_model_fill(int thread, int first, int last, uint64_t addr,
     if (m.iq_n >= IQ_MAX)
         fail("install queue of the model overflows");
     else {
-        m.iq[m.iq_n]          = *r;
-        m.iq[m.iq_n].advanced = 0;
+        run_t *q = &m.iq[m.iq_n];
+
+        *q               = *r;
+        q->advanced      = 0;
+        q->advance_cycle = -1;
+        q->head_cycle    = m.iq_n == 0 ? m.now + 1 : -1;
+        q->slow_last     = -1;
         m.iq_n++;
     }
     m.asm_state[t] = ASM_IDLE;

@@ -133,6 +133,25 @@ static void reg_write(int addr, uint32_t data)
 }
 
 /* Beat with offsets offs[0..count-1]; payloads are 0x100 * line + slot. */
+static void set_beat(cycle_t *c, int thread, int first, int last,
+                     uint64_t addr, int entry, int ticket, int count,
+                     const int *offs, int end)
+{
+    c->fill        = 1;
+    c->fill_thread = thread;
+    c->fill_first  = first;
+    c->fill_last   = last;
+    c->fill_addr   = addr;
+    c->fill_entry  = entry;
+    c->fill_ticket = ticket;
+    c->fill_count  = count;
+    c->fill_end    = end;
+    for (int i = 0; i < 6 && i < count; i++) {
+        c->fill_off[i] = offs[i];
+        c->fill_pay[i] = ((uint64_t)offs[i] << 32) | (uint64_t)(0x100 * first + i);
+    }
+}
+
 static void beat(int thread, int first, int last, uint64_t addr, int entry,
                  int ticket, int count, const int *offs, int end)
 {
@@ -186,11 +205,16 @@ static void end_install(int commit)
     cycle(&c);
 }
 
-/* Place, three write cycles and the committing end. */
+/* Place in the cycle in which the run reaches the head, one write per
+ * line while the port is free, and the committing end. */
 static void install(int ways)
 {
+    int lines = 0;
+
+    for (int w = 0; w < 8; w++)
+        lines += (ways >> w) & 1;
     place(ways);
-    idle(3);
+    idle(lines);
     end_install(1);
 }
 
@@ -285,7 +309,7 @@ static void case_two_line_hits(void)
 
     fill_two_line(0, w, 0);
     EXPECT(kx_uc_model_installs_queued(), 1);
-    EXPECT(reg_read(KX_UC_REG_STATUS) & 1, 1);
+    EXPECT(kx_uc_model_reg(KX_UC_REG_STATUS) & 1, 1);
     install(0x03);
     FLAGS(0);
     EXPECT(reg_read(0x040 + KX_UC_REG_INSTALL), 1);
@@ -453,6 +477,23 @@ static void case_replace_held(void)
     kx_uc_model_reset();
 }
 
+/* Last beat of a one-line run of thread 0 and a request of thread 0 in one
+ * cycle, so that the request is accepted in the cycle before the run's
+ * first step. */
+static void beat_request(uint64_t run, uint64_t hit)
+{
+    static const int one[6] = {0};
+    cycle_t c;
+
+    memset(&c, 0, sizeof c);
+    set_beat(&c, 0, 1, 1, run, 0, 0, 1, one, 12);
+    c.req        = 1;
+    c.req_ftq    = 1;
+    c.req_addr   = hit;
+    c.req_exit   = 31;
+    cycle(&c);
+}
+
 /* A step in the cycle after the acceptance of a hit sees neither its touch
  * nor its hold. Runs A to D fill ways 0 to 3 of set 6 (tree 0x01, way 0
  * next). A request hits A in cycle x - 1 and the evict of cycle x frees A.
@@ -467,8 +508,7 @@ static void case_step_after_hit(void)
         beat(0, 1, 1, WIN(k + 1, 6), 0, 0, 1, one, 4 + k);
         install(1 << k);
     }
-    beat(0, 1, 1, WIN(9, 6), 0, 0, 1, one, 12);
-    request(0, 1, WIN(1, 6), 0, 31);
+    beat_request(WIN(9, 6), WIN(1, 6));
     evict(6, 0x01);
     FLAGS(0);
     /* Way 0 is held and the half full: no place step is possible */
@@ -481,8 +521,7 @@ static void case_step_after_hit(void)
         beat(0, 1, 1, WIN(k + 1, 6), 0, 0, 1, one, 4 + k);
         install(1 << k);
     }
-    beat(0, 1, 1, WIN(9, 6), 0, 0, 1, one, 12);
-    request(0, 1, WIN(1, 6), 0, 31);
+    beat_request(WIN(9, 6), WIN(1, 6));
     evict(6, 0x01);
     evict(6, 0x04);
     place(0x04);
@@ -490,7 +529,8 @@ static void case_step_after_hit(void)
     EXPECT(response(&r), 1);
     EXPECT(r.hit, 1);
     EXPECT(r.end, 4);
-    idle(2);
+    /* The write waited for the held response in its first cycle at most */
+    idle(1);
     end_install(1);
     FLAGS(0);
     kx_uc_model_reset();
@@ -523,14 +563,14 @@ static void case_invalidation(void)
     EXPECT(reg_read(KX_UC_REG_INV_COUNT), 1);
     EXPECT(reg_read(KX_UC_REG_INV_LINES), 2);
 
-    /* During its install: the end must be stale */
+    /* During its writes: the install ends as stale in the cycle after the
+     * advance, so a commit there is flagged */
     fill_two_line(0, w, 1);
     place(0x03);
     memset(&c, 0, sizeof c);
     c.inv      = 1;
     c.inv_line = w >> 1;
     cycle(&c);
-    idle(2);
     end_install(1);
     FLAGS(1);
     EXPECT(exp_commit, 0);
@@ -538,7 +578,7 @@ static void case_invalidation(void)
     /* In the commit cycle: the commit sees the advance */
     fill_two_line(0, w, 2);
     place(0x03);
-    idle(3);
+    idle(2);
     memset(&c, 0, sizeof c);
     c.inv      = 1;
     c.inv_line = w >> 1;
@@ -598,9 +638,9 @@ static void case_drops(void)
     beat(1, 1, 1, upper, 0, 0, 6, six, 33);
     EXPECT(reg_read(drop1 + 4 * KX_UC_DROP_CROSS), 1);
     beat(1, 1, 1, lower, 0, 0, 6, six, 63);
-    EXPECT(reg_read(drop1 + 4 * KX_UC_DROP_CROSS), 1);
     EXPECT(kx_uc_model_installs_queued(), 1);
     install(0x10);
+    EXPECT(reg_read(drop1 + 4 * KX_UC_DROP_CROSS), 1);
     beat(1, 1, 1, upper, 0, 0, 6, six, 32);
     EXPECT(kx_uc_model_installs_queued(), 1);
     install(0x10);
@@ -621,38 +661,48 @@ static void case_drops(void)
     kx_uc_model_reset();
 }
 
-/* Fill buffer shares: two headers per thread while both are active */
+/* Fill buffer shares: two headers per thread while both are active. A
+ * release at an install end is seen from the next cycle. */
 static void case_space(void)
 {
     static const int one[6] = {0};
+    uint32_t space0 = 0x040 + KX_UC_REG_DROP + 4 * KX_UC_DROP_SPACE;
+    cycle_t  c;
 
     beat(0, 1, 1, WIN(1, 1), 0, 0, 1, one, 4);
-    beat(0, 1, 1, WIN(2, 1), 0, 0, 1, one, 4);
-    beat(0, 1, 1, WIN(3, 1), 0, 0, 1, one, 4);
-    EXPECT(reg_read(0x040 + KX_UC_REG_DROP + 4 * KX_UC_DROP_SPACE), 1);
-    beat(1, 1, 1, WIN(1, 1), 0, 0, 1, one, 4);
-    EXPECT(kx_uc_model_installs_queued(), 3);
 
-    /* A release at an install end is seen from the next cycle */
-    {
-        cycle_t c;
-        place(0x01);
-        idle(1);
-        memset(&c, 0, sizeof c);
-        c.end = 1;
-        c.commit = 1;
-        c.fill = 1;
-        c.fill_first = 1;
-        c.fill_last = 1;
-        c.fill_addr = WIN(4, 1);
-        c.fill_count = 1;
-        c.fill_end = 4;
-        cycle(&c);
-        FLAGS(0);
-        EXPECT(reg_read(0x040 + KX_UC_REG_DROP + 4 * KX_UC_DROP_SPACE), 2);
-    }
+    memset(&c, 0, sizeof c);
+    c.place      = 1;
+    c.place_ways = 0x01;
+    set_beat(&c, 0, 1, 1, WIN(2, 1), 0, 0, 1, one, 4);
+    cycle(&c);
+
+    beat(0, 1, 1, WIN(3, 1), 0, 0, 1, one, 4);
+    EXPECT(kx_uc_model_reg(space0), 1);
+
+    memset(&c, 0, sizeof c);
+    c.end    = 1;
+    c.commit = 1;
+    set_beat(&c, 0, 1, 1, WIN(4, 1), 0, 0, 1, one, 4);
+    cycle(&c);
+    FLAGS(0);
+    EXPECT(kx_uc_model_reg(space0), 2);
+    EXPECT(kx_uc_model_installs_queued(), 1);
+
+    /* Thread 1 takes its own share while thread 0's second run installs */
+    memset(&c, 0, sizeof c);
+    c.place      = 1;
+    c.place_ways = 0x02;
+    set_beat(&c, 1, 1, 1, WIN(1, 1), 0, 0, 1, one, 4);
+    cycle(&c);
+    EXPECT(kx_uc_model_installs_queued(), 2);
+    idle(1);
+    end_install(1);
+    install(0x10);
+    EXPECT(kx_uc_model_installs_queued(), 0);
+    EXPECT(kx_uc_model_reg(0x080 + KX_UC_REG_INSTALL), 1);
+    FLAGS(0);
     kx_uc_model_reset();
-    kx_uc_model_clear_errors();
 }
 
 /* Redirect squashes the rest of a request, the other thread is kept */
@@ -694,6 +744,9 @@ static void case_redirect(void)
 static void case_mode_change(void)
 {
     static const int one[6] = {0};
+    static const int zero[6] = {0, 0, 0, 0, 0, 0};
+    static const int two[6] = {2, 2, 2, 2, 2, 2};
+    static const int four[6] = {4, 4, 4, 4, 4, 4};
     int      thread, entry, part;
     uint64_t tag;
 
@@ -709,14 +762,153 @@ static void case_mode_change(void)
     FLAGS(0);
     EXPECT(kx_uc_model_line(2, 4, &thread, &tag, &entry, &part), 1);
 
-    /* An install in flight over the change ends as stale */
-    beat(0, 1, 1, WIN(10, 2), 0, 0, 1, one, 4);
-    place(0x20);
+    /* A 3-line install in flight over the change ends as stale in the
+     * cycle after the change acts */
+    beat(0, 1, 0, WIN(10, 2), 0, 0, 6, zero, 0);
+    beat(0, 0, 0, WIN(10, 2), 0, 0, 6, two, 0);
+    beat(0, 0, 1, WIN(10, 2), 0, 0, 6, four, 8);
+    place(0xE0);
     reg_write(KX_UC_REG_CTRL, 0x7);
     idle(1);
     EXPECT(kx_uc_model_epoch(), 0x0201);
     EXPECT(kx_uc_model_line(2, 4, &thread, &tag, &entry, &part), 0);
     EXPECT(kx_uc_model_line(2, 3, &thread, &tag, &entry, &part), 1);
+    end_install(0);
+    FLAGS(0);
+    kx_uc_model_reset();
+}
+
+/* Installs back to back: a run acts from the cycle after its last beat or
+ * after the end ahead of it, and is visible from its commit cycle. An idle
+ * cycle before a step, an end past its writes and a write window stretched
+ * by a held hit are worked through. */
+static void case_install_timing(void)
+{
+    static const int one[6] = {0};
+    static const int zero[6] = {0, 0, 0, 0, 0, 0};
+    static const int two[6] = {2, 2, 2, 2, 2, 2};
+    uint64_t a = WIN(1, 5), b = WIN(2, 5);
+    rsp_view_t r;
+    cycle_t  c;
+
+    beat(0, 1, 1, a, 0, 0, 1, one, 4);
+    memset(&c, 0, sizeof c);
+    c.place      = 1;
+    c.place_ways = 0x01;
+    set_beat(&c, 1, 1, 0, b, 0, 0, 6, zero, 0);
+    cycle(&c);
+    beat(1, 0, 1, b, 0, 0, 6, two, 4);
+    end_install(1);
+    place(0x30);
+    idle(1);
+    request(1, 1, b, 0, 31);
+    memset(&c, 0, sizeof c);
+    c.end        = 1;
+    c.commit     = 1;
+    c.req        = 1;
+    c.req_thread = 1;
+    c.req_ftq    = 2;
+    c.req_addr   = b;
+    c.req_exit   = 31;
+    cycle(&c);
+    FLAGS(0);
+    EXPECT(response(&r), 1);
+    EXPECT(r.hit, 0);
+    EXPECT(response(&r), 1);
+    EXPECT(r.hit, 1);
+    EXPECT(response(&r), 1);
+    EXPECT(r.last, 1);
+    FLAGS(0);
+
+    /* An idle cycle before the place step, then an end one cycle late */
+    beat(0, 1, 1, WIN(3, 5), 0, 0, 1, one, 4);
+    idle(1);
+    FLAGS(1);
+    place(0x02);
+    idle(1);
+    end_install(1);
+    FLAGS(0);
+    beat(0, 1, 1, WIN(4, 5), 0, 0, 1, one, 4);
+    place(0x04);
+    idle(2);
+    FLAGS(1);
+    end_install(1);
+    FLAGS(0);
+
+    /* A hit waiting for its handshake may keep the port busy, so with
+     * FILL_WAIT 2 the write takes the port by the third cycle */
+    reg_write(KX_UC_REG_FILL_WAIT, 2);
+    request(0, 3, a, 0, 31);
+    beat(0, 1, 1, WIN(5, 5), 0, 0, 1, one, 4);
+    place(0x08);
+    idle(3);
+    end_install(1);
+    FLAGS(0);
+    EXPECT(response(&r), 1);
+    EXPECT(r.hit, 1);
+    /* With the port free again the end after the write is exact. The hit
+     * of way 0 and the commit of way 3 leave way 1 as the pseudo-LRU way. */
+    beat(0, 1, 1, WIN(6, 5), 0, 0, 1, one, 4);
+    evict(5, 0x02);
+    place(0x02);
+    idle(2);
+    FLAGS(1);
+    end_install(1);
+    FLAGS(0);
+    kx_uc_model_reset();
+}
+
+/* Stale ends: a run that waits behind another ends in the cycle in which it
+ * reaches the head, one at the head ends in the cycle after the advance,
+ * and a step of the advance cycle itself still takes place. */
+static void case_stale_timing(void)
+{
+    static const int zero[6] = {0, 0, 0, 0, 0, 0};
+    static const int two[6] = {2, 2, 2, 2, 2, 2};
+    static const int one[6] = {0};
+    uint32_t stale1 = 0x080 + KX_UC_REG_DROP + 4 * KX_UC_DROP_STALE;
+    uint32_t stale0 = 0x040 + KX_UC_REG_DROP + 4 * KX_UC_DROP_STALE;
+    cycle_t  c;
+
+    beat(0, 1, 0, WIN(1, 7), 0, 0, 6, zero, 0);
+    beat(0, 0, 1, WIN(1, 7), 0, 0, 6, two, 4);
+    memset(&c, 0, sizeof c);
+    c.place      = 1;
+    c.place_ways = 0x03;
+    set_beat(&c, 1, 1, 1, WIN(2, 7), 0, 0, 1, one, 4);
+    cycle(&c);
+    memset(&c, 0, sizeof c);
+    c.flush        = 1;
+    c.flush_thread = 1;
+    cycle(&c);
+    idle(1);
+    end_install(1);
+    end_install(0);
+    FLAGS(0);
+    EXPECT(kx_uc_model_reg(stale1), 1);
+
+    /* Flush of thread 0 in the cycle of its place step */
+    beat(0, 1, 1, WIN(3, 7), 0, 0, 1, one, 4);
+    memset(&c, 0, sizeof c);
+    c.place        = 1;
+    c.place_ways   = 0x04;
+    c.flush        = 1;
+    c.flush_thread = 0;
+    cycle(&c);
+    end_install(0);
+    FLAGS(0);
+    EXPECT(kx_uc_model_reg(stale0), 1);
+
+    /* The same flush with the end a cycle late */
+    beat(0, 1, 1, WIN(4, 7), 0, 1, 1, one, 4);
+    memset(&c, 0, sizeof c);
+    c.place        = 1;
+    c.place_ways   = 0x01;
+    c.flush        = 1;
+    c.flush_thread = 0;
+    cycle(&c);
+    idle(1);
+    FLAGS(1);
     end_install(0);
     FLAGS(0);
     kx_uc_model_reset();
@@ -744,6 +936,8 @@ static const case_t cases[] = {
     {"space",           case_space},
     {"redirect",        case_redirect},
     {"mode_change",     case_mode_change},
+    {"install_timing",  case_install_timing},
+    {"stale_timing",    case_stale_timing},
 };
 
 int main(void)

@@ -59,6 +59,7 @@
       "epoch_wrap_queued":  t_epoch_wrap_queued();
       "workload":           t_workload();
       "mut_drop_first":     t_mut_drop_first();
+      "install_rate":       t_install_rate();
       default:              found = 1'b0;
     endcase
   endtask
@@ -997,5 +998,67 @@
           for (int e = 0; e < 4; e++) request(1'(t), window(tag, 2 * 3 + half), 4 * e, 31);
       wait_responses();
       expect_that(log_hits(mark, 0) + log_hits(mark, 1) == 0, "a killed line hit");
+    end
+  endtask
+
+  // ------------------------------------------------------------------------
+  // install_rate: install timing with the RAM port free
+  // ------------------------------------------------------------------------
+
+  // A run of n lines whose last beat is in cycle b finds the queue empty, so
+  // a request of cycle b + n + 1 misses and one of b + n + 2 hits. Four runs
+  // of both threads then complete faster than they install, and each queued
+  // run commits n + 2 cycles after the end ahead of it.
+  task automatic t_install_rate();
+    int lines [4] = '{1, 2, 2, 1};
+    longint ends [$];
+    longint last_beat;
+    int mark;
+
+    for (int n = 1; n <= 3; n++) begin
+      longint unsigned w = window(64'h900 + n, 12);
+      flush(1'b1, 1'b0);
+      gen_run(0, w, 0, epoch_of(0), 6 * n, 6);
+      schedule(0, now + 2, 0);
+      last_beat = run_beats[run_beats.size()-1].not_before;
+      mark = log_mark();
+      while (now < last_beat + n + 1) step();
+      for (int k = 0; k < 2; k++) begin
+        expect_that(bus.s_req_ready === 1'b1, "s_req_ready low with the lookup pipeline idle");
+        cy.req_valid    = 1'b1;
+        cy.req.thread   = 1'b0;
+        cy.req.ftq      = next_ftq(1'b0);
+        cy.req.addr     = w;
+        cy.req.entry    = 0;
+        cy.req.exit_off = 31;
+        step();
+      end
+      wait_responses();
+      expect_that(log_count(mark, 0) == n + 1 && !sb.rsp_log[mark].hit && sb.rsp_log[mark+1].hit,
+                  $sformatf("%0d-line run not visible from exactly %0d cycles after its last beat", n, n + 2));
+      $display("FIGURE install_rate lines %0d visible %0d cycles after the last beat", n, n + 2);
+    end
+
+    // Queued runs: thread 0 in sets 10 and 11, then thread 1 in the same sets
+    flush(1'b1, 1'b0);
+    for (int r = 0; r < 4; r++) begin
+      bit t = 1'(r / 2);
+      gen_run(t, window(64'h910 + r, 10 + r % 2), 0, epoch_of(t), 6 * lines[r], 6);
+      schedule(t, now + 2 + (r == 0 ? 0 : (r == 1 ? 1 : (r == 2 ? 3 : 5))), 0);
+    end
+    for (int n = 0; n < 100 && ends.size() < 4; n++) begin
+      step();
+      if (sb.step_end) begin
+        expect_that(sb.step_commit, "queued run not installed");
+        ends.push_back(now - 1);
+      end
+    end
+    expect_that(ends.size() == 4, "queued runs did not all install");
+    for (int r = 1; r < ends.size(); r++) begin
+      expect_that(ends[r] - ends[r-1] == lines[r] + 2,
+                  $sformatf("queued %0d-line run ended %0d cycles after the run ahead, not %0d", lines[r],
+                            ends[r] - ends[r-1], lines[r] + 2));
+      $display("FIGURE install_rate queued lines %0d end %0d cycles after the run ahead", lines[r],
+               ends[r] - ends[r-1]);
     end
   endtask
