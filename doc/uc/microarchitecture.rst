@@ -1243,9 +1243,9 @@ synth-uc-units  The same netlist with units kept, for cells per unit
 ASAP7 RVT cells and times it with OpenSTA at the slow corner, with a clock
 of 1,876 ps and 20% of the period as input and output delay on every port
 (the convention of the Kalix-LP constraints). The netlist of this tree has
-157,253 cells, 20,901 of them flops, and two fakeram7_256x256 macros, for 25,499 um2 of
-cell and macro area, and the timing run passes with a worst setup slack of
-234.5 ps.
+157,189 cells, 20,898 of them flops, and two fakeram7_256x256 macros, for
+25,493 um2 of cell and macro area, and the timing run passes with a worst
+setup slack of 232.8 ps.
 
 Every pair of start and end classes (inputs, each unit's flops, the RAM
 macros, outputs) is its own path group. The groups with a path are listed
@@ -1254,63 +1254,65 @@ below, and the other 27 pairs have none.
 ===============  ==========  ======
 Group            Slack (ps)  Levels
 ===============  ==========  ======
-worst                 234.5      26
-in_tag                320.3      27
+worst                 232.8      26
+in_tag                330.1      27
 in_lookup             987.8      12
 in_rsp                903.8      14
-in_fill               477.0      24
-in_install            867.9      14
+in_fill               464.2      23
+in_install            897.7      13
 in_inval             1154.0       8
-in_regs               234.5      26
-in_out                607.4      12
-tag_tag               670.3      25
-tag_lookup            750.2      24
-tag_install           966.5      18
+in_regs               232.8      26
+in_out                607.2      12
+tag_tag               673.8      24
+tag_lookup            763.5      23
+tag_install           955.9      19
 tag_regs              698.0      22
-lookup_tag            536.0      29
-lookup_lookup         538.0      30
-lookup_rsp            843.9      23
-lookup_install        892.1      20
-lookup_regs           543.8      27
-lookup_ram           1329.6       9
+lookup_tag            535.6      28
+lookup_lookup         545.2      27
+lookup_rsp            862.1      23
+lookup_install        885.3      21
+lookup_regs           547.9      27
+lookup_ram           1339.0       9
 lookup_out           1354.3       1
-rsp_tag               777.3      22
+rsp_tag               766.3      21
 rsp_lookup           1295.0      12
 rsp_rsp              1234.6      13
-rsp_install           938.4      19
+rsp_install           903.2      20
 rsp_regs             1212.4      13
-rsp_ram              1311.7       9
-rsp_out              1352.9       1
-fill_tag              645.4      26
-fill_fill             818.1      23
-fill_install          810.4      22
-fill_regs             617.3      23
-fill_ram              776.5      22
-fill_out             1116.0       5
-install_tag           511.3      28
-install_lookup       1232.9      14
-install_fill         1357.7      10
-install_install       700.9      27
-install_regs         1203.4      13
-install_ram          1126.7      13
-inval_tag             826.0      20
-inval_fill            755.7      24
-inval_install        1096.4      15
-inval_inval          1395.7       9
-inval_regs            555.0      24
-inval_ram            1255.3      10
-inval_out            1102.3       6
-regs_tag              826.0      19
+rsp_ram              1321.0       9
+rsp_out              1350.0       1
+fill_tag              524.4      28
+fill_fill             797.2      23
+fill_install          674.1      26
+fill_regs             642.5      22
+fill_ram              762.1      23
+fill_out             1121.6       5
+install_tag          1119.6      16
+install_lookup       1239.7      14
+install_fill         1191.9      14
+install_install      1359.6      11
+install_regs         1081.0      15
+install_ram          1180.9      13
+inval_tag             826.6      20
+inval_fill            714.1      24
+inval_install        1126.8      14
+inval_inval          1396.3       9
+inval_regs            559.4      23
+inval_ram            1243.5      11
+inval_out            1119.0       6
+regs_tag              825.9      19
 regs_lookup          1239.6      13
-regs_fill             755.7      23
-regs_install         1096.4      14
-regs_inval           1395.8       8
-regs_regs             555.0      23
-regs_ram             1253.2      10
-regs_out              931.8      11
-ram_rsp               777.6      22
+regs_fill             727.1      23
+regs_install         1126.1      13
+regs_inval           1395.7       8
+regs_regs             572.5      22
+regs_ram             1262.6      10
+regs_out              926.8      11
+ram_rsp               798.8      22
 ===============  ==========  ======
 
 The worst path runs from ``s_inv_line[0]`` through the fanout of the line
 address, the compare of the 16 ways of the line's two sets in
 ``kx_uc_tag`` and the count of the matches into ``inv_lines_step_reg``.
+The install step starts at ``queue_set_reg`` of kx_uc_fill, so its path
+through the view multiplexer is timed in ``fill_tag`` and ``fill_install``.
