@@ -416,6 +416,10 @@ port, or in which it takes the port. A line takes the port at the latest
 after ``FILL_WAIT`` cycles (section 11.3) in which it found the port in
 use, and the lookup read of that cycle then waits.
 
+A lookup read uses the port only for a needed part of a hit (section 5.1),
+so a miss never uses it. A request squashed by a redirect in cycle ``r``
+(section 6) uses the port in cycle ``r`` at the latest.
+
 8.3 Held ways
 -------------
 
