@@ -52,6 +52,8 @@ File                             Content
 ``dv/uc/tb/kx_uc_tests*.svh``    Directed, review-finding, error and random tests
 ``dv/uc/model/kx_uc_model.c``    Reference model
 ``dv/uc/model/test_uc_model.c``  Hand-worked cases run on the model alone
+``dv/uc/macro/*.v``              Simulation models of the RAM macros for the macro build
+                                 (section 2.5)
 ===============================  ============================================================
 
 Inputs are driven 1 ns after the rising edge and every output is sampled
@@ -101,12 +103,22 @@ At most one step per cycle, none after the    Model
 place step, none with an empty queue; a step
 sees neither the hold nor the touch of the
 request accepted in the cycle before
-Install end: commit exactly when placed and   Model, at each ``obs_end_valid``
+Step cycles: the first step in the cycle in   Model, in every cycle with a run at the head
+which the run reaches the head (after its
+last beat, or after the end ahead of it), a
+step in every later cycle up to the place
+step, and no step only while the evict step
+has no candidate
+Install end: commit exactly when placed and   Model, in every cycle with a run at the head
 the ticket equals the epoch after the
-advances of the cycle, an early end only
-when stale, the end between ``n + 1`` and
-``n * (FILL_WAIT + 1) + 1`` cycles after the
-place step
+advances of the cycle; a current run ends
+in the write window of section 2.3; a stale
+run ends in the cycle of the first advance
+after its last beat when that cycle follows
+its last write, otherwise in the cycle after
+the advance or, when it reaches the head
+later, in that cycle; no step in the cycle
+of the end
 Every run installed or dropped, every         Drain at the end of each test
 response delivered, within 4,000 cycles
 ============================================  ==============================================
@@ -119,15 +131,24 @@ Where the specification leaves a choice, the model takes the readings below.
 ======================================  ======================================================
 Point                                   Reading
 ======================================  ======================================================
-Install end bound (sections 8.2 and     At least ``n + 1`` and at most
-8.5)                                    ``n * (FILL_WAIT + 1) + 1`` cycles after the place
-                                        step, with the largest ``FILL_WAIT`` in effect during
-                                        the install
+Lookup reads of the RAM port            A read may use the port in a cycle while a hit
+(section 8.2)                           accepted in an earlier cycle has a response not yet
+                                        handed over, which includes the cycle of a redirect
+                                        that squashes it
+Write window (sections 8.2 and 8.6)     The end of a current run lies from ``p + n + 1``
+                                        after its place step in cycle ``p`` up to the cycle
+                                        after its last write in the slowest order, in which a
+                                        line waits in every cycle in which a read may use the
+                                        port until it has waited ``FILL_WAIT`` cycles, with the
+                                        largest ``FILL_WAIT`` in effect during the install.
+                                        With no such read the end is exactly ``p + n + 1``
 Fill buffer share after a mode change   A thread takes a header or line only when its share
 (section 7.2)                           and the whole buffer both have room
-Stale end before the last write         Allowed when the ticket differs from the epoch at the
-(section 8.5)                           start or after the advances of the cycle
 ======================================  ======================================================
+
+The stale end in the cycle of the advance needs the last write in the
+cycle before, so where the write window leaves that open the model accepts
+either cycle that it allows.
 
 2.4 Protocol errors
 -------------------
@@ -150,6 +171,46 @@ Flag                     Error
 ``end_offset``           End offset not above the last micro-op offset
 ``orphan_beat``          Beat that is not first with no open run
 =======================  ===================================================
+
+2.5 Macro build
+---------------
+
+The macro build puts the RAM wrapper on the ASAP7 macros that synthesis
+uses (``KX_UC_RAM_MACRO``), with simulation models of those macros from
+``dv/uc/macro`` in place of the platform's empty black boxes. Two
+``fakeram7_256x256`` hold the 417-bit word at 32 sets and two
+``fakeram7_64x256`` at 8 sets. The models are written from the macros'
+Liberty and LEF files of the platform and the port list of the wrapper's
+instances, and they share the core ``kx_uc_macro_ram``.
+
+The facts taken from those files are listed below.
+
+=====================  ===========================================================
+Item                   Reading
+=====================  ===========================================================
+Ports                  ``clk``, ``ce_in``, ``we_in``, ``addr_in`` (8 or 6 bits),
+                       ``wd_in`` and ``rd_out`` (256 bits), one port, no write mask
+Read                   ``rd_out`` is timed from the rising edge of ``clk`` only
+                       (0.218 ns), so the word read at an edge with ``ce_in`` high
+                       and ``we_in`` low appears after that edge and is taken at
+                       the next one
+Write                  The whole word at ``addr_in`` at an edge with ``ce_in`` and
+                       ``we_in`` high
+Inputs                 Setup and hold of 0.050 ns on every input, minimum period
+                       0.157 ns
+Other cycles           No value of ``rd_out`` is given after a write or an edge with
+                       ``ce_in`` low, so the model makes it unknown there
+Contents               Not cleared, unknown from power-up
+=====================  ===========================================================
+
+Under Verilator's two-state simulation an unknown value is a random one
+(``--x-assign unique``), so a design that used the read data later than the
+cycle after its read, or read a word it had not written, would return
+wrong micro-ops. ``make test-uc`` runs the whole top-level test list of
+section 3.2 on the 32-set macro build, against the same model and
+scoreboard, and reports each run with the suffix ``_macro256``. The 8-set
+macro build runs the test list of the 8-set size (section 4) outside
+continuous integration. The 2-set size has no macro.
 
 3 Tests
 =======
@@ -327,6 +388,10 @@ Test                       Checks                                               
                            installed
 ``mut_drop_first``         A first beat that ends a drop is handled as a first beat
                            (section 9.3)
+``install_rate``           With the RAM port free, runs of 1 to 3 lines with the queue
+                           empty miss at ``b + n + 1`` after their last beat and hit at
+                           ``b + n + 2``; four queued runs of both threads end
+                           ``n + 2`` cycles after the end ahead of each
 ``workload``               Replay of the kernel streams (section 7), run by
                            ``make test-uc-workload``
 =========================  =================================================================  =======
@@ -360,15 +425,20 @@ spacing was too short.
 3.4 Model self-test
 -------------------
 
-``dv/uc/model/test_uc_model.c`` runs twelve hand-worked cases on the model
+``dv/uc/model/test_uc_model.c`` runs fourteen hand-worked cases on the model
 alone: reset values, a 2-line run at three exits, the end after a branch at
 offset 20, the cycles of ``HIT`` and ``CTRL.CLEAR``, a pseudo-LRU eviction
 worked through the tree (way 2 where a true LRU would take way 1), a replace
 of a held run, a step in the cycle after the acceptance of a hit (neither
 its hold nor its touch seen), invalidations during a hit, during an install
-and at its commit, every drop cause, the fill buffer shares, a redirect, and
-a change to both threads active. Each case also checks how many design
-errors the model flags, and three of them feed it a wrong step or end on
+and at its commit, every drop cause, the fill buffer shares, a redirect, a
+change to both threads active, the install timing of interface section 8.6
+(back-to-back installs, the commit cycle as the first cycle of a hit, the
+write window with a hit waiting for its handshake) and the stale ends of a
+queued run, of a run flushed in the cycle of its place step and of one that
+ends a cycle late. Every install in them steps in the cycle that section 8.6
+gives. Each case also checks how many design errors the model flags, and
+five of them feed it a wrong step or end, or one in the wrong cycle, on
 purpose.
 
 4 Running
@@ -382,7 +452,15 @@ test and seed to its results file, and a run listed in
 Target                                         Content
 =============================================  =========================================
 ``make -f dv/uc/tb/tb.mk test``                Model self-test and every test of section
-                                               3.2 at 32 sets, ``build/uc_tb/results.txt``
+                                               3.2 at 32 sets, and the same tests on the
+                                               32-set macro build,
+                                               ``build/uc_tb/results.txt``
+``make -f dv/uc/tb/tb.mk test-macro``          Model self-test and every test on the
+                                               32-set macro build alone,
+                                               ``build/uc_tb_macro/results.txt``
+``make -f dv/uc/tb/tb.mk test-macro64``        Model self-test and the tests of
+                                               ``test-alt`` on the 8-set macro build,
+                                               ``build/uc_tb/alt_macro/results.txt``
 ``make -f dv/uc/tb/tb.mk test-small``          Model self-test and every test at 2 sets,
                                                ``build/uc_tb/small/results.txt``
 ``make -f dv/uc/tb/tb.mk test-alt``            Model self-test and the random tests at 8
@@ -479,11 +557,19 @@ Three-line hits back to back                24 lines without a gap
 
 The limits of the testbench that are known are listed below.
 
-* The observation nets give the cycle of each install step but not of each
-  RAM write, so the RAM port arbitration of section 8.2 is checked only
-  through the bound on the install end. A lookup read that waits for an
-  install write is seen only as response timing, which has no upper bound
-  in the specification.
+* The observation nets give the cycle of each install step and end but not
+  of each RAM write, and lookup reads of the RAM port are not seen at the
+  ports, so the port arbitration of interface section 8.2 is checked only
+  through the write window of section 2.3. The window is exact while no hit
+  waits for its handshake and widens with such hits, up to
+  ``n * (FILL_WAIT + 1) + 1`` cycles after the place step. A lookup read
+  that waits for an install write is seen only as response timing, which
+  has no upper bound in the specification.
+* The macro models follow the timing arcs of the Liberty files in a
+  zero-delay simulation, so the setup and hold times of the macro inputs
+  are not checked, and an unknown read value is one random value per run
+  under Verilator. The 8-set macro build runs outside continuous
+  integration.
 * ``s_req_ready`` is checked low in and after reset, high through a stream
   of one-line hits and misses, and independent of the inputs inside a
   cycle. Its exact value in other cycles is the design's choice and is not

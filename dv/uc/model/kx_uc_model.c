@@ -17,11 +17,6 @@
 #define IQ_MAX      16
 #define ERR_LEN     512
 
-/* Cycles after a redirect in which a squashed hit may still read the RAM
- * port. The specification is silent, so the window is wide enough for any
- * read already issued, which only loosens the bound on install writes. */
-#define SQUASH_READS 2
-
 #define ASM_IDLE     0
 #define ASM_OPEN     1
 #define ASM_DROPPING 2
@@ -134,7 +129,6 @@ static struct {
 
     rsp_t    rq[RSP_MAX];
     int      rq_n;
-    int64_t  squash_reads_until;
 
     int      touch_set;
     int      touch_mask;
@@ -311,7 +305,6 @@ void kx_uc_model_reset(void)
     m.active      = 3;
     m.mode_active = 3;
     m.fill_wait   = 4;
-    m.squash_reads_until = -1;
 }
 
 /* --------------------------------------------------------------------------
@@ -502,11 +495,10 @@ static int step_due(const run_t *r, int mode)
 
 /* A lookup read may use the RAM port in the current cycle while a hit
  * accepted in an earlier cycle has a part not yet handed over. Misses read
- * nothing. */
+ * nothing, and a squashed request reads in its redirect cycle at the
+ * latest, before the model drops its responses. */
 static int port_may_read(void)
 {
-    if (m.now <= m.squash_reads_until)
-        return 1;
     for (int i = 0; i < m.rq_n; i++)
         if (m.rq[i].hit && m.rq[i].accepted <= m.now - 1)
             return 1;
@@ -945,12 +937,9 @@ void kx_uc_model_redirect(int thread)
 {
     int k = 0;
 
-    for (int i = 0; i < m.rq_n; i++) {
+    for (int i = 0; i < m.rq_n; i++)
         if (m.rq[i].thread != (thread & 1))
             m.rq[k++] = m.rq[i];
-        else if (m.rq[i].hit)
-            m.squash_reads_until = m.now + SQUASH_READS;
-    }
     m.rq_n = k;
 }
 

@@ -1014,6 +1014,8 @@
     longint ends [$];
     longint last_beat;
     int mark;
+    int ftq [2];
+    bit hit [2];
 
     for (int n = 1; n <= 3; n++) begin
       longint unsigned w = window(64'h900 + n, 12);
@@ -1031,12 +1033,19 @@
         cy.req.addr     = w;
         cy.req.entry    = 0;
         cy.req.exit_off = 31;
+        ftq[k]          = cy.req.ftq;
         step();
       end
       wait_responses();
-      expect_that(log_count(mark, 0) == n + 1 && !sb.rsp_log[mark].hit && sb.rsp_log[mark+1].hit,
+      for (int k = 0; k < 2; k++) begin
+        hit[k] = 1'b0;
+        for (int i = mark; i < sb.rsp_log.size(); i++)
+          if (sb.rsp_log[i].thread == 1'b0 && sb.rsp_log[i].ftq == ftq[k]) hit[k] = sb.rsp_log[i].hit;
+      end
+      expect_that(!hit[0] && hit[1],
                   $sformatf("%0d-line run not visible from exactly %0d cycles after its last beat", n, n + 2));
-      $display("FIGURE install_rate lines %0d visible %0d cycles after the last beat", n, n + 2);
+      $display("FIGURE install_rate lines %0d request %0d cycles after the last beat %s, %0d cycles after %s", n,
+               n + 1, hit[0] ? "hits" : "misses", n + 2, hit[1] ? "hits" : "misses");
     end
 
     // Queued runs: thread 0 in sets 10 and 11, then thread 1 in the same sets
