@@ -478,67 +478,72 @@ expectation.
 5 Results
 =========
 
-The last runs of ``make -f dv/uc/tb/tb.mk test`` and ``test-small`` on the
-RTL of this tree gave the results below. Every run passed.
-``dv/uc/known_failures.txt`` lists no failing run, only weaknesses without a
-failing test (section 6).
+The last runs on the RTL of this tree gave the results below: ``make
+test-uc``, which runs ``make -f dv/uc/tb/tb.mk test`` on the coverage build
+and on the 32-set macro build (column Macros), and ``make -f
+dv/uc/tb/tb.mk test-small``.
+Every run passed. ``dv/uc/known_failures.txt`` lists no failing run, only
+weaknesses without a failing test (section 6).
 
-=======================  ===============  =========  =========
-Test                     Seeds            32 sets    2 sets
-=======================  ===============  =========  =========
-``uc_model_selftest``    -                PASS       PASS
-``smoke``                1                PASS       PASS
-``regs``                 1                PASS       PASS
-``inv_multiline_hit``    1                PASS       PASS
-``inv_during_install``   1                PASS       PASS
-``inv_commit_cycle``     1                PASS       PASS
-``replace_held``         1                PASS       PASS
-``both_threads_set``     1                PASS       PASS
-``mode_change_install``  1                PASS       PASS
-``rsp_full_3line``       1                PASS       PASS
-``redirect_stages``      1                PASS       PASS
-``run_18_19``            1                PASS       PASS
-``drop_causes``          1                PASS       PASS
-``fill_wait_bound``      1                PASS       PASS
-``enable_off``           1                PASS       PASS
-``kill_same_cycle``      1                PASS       PASS
-``redirect_release``     1                PASS       PASS
-``flush_install``        1                PASS       PASS
-``commit_request``       1                PASS       PASS
-``epoch_wrap``           1                PASS       PASS
-``evict_after_hit``      1                PASS       PASS
-``space_release``        1                PASS       PASS
-``inv_sixteen``          1                PASS       PASS
-``find1_end_offset``     1                PASS       PASS
-``find2_stale_ticket``   1                PASS       PASS
-``find3_cross_line``     1                PASS       PASS
-``find4_halves``         1                PASS       PASS
-``find5_timing``         1                PASS       PASS
-``err_exit``             1                PASS       PASS
-``err_count``            1                PASS       PASS
-``err_decrease``         1                PASS       PASS
-``err_first_offset``     1                PASS       PASS
-``err_end_offset``       1                PASS       PASS
-``err_orphan``           1                PASS       PASS
-``reset_traffic``        1,2              PASS       PASS
-``reset_outputs``        1,2,3            PASS       PASS
-``reset_ignore``         1,2              PASS       PASS
-``random``               1,2,3,4,5,6,7,8  PASS       PASS
-``random_bp``            1,2,3            PASS       PASS
-``random_mode``          1,2,3            PASS       PASS
-``random_small_set``     1,2,3            PASS       PASS
-``random_err``           1,2              PASS       PASS
-``random_storm``         1,2              PASS       PASS
-``mode_back_to_back``    1,2              PASS       PASS
-``partition``            1,2              PASS       PASS
-``partition_t1``         1                PASS       PASS
-=======================  ===============  =========  =========
+=======================  ===============  =========  =========  =========
+Test                     Seeds            32 sets    2 sets     Macros
+=======================  ===============  =========  =========  =========
+``uc_model_selftest``    -                PASS       PASS       PASS
+``smoke``                1                PASS       PASS       PASS
+``regs``                 1                PASS       PASS       PASS
+``inv_multiline_hit``    1                PASS       PASS       PASS
+``inv_during_install``   1                PASS       PASS       PASS
+``inv_commit_cycle``     1                PASS       PASS       PASS
+``replace_held``         1                PASS       PASS       PASS
+``both_threads_set``     1                PASS       PASS       PASS
+``mode_change_install``  1                PASS       PASS       PASS
+``rsp_full_3line``       1                PASS       PASS       PASS
+``redirect_stages``      1                PASS       PASS       PASS
+``run_18_19``            1                PASS       PASS       PASS
+``drop_causes``          1                PASS       PASS       PASS
+``fill_wait_bound``      1                PASS       PASS       PASS
+``enable_off``           1                PASS       PASS       PASS
+``kill_same_cycle``      1                PASS       PASS       PASS
+``redirect_release``     1                PASS       PASS       PASS
+``flush_install``        1                PASS       PASS       PASS
+``commit_request``       1                PASS       PASS       PASS
+``epoch_wrap``           1                PASS       PASS       PASS
+``evict_after_hit``      1                PASS       PASS       PASS
+``space_release``        1                PASS       PASS       PASS
+``inv_sixteen``          1                PASS       PASS       PASS
+``find1_end_offset``     1                PASS       PASS       PASS
+``find2_stale_ticket``   1                PASS       PASS       PASS
+``find3_cross_line``     1                PASS       PASS       PASS
+``find4_halves``         1                PASS       PASS       PASS
+``find5_timing``         1                PASS       PASS       PASS
+``err_exit``             1                PASS       PASS       PASS
+``err_count``            1                PASS       PASS       PASS
+``err_decrease``         1                PASS       PASS       PASS
+``err_first_offset``     1                PASS       PASS       PASS
+``err_end_offset``       1                PASS       PASS       PASS
+``err_orphan``           1                PASS       PASS       PASS
+``reset_traffic``        1,2              PASS       PASS       PASS
+``reset_outputs``        1,2,3            PASS       PASS       PASS
+``reset_ignore``         1,2              PASS       PASS       PASS
+``random``               1,2,3,4,5,6,7,8  PASS       PASS       PASS
+``random_bp``            1,2,3            PASS       PASS       PASS
+``random_mode``          1,2,3            PASS       PASS       PASS
+``random_small_set``     1,2,3            PASS       PASS       PASS
+``random_err``           1,2              PASS       PASS       PASS
+``random_storm``         1,2              PASS       PASS       PASS
+``mode_back_to_back``    1,2              PASS       PASS       PASS
+``partition``            1,2              PASS       PASS       PASS
+``partition_t1``         1                PASS       PASS       PASS
+``install_rate``         1                PASS       PASS       PASS
+=======================  ===============  =========  =========  =========
 
-The run of ``make -f dv/uc/tb/tb.mk test-alt`` passed all of its 12 tests
-(``reset_traffic``, ``reset_outputs``, ``reset_ignore``, ``random`` on seeds
-1 and 2, ``random_bp``, ``random_mode``, ``random_small_set``,
-``random_err``, ``random_storm``, ``partition`` and ``partition_t1``, seed 1
-unless stated) and the model self-test.
+The runs of ``make -f dv/uc/tb/tb.mk test-alt`` and ``test-macro64`` passed
+all of their 12 tests (``reset_traffic``, ``reset_outputs``,
+``reset_ignore``, ``random`` on seeds 1 and 2, ``random_bp``,
+``random_mode``, ``random_small_set``, ``random_err``, ``random_storm``,
+``partition`` and ``partition_t1``, seed 1 unless stated) and the model
+self-test, at 8 sets with the flop RAM and with two ``fakeram7_64x256``
+models.
 
 The figures below were measured by ``make -f dv/uc/tb/tb.mk test``
 (``build/uc_tb/figures.txt``).
@@ -550,6 +555,10 @@ First response after acceptance             4 cycles (``find5_timing``)
 One-line hits and misses, one per cycle     96 accepted and answered without a
                                             gap, ``s_req_ready`` never low
 Three-line hits back to back                24 lines without a gap
+Last beat of an ``n``-line run to its       ``n + 2`` cycles for 1, 2 and 3
+first hit, queue empty and port free        lines (``install_rate``)
+One install end to the next, queued runs    ``n + 2`` cycles for each of three
+                                            runs (``install_rate``)
 ==========================================  ==================================
 
 6 Limits

@@ -1016,6 +1016,7 @@
     int mark;
     int ftq [2];
     bit hit [2];
+    string outcome [2];
 
     for (int n = 1; n <= 3; n++) begin
       longint unsigned w = window(64'h900 + n, 12);
@@ -1044,8 +1045,9 @@
       end
       expect_that(!hit[0] && hit[1],
                   $sformatf("%0d-line run not visible from exactly %0d cycles after its last beat", n, n + 2));
+      for (int k = 0; k < 2; k++) outcome[k] = hit[k] ? "hits" : "misses";
       $display("FIGURE install_rate lines %0d request %0d cycles after the last beat %s, %0d cycles after %s", n,
-               n + 1, hit[0] ? "hits" : "misses", n + 2, hit[1] ? "hits" : "misses");
+               n + 1, outcome[0], n + 2, outcome[1]);
     end
 
     // Queued runs: thread 0 in sets 10 and 11, then thread 1 in the same sets
