@@ -382,7 +382,8 @@ Test                       Checks                                               
                            way 3 as the victim of the next evict step
 ``evict_hot_run``          An install in a half whose pseudo-LRU run is held by a stream of     R2
                            hits evicts a run without held lines and finishes within 200
-                           cycles, and the other thread drops no fill for space
+                           cycles, every one of the 600 hits returns the held run, and the
+                           other thread drops no fill for space
 ``epoch_wrap_queued``      A run of thread 1 waits in the install queue while its thread is     R3
                            flushed 256 times, so its epoch wraps to the ticket: it is never
                            installed

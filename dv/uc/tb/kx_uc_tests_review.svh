@@ -42,10 +42,14 @@
     longint unsigned a, b;
     int unsigned installs, space;
     longint start;
+    int mark;
 
     review_setup(a, b);
+    mark = log_mark();
     for (int i = 0; i < 600; i++) request(0, a, 0, 31);
-    fill(0, window(64'h102, 5), 0, 6);
+    // The run's first step comes in the cycle after its last beat, so the
+    // beat waits 8 cycles for the first hits of A to hold and touch its lines.
+    fill(0, window(64'h102, 5), 0, 6, 6, 8);
     start = now;
     while (kx_uc_model_installs_queued() > 0 || beats_pending()) begin
       step();
@@ -56,6 +60,8 @@
     for (int i = 0; i < 8; i++) fill_wait(1, window(64'h200 + i, 9), 0, 6);
     wait_responses(8000);
     wait_installed(4000);
+    expect_that(log_hits(mark, 0) == 3 * 600,
+                $sformatf("hot run A not kept: %0d hit responses of 1800", log_hits(mark, 0)));
     reg_read(REG_INSTALL, installs);
     expect_that(installs == 3, $sformatf("INSTALL[0] %0d, 3 expected", installs));
     reg_read(REG_DROP + 'h40 + 4 * 4, space);
