@@ -208,6 +208,7 @@ include dv/mutants/mutants.mk
 # ----------------------------------------------------------------------------
 include dv/uc/uc.mk
 include syn/uc/synth.mk
+include syn/uc/pnr.mk
 include dv/uc/formal/formal.mk
 
 # ----------------------------------------------------------------------------

@@ -20,10 +20,16 @@ UC_TB_COVER   ?= 0
 UC_TB_SIZE    ?= full
 
 # UC_TB_SIZE=alt builds 8 sets, a fill buffer of 12 lines and 6 headers and
-# a response queue of 6 entries, for the random tests.
+# a response queue of 6 entries, for the random tests. UC_TB_SIZE=layout
+# builds the size of the unit layouts.
 ifeq ($(UC_TB_SIZE),small)
 UC_TB_BUILD   := $(UC_TB_ROOT)/build/uc_tb/small
 UC_TB_DEFINES := +define+KX_UC_TB_SETS=2
+else ifeq ($(UC_TB_SIZE),layout)
+include $(UC_TB_ROOT)/syn/uc/kx_uc_layout.mk
+UC_TB_BUILD   := $(UC_TB_ROOT)/build/uc_tb/layout
+UC_TB_DEFINES := +define+KX_UC_TB_SETS=$(KX_UC_LAYOUT_SETS) +define+KX_UC_TB_FILL_LINES=$(KX_UC_LAYOUT_FILL_LINES) \
+                 +define+KX_UC_TB_FILL_RUNS=$(KX_UC_LAYOUT_FILL_RUNS) +define+KX_UC_TB_RSP_DEPTH=$(KX_UC_LAYOUT_RSP_DEPTH)
 else ifeq ($(UC_TB_SIZE),alt)
 UC_TB_BUILD   := $(UC_TB_ROOT)/build/uc_tb/alt
 UC_TB_DEFINES := +define+KX_UC_TB_SETS=8 +define+KX_UC_TB_FILL_LINES=12 +define+KX_UC_TB_FILL_RUNS=6 \
@@ -85,6 +91,8 @@ UC_TB_TESTS_ALT := reset_traffic__1 reset_outputs__1 reset_ignore__1 random__1 r
 
 ifeq ($(UC_TB_SIZE),small)
 UC_TB_TESTS := $(UC_TB_TESTS_SMALL)
+else ifeq ($(UC_TB_SIZE),layout)
+UC_TB_TESTS := $(UC_TB_TESTS_FULL)
 else ifeq ($(UC_TB_SIZE),alt)
 UC_TB_TESTS := $(UC_TB_TESTS_ALT)
 else
@@ -114,7 +122,7 @@ UC_TB_RTL  := $(wildcard $(UC_TB_ROOT)/rtl/uc/*.v $(UC_TB_ROOT)/rtl/uc/*.vh $(UC
 
 UC_TB_MODEL_OBJ := $(UC_TB_BUILD)/model/kx_uc_model.o
 
-.PHONY: test test-small test-alt uc-tb-build uc-tb-results uc-tb-collect uc-tb-list
+.PHONY: test test-small test-alt test-layout uc-tb-build uc-tb-results uc-tb-collect uc-tb-list
 
 # The model self-test leaves one line of its own in the results.
 test:
@@ -143,6 +151,9 @@ test-small:
 
 test-alt:
 	@$(MAKE) --no-print-directory -f $(UC_TB_MK) test UC_TB_SIZE=alt
+
+test-layout:
+	@$(MAKE) --no-print-directory -f $(UC_TB_MK) test UC_TB_SIZE=layout
 
 uc-tb-list:
 	@for run in $(UC_TB_TESTS); do echo $$run; done
