@@ -89,3 +89,13 @@ export CORE_MARGIN          = 2
 export PLACE_DENSITY        = 0.60
 export MACRO_PLACE_HALO     = 2 2
 export GDS_ALLOW_EMPTY      = fake.*
+
+# ----------------------------------------------------------------------------
+# Timing repair
+# ----------------------------------------------------------------------------
+# The repairs after clock-tree synthesis and global routing aim 50 ps above
+# zero setup slack, because the compare path of kx_uc_tag from cmp_set to
+# cmp_end, which crosses the unit between two 20% port budgets, stood at
+# -44 ps after global placement. The sign-off check of kx_uc_pnr_report.tcl
+# stays at zero slack with the constraints of kx_uc_top.sdc.
+export SETUP_SLACK_MARGIN   = 50
