@@ -56,16 +56,17 @@ module kx_pred #(
     input wire                   fl_dom_valid,
     input wire [  `KX_DOM_W-1:0] fl_domain,
 
-    // Training writes, set match in P1 and rows substituted in P2
+    // Training writes, compared in P1 and substituted in P2
     input wire [                    `KX_LANES-1:0] tw_valid,
     input wire [       `KX_LANES*$clog2(SETS)-1:0] tw_set,
-    input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_valid,
-    input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_thread,
-    input wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] wq_row_domain,
-    input wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] wq_row_tag,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_valid,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_thread,
+    input wire [ `KX_LANES*`KX_WAYS*`KX_DOM_W-1:0] tw_row_domain,
+    input wire [ `KX_LANES*`KX_WAYS*`KX_TAG_W-1:0] tw_row_tag,
+    input wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] tw_row_trip,
+    input wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] tw_row_conf,
+    input wire [           `KX_LANES*`KX_WAYS-1:0] tw_row_gen,
     input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_dir,
-    input wire [ `KX_LANES*`KX_WAYS*`KX_CNT_W-1:0] wq_row_trip,
-    input wire [`KX_LANES*`KX_WAYS*`KX_CONF_W-1:0] wq_row_conf,
     input wire [           `KX_LANES*`KX_WAYS-1:0] wq_row_gen,
     input wire [           `KX_LANES*`KX_WAYS-1:0] wq_alloc,
     input wire [           `KX_LANES*`KX_WAYS-1:0] wq_invert,
@@ -126,6 +127,8 @@ module kx_pred #(
   localparam MCONF_W = `KX_MCONF_W;
   localparam OFF_W = `KX_OFF_W;
   localparam LANES = `KX_LANES;
+  localparam ROW_FIELDS = LANES * WAYS;
+  localparam CANDIDATES = 1 + ROW_FIELDS;
   localparam [LOG_CNT_W-1:0] BLOCK_RECORDS = 2;
   localparam [CNT_W-1:0] ONE_COUNT = 1;
   localparam [CNT_W-1:0] INVERT_COUNT = ONE_COUNT;
@@ -135,50 +138,63 @@ module kx_pred #(
   // --------------------------------------------------------------------------
   // Pipeline state
   // --------------------------------------------------------------------------
-  reg                        ready_en_reg;
+  reg                              ready_en_reg;
 
-  reg                        p1_busy_reg;
-  reg                        p1_valid_reg;
-  reg                        p1_thread_reg;
-  reg [       FTQ_PTR_W-1:0] p1_ftq_reg;
-  reg [           DOM_W-1:0] p1_domain_reg;
-  reg [           SLOTS-1:0] p1_present_reg;
-  reg [     SLOTS*SET_W-1:0] p1_set_reg;
-  reg [     SLOTS*TAG_W-1:0] p1_tag_reg;
-  reg                        p1_en_reg;
-  reg                        p1_ovr_en_reg;
-  reg [          CONF_W-1:0] p1_conf_limit_reg;
+  reg                              p1_busy_reg;
+  reg                              p1_valid_reg;
+  reg                              p1_thread_reg;
+  reg [             FTQ_PTR_W-1:0] p1_ftq_reg;
+  reg [                 DOM_W-1:0] p1_domain_reg;
+  reg [                 SLOTS-1:0] p1_present_reg;
+  reg [           SLOTS*SET_W-1:0] p1_set_reg;
+  reg [           SLOTS*TAG_W-1:0] p1_tag_reg;
+  reg                              p1_en_reg;
+  reg                              p1_ovr_en_reg;
+  reg [                CONF_W-1:0] p1_conf_limit_reg;
 
-  reg                        p2_valid_reg;
-  reg                        p2_thread_reg;
-  reg [       FTQ_PTR_W-1:0] p2_ftq_reg;
-  reg [           DOM_W-1:0] p2_domain_reg;
-  reg [           SLOTS-1:0] p2_present_reg;
-  reg [           SLOTS-1:0] p2_hit_reg;
-  reg [   SLOTS*ENTRY_W-1:0] p2_entry_reg;
-  reg [           SLOTS-1:0] p2_gen_reg;
-  reg [           SLOTS-1:0] p2_dir_reg;
-  reg [     SLOTS*CNT_W-1:0] p2_trip_reg;
-  reg [     SLOTS*CNT_W-1:0] p2_count_reg;
-  reg [           SLOTS-1:0] p2_confident_reg;
-  reg                        p2_en_reg;
-  reg                        p2_ovr_ok_reg;
-  reg [    (1<<MCONF_W)-1:0] p2_low_reg;
-  reg                        p2_dead_reg;
-  reg [     SLOTS*TAG_W-1:0] p2_tag_reg;
-  reg [SLOTS*WAYS*CNT_W-1:0] p2_row_count_reg;
-  reg [     SLOTS*LANES-1:0] p2_row_hit_reg;
-  reg                        p2_same_set_reg;
-  reg                        p2_same_way_reg;
-  reg [           SLOTS-1:0] p2_stored_loop_reg;
-  reg                        p2_next_stop_reg;
-  reg [      WAYS*CNT_W-1:0] p2_row_next_reg;
+  reg                              p2_valid_reg;
+  reg                              p2_thread_reg;
+  reg [             FTQ_PTR_W-1:0] p2_ftq_reg;
+  reg [                 DOM_W-1:0] p2_domain_reg;
+  reg [                 SLOTS-1:0] p2_present_reg;
+  reg [                 SLOTS-1:0] p2_hit_reg;
+  reg [         SLOTS*ENTRY_W-1:0] p2_entry_reg;
+  reg [                 SLOTS-1:0] p2_gen_reg;
+  reg [                 SLOTS-1:0] p2_dir_reg;
+  reg [           SLOTS*CNT_W-1:0] p2_count_reg;
+  reg [                 SLOTS-1:0] p2_confident_reg;
+  reg                              p2_en_reg;
+  reg                              p2_ovr_ok_reg;
+  reg [          (1<<MCONF_W)-1:0] p2_low_reg;
+  reg                              p2_dead_reg;
+  reg [      SLOTS*WAYS*CNT_W-1:0] p2_row_count_reg;
+  reg [           SLOTS*LANES-1:0] p2_row_hit_reg;
+  reg                              p2_same_set_reg;
+  reg                              p2_same_way_reg;
 
-  reg [           SLOTS-1:0] fwd_valid_reg;
-  reg [   SLOTS*ENTRY_W-1:0] fwd_entry_reg;
-  reg [           SLOTS-1:0] fwd_gen_reg;
-  reg [     SLOTS*CNT_W-1:0] fwd_count_reg;
-  reg [     SLOTS*CNT_W-1:0] fwd_next_reg;
+  // Compares of P1, selected in P2
+  reg [                 SLOTS-1:0] p2_stored_loop_reg;
+  reg                              p2_next_stop_reg;
+  reg [           SLOTS*SLOTS-1:0] p2_read_forward_reg;
+  reg [           SLOTS*SLOTS-1:0] p2_read_bump_off_reg;
+  reg [                 SLOTS-1:0] p2_read_nonzero_reg;
+  reg                              p2_read_one_reg;
+  reg [                 SLOTS-1:0] p2_read_bump_stop_reg;
+  reg [      SLOTS*ROW_FIELDS-1:0] p2_row_match_reg;
+  reg [SLOTS*ROW_FIELDS*SLOTS-1:0] p2_row_forward_reg;
+  reg [      SLOTS*ROW_FIELDS-1:0] p2_row_count_off_reg;
+  reg [            ROW_FIELDS-1:0] p2_row_next_stop_reg;
+  reg [            ROW_FIELDS-1:0] p2_row_nonzero_reg;
+  reg [            ROW_FIELDS-1:0] p2_row_one_reg;
+  reg [            ROW_FIELDS-1:0] p2_row_two_reg;
+  reg [            ROW_FIELDS-1:0] p2_row_confident_reg;
+  reg [      ROW_FIELDS*SLOTS-1:0] p2_row_bump_off_reg;
+  reg [      ROW_FIELDS*SLOTS-1:0] p2_row_bump_stop_reg;
+
+  reg [                 SLOTS-1:0] fwd_valid_reg;
+  reg [           SLOTS*CNT_W-1:0] fwd_count_reg;
+  reg [           SLOTS*CNT_W-1:0] fwd_next_reg;
+  reg [                 SLOTS-1:0] fwd_step_reg;
 
   // --------------------------------------------------------------------------
   // Ready
@@ -280,6 +296,7 @@ module kx_pred #(
   wire [  SLOTS*CNT_W-1:0] p1_trip;
   wire [  SLOTS*CNT_W-1:0] p1_count;
   wire [        SLOTS-1:0] p1_confident;
+  wire [   SLOTS*WAYS-1:0] p1_way_hot;
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_lookup
@@ -298,6 +315,9 @@ module kx_pred #(
       // Lowest matching way. At most one way matches while the table holds
       // no duplicate triple.
       assign way = match[0] ? 2'd0 : match[1] ? 2'd1 : match[2] ? 2'd2 : 2'd3;
+      assign p1_way_hot[slot*WAYS+:WAYS] = {
+        !(|match[2:0]), match[2] && !(|match[1:0]), match[1] && !match[0], match[0]
+      };
 
       wire [       WAYS-1:0] row_gen = lk_gen[slot*WAYS+:WAYS];
       wire [       WAYS-1:0] row_dir = lk_dir[slot*WAYS+:WAYS];
@@ -356,6 +376,135 @@ module kx_pred #(
   // still sees the entries and only its records are marked dead.
   wire p1_dead = kx_flush_hit(fl_threads, fl_dom_valid, fl_domain, p1_thread_reg, p1_domain_reg);
 
+  // --------------------------------------------------------------------------
+  // P1 compares for the P2 selects
+  // --------------------------------------------------------------------------
+  // Every compare behind the response is made here, on the read row way by
+  // way and on every way of both rows that T2 writes in this cycle. The block
+  // in P2 bumps its entries at the end of this cycle, and its bump value is
+  // the advance or 0 (its advance by one more or 1) as the late final
+  // direction decides. Both values are compared here, and fwd_step_reg picks
+  // one in P2, so the forwarding needs no stall.
+  wire [SLOTS*ENTRY_W-1:0] sub_entry;
+  wire [SLOTS-1:0] sub_gen;
+  wire [SLOTS*CNT_W-1:0] count_inc;
+  wire [SLOTS*CNT_W-1:0] count_inc_next;
+
+  wire [SLOTS*SLOTS-1:0] p1_read_forward;
+  wire [SLOTS*SLOTS-1:0] p1_read_bump_off;
+  wire [SLOTS-1:0] p1_read_nonzero;
+  wire p1_read_one;
+  wire [SLOTS-1:0] p1_read_bump_stop;
+
+  genvar bump;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_read_compare
+      wire [SET_W-1:0] set = p1_set_reg[slot*SET_W+:SET_W];
+      wire [WAYS-1:0] way_hot = p1_way_hot[slot*WAYS+:WAYS];
+      wire [WAYS-1:0] nonzero;
+      wire [WAYS*SLOTS-1:0] forward;
+      wire [WAYS*SLOTS-1:0] bump_off;
+
+      for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin : g_way
+        localparam FIELD = slot * WAYS + way_index;
+        localparam [WAY_W-1:0] WAY = way_index;
+
+        wire [CNT_W-1:0] trip = lk_trip[FIELD*CNT_W+:CNT_W];
+
+        assign nonzero[way_index] = (trip != {CNT_W{1'b0}});
+
+        for (bump = 0; bump < SLOTS; bump = bump + 1) begin : g_bump
+          assign forward[bump*WAYS+way_index] =
+              (sub_entry[bump*ENTRY_W+:ENTRY_W] == {set, WAY}) && (sub_gen[bump] == lk_gen[FIELD]);
+          assign bump_off[bump*WAYS+way_index] = (count_inc[bump*CNT_W+:CNT_W] != trip);
+        end
+      end
+
+      assign p1_read_nonzero[slot] = |(way_hot & nonzero);
+
+      for (bump = 0; bump < SLOTS; bump = bump + 1) begin : g_select
+        assign p1_read_forward[slot*SLOTS+bump]  = |(way_hot & forward[bump*WAYS+:WAYS]);
+        assign p1_read_bump_off[slot*SLOTS+bump] = |(way_hot & bump_off[bump*WAYS+:WAYS]);
+      end
+
+      // Slot 1's chain on slot 0's advance
+      if (slot == 1) begin : g_chain
+        wire [      WAYS-1:0] one;
+        wire [WAYS*SLOTS-1:0] bump_stop;
+
+        for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin : g_way
+          localparam FIELD = slot * WAYS + way_index;
+
+          wire [CNT_W-1:0] trip = lk_trip[FIELD*CNT_W+:CNT_W];
+
+          assign one[way_index] = (trip == ONE_COUNT);
+
+          for (bump = 0; bump < SLOTS; bump = bump + 1) begin : g_bump
+            assign bump_stop[bump*WAYS+way_index] = (count_inc_next[bump*CNT_W+:CNT_W] == trip);
+          end
+        end
+
+        assign p1_read_one = |(way_hot & one);
+
+        for (bump = 0; bump < SLOTS; bump = bump + 1) begin : g_select
+          assign p1_read_bump_stop[bump] = |(way_hot & bump_stop[bump*WAYS+:WAYS]);
+        end
+      end
+    end
+  endgenerate
+
+  // Written rows, lane-major and way by way
+  wire [      SLOTS*ROW_FIELDS-1:0] p1_row_match;
+  wire [SLOTS*ROW_FIELDS*SLOTS-1:0] p1_row_forward;
+  wire [      SLOTS*ROW_FIELDS-1:0] p1_row_count_off;
+  wire [            ROW_FIELDS-1:0] p1_row_next_stop;
+  wire [            ROW_FIELDS-1:0] p1_row_nonzero;
+  wire [            ROW_FIELDS-1:0] p1_row_one;
+  wire [            ROW_FIELDS-1:0] p1_row_two;
+  wire [            ROW_FIELDS-1:0] p1_row_confident;
+  wire [      ROW_FIELDS*SLOTS-1:0] p1_row_bump_off;
+  wire [      ROW_FIELDS*SLOTS-1:0] p1_row_bump_stop;
+
+  genvar row_field;
+  generate
+    for (row_field = 0; row_field < ROW_FIELDS; row_field = row_field + 1) begin : g_row_compare
+      localparam WAY_INDEX = row_field % WAYS;
+      localparam [WAY_W-1:0] WAY = WAY_INDEX[WAY_W-1:0];
+
+      wire [CNT_W-1:0] trip = tw_row_trip[row_field*CNT_W+:CNT_W];
+
+      assign p1_row_nonzero[row_field] = (trip != {CNT_W{1'b0}});
+      assign p1_row_one[row_field] = (trip == ONE_COUNT);
+      assign p1_row_two[row_field] = (trip == INVERT_COUNT + ONE_COUNT);
+      assign p1_row_confident[row_field] = (tw_row_conf[row_field*CONF_W+:CONF_W] == `KX_CONF_MAX);
+      assign p1_row_next_stop[row_field] = (p1_row_next[WAY_INDEX*CNT_W+:CNT_W] == trip);
+
+      for (bump = 0; bump < SLOTS; bump = bump + 1) begin : g_bump
+        assign p1_row_bump_off[row_field*SLOTS+bump] = (count_inc[bump*CNT_W+:CNT_W] != trip);
+        assign p1_row_bump_stop[row_field*SLOTS+bump] = (count_inc_next[bump*CNT_W+:CNT_W] == trip);
+      end
+
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+        localparam FIELD = slot * ROW_FIELDS + row_field;
+
+        wire [SET_W-1:0] set = p1_set_reg[slot*SET_W+:SET_W];
+
+        assign p1_row_match[FIELD] = tw_row_valid[row_field] &&
+                                     (tw_row_thread[row_field] == p1_thread_reg) &&
+                                     (tw_row_domain[row_field*DOM_W+:DOM_W] == p1_domain_reg) &&
+                                     (tw_row_tag[row_field*TAG_W+:TAG_W] ==
+                                      p1_tag_reg[slot*TAG_W+:TAG_W]);
+        assign p1_row_count_off[FIELD] = (cr_spec[(slot*WAYS+WAY_INDEX)*CNT_W+:CNT_W] != trip);
+
+        for (bump = 0; bump < SLOTS; bump = bump + 1) begin : g_bump
+          assign p1_row_forward[FIELD*SLOTS+bump] =
+              (sub_entry[bump*ENTRY_W+:ENTRY_W] == {set, WAY}) &&
+              (sub_gen[bump] == tw_row_gen[row_field]);
+        end
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (!rst_n) begin
       p2_valid_reg <= 1'b0;
@@ -378,29 +527,42 @@ module kx_pred #(
 
   always @(posedge clk) begin
     if (p1_valid_reg) begin
-      p2_thread_reg      <= p1_thread_reg;
-      p2_ftq_reg         <= p1_ftq_reg;
-      p2_domain_reg      <= p1_domain_reg;
-      p2_present_reg     <= p1_present_reg;
-      p2_hit_reg         <= p1_hit;
-      p2_entry_reg       <= p1_entry;
-      p2_gen_reg         <= p1_gen;
-      p2_dir_reg         <= p1_dir;
-      p2_trip_reg        <= p1_trip;
-      p2_count_reg       <= p1_count;
-      p2_confident_reg   <= p1_confident;
-      p2_en_reg          <= p1_en_reg;
-      p2_ovr_ok_reg      <= p1_ovr_en_reg && p1_useful_ok;
-      p2_low_reg         <= p1_low;
-      p2_dead_reg        <= p1_dead;
-      p2_tag_reg         <= p1_tag_reg;
-      p2_row_count_reg   <= cr_spec;
-      p2_row_hit_reg     <= p1_row_hit;
-      p2_same_set_reg    <= (p1_set_reg[0+:SET_W] == p1_set_reg[SET_W+:SET_W]);
-      p2_same_way_reg    <= (p1_entry[0+:WAY_W] == p1_entry[ENTRY_W+:WAY_W]);
-      p2_stored_loop_reg <= p1_stored_loop;
-      p2_next_stop_reg   <= p1_next_stop;
-      p2_row_next_reg    <= p1_row_next;
+      p2_thread_reg         <= p1_thread_reg;
+      p2_ftq_reg            <= p1_ftq_reg;
+      p2_domain_reg         <= p1_domain_reg;
+      p2_present_reg        <= p1_present_reg;
+      p2_hit_reg            <= p1_hit;
+      p2_entry_reg          <= p1_entry;
+      p2_gen_reg            <= p1_gen;
+      p2_dir_reg            <= p1_dir;
+      p2_count_reg          <= p1_count;
+      p2_confident_reg      <= p1_confident;
+      p2_en_reg             <= p1_en_reg;
+      p2_ovr_ok_reg         <= p1_ovr_en_reg && p1_useful_ok;
+      p2_low_reg            <= p1_low;
+      p2_dead_reg           <= p1_dead;
+      p2_row_count_reg      <= cr_spec;
+      p2_row_hit_reg        <= p1_row_hit;
+      p2_same_set_reg       <= (p1_set_reg[0+:SET_W] == p1_set_reg[SET_W+:SET_W]);
+      p2_same_way_reg       <= (p1_entry[0+:WAY_W] == p1_entry[ENTRY_W+:WAY_W]);
+
+      p2_stored_loop_reg    <= p1_stored_loop;
+      p2_next_stop_reg      <= p1_next_stop;
+      p2_read_forward_reg   <= p1_read_forward;
+      p2_read_bump_off_reg  <= p1_read_bump_off;
+      p2_read_nonzero_reg   <= p1_read_nonzero;
+      p2_read_one_reg       <= p1_read_one;
+      p2_read_bump_stop_reg <= p1_read_bump_stop;
+      p2_row_match_reg      <= p1_row_match;
+      p2_row_forward_reg    <= p1_row_forward;
+      p2_row_count_off_reg  <= p1_row_count_off;
+      p2_row_next_stop_reg  <= p1_row_next_stop;
+      p2_row_nonzero_reg    <= p1_row_nonzero;
+      p2_row_one_reg        <= p1_row_one;
+      p2_row_two_reg        <= p1_row_two;
+      p2_row_confident_reg  <= p1_row_confident;
+      p2_row_bump_off_reg   <= p1_row_bump_off;
+      p2_row_bump_stop_reg  <= p1_row_bump_stop;
     end
   end
 
@@ -409,15 +571,13 @@ module kx_pred #(
   // --------------------------------------------------------------------------
   // A set that the T2 of the P1 cycle wrote is looked up again in P2 on the
   // written row, lane 1's over lane 0's. A way that the write allocated
-  // reads a speculative count of 0. The count, its advance and the loop
-  // direction are evaluated for the P1 result and for every way of both
-  // written rows in parallel, and the lookup and the forwarding matches only
-  // select among them.
-  localparam CANDIDATES = 1 + LANES * WAYS;
-
+  // reads a speculative count of 0, and a way that it inverted reads 1. The
+  // count, its advance and the loop direction are formed for the P1 result
+  // and for every way of both written rows in parallel, and P2 only selects
+  // among them and among the compares of P1. The allocation and inversion
+  // of a written way select with wq_alloc and wq_invert, which are
+  // registered like the compares.
   wire [           SLOTS-1:0] sub_hit;
-  wire [   SLOTS*ENTRY_W-1:0] sub_entry;
-  wire [           SLOTS-1:0] sub_gen;
   wire [           SLOTS-1:0] sub_confident;
   wire [     SLOTS*CNT_W-1:0] sub_count;
   wire [     SLOTS*CNT_W-1:0] sub_count_inc;
@@ -461,7 +621,7 @@ module kx_pred #(
 
       genvar writer;
       for (writer = 0; writer < LANES; writer = writer + 1) begin : g_writer
-        wire [WAYS-1:0] match;
+        wire [WAYS-1:0] match = p2_row_match_reg[slot*ROW_FIELDS+writer*WAYS+:WAYS];
         wire [WAYS-1:0] first;
         wire lane_pick = (writer == 1) ? use_1 : use_0;
 
@@ -469,11 +629,6 @@ module kx_pred #(
           localparam FIELD = writer * WAYS + way_index;
           localparam CAND = 1 + FIELD;
           localparam [WAY_W-1:0] WAY = way_index;
-
-          assign match[way_index] = wq_row_valid[FIELD] &&
-                                    (wq_row_thread[FIELD] == p2_thread_reg) &&
-                                    (wq_row_domain[FIELD*DOM_W+:DOM_W] == p2_domain_reg) &&
-                                    (wq_row_tag[FIELD*TAG_W+:TAG_W] == p2_tag_reg[slot*TAG_W+:TAG_W]);
 
           // Lowest matching way
           if (way_index == 0) begin : g_lowest
@@ -486,7 +641,7 @@ module kx_pred #(
           assign cand_way[CAND*WAY_W+:WAY_W] = WAY;
           assign cand_gen[CAND] = wq_row_gen[FIELD];
           assign cand_dir[CAND] = wq_row_dir[FIELD];
-          assign cand_confident[CAND] = (wq_row_conf[FIELD*CONF_W+:CONF_W] == `KX_CONF_MAX);
+          assign cand_confident[CAND] = p2_row_confident_reg[FIELD];
         end
 
         assign lane_hit[writer] = |match;
@@ -497,43 +652,45 @@ module kx_pred #(
         localparam FIELD = cand - 1;
         localparam FIELD_WAY = (cand == 0) ? 0 : FIELD % WAYS;
 
-        wire [CNT_W-1:0] trip;
         wire [CNT_W-1:0] stored;
+        wire [SLOTS-1:0] forward;
+        wire [SLOTS-1:0] bump_off;
+        wire             nonzero;
+        wire             stored_loop;
 
         if (cand == 0) begin : g_read
-          assign trip   = p2_trip_reg[slot*CNT_W+:CNT_W];
-          assign stored = p2_count_reg[slot*CNT_W+:CNT_W];
+          assign stored      = p2_count_reg[slot*CNT_W+:CNT_W];
+          assign forward     = p2_read_forward_reg[slot*SLOTS+:SLOTS];
+          assign bump_off    = p2_read_bump_off_reg[slot*SLOTS+:SLOTS];
+          assign nonzero     = p2_read_nonzero_reg[slot];
+          assign stored_loop = p2_stored_loop_reg[slot];
         end else begin : g_written
-          assign trip = wq_row_trip[FIELD*CNT_W+:CNT_W];
           assign stored = wq_alloc[FIELD] ? {CNT_W{1'b0}} :
                           wq_invert[FIELD] ? INVERT_COUNT : read_count[FIELD_WAY*CNT_W+:CNT_W];
+          assign forward = p2_row_forward_reg[(slot*ROW_FIELDS+FIELD)*SLOTS+:SLOTS];
+          assign bump_off = p2_row_bump_off_reg[FIELD*SLOTS+:SLOTS];
+          assign nonzero = p2_row_nonzero_reg[FIELD];
+          assign stored_loop = wq_alloc[FIELD] ? p2_row_nonzero_reg[FIELD] :
+                               wq_invert[FIELD] ? !p2_row_one_reg[FIELD] :
+                                                  p2_row_count_off_reg[slot*ROW_FIELDS+FIELD];
         end
 
-        wire [ENTRY_W-1:0] entry = {set, cand_way[cand*WAY_W+:WAY_W]};
-        wire forward_0 = fwd_valid_reg[0] && (fwd_entry_reg[0+:ENTRY_W] == entry) &&
-                         (fwd_gen_reg[0] == cand_gen[cand]);
-        wire forward_1 = fwd_valid_reg[1] && (fwd_entry_reg[ENTRY_W+:ENTRY_W] == entry) &&
-                         (fwd_gen_reg[1] == cand_gen[cand]);
+        wire forward_0 = fwd_valid_reg[0] && forward[0];
+        wire forward_1 = fwd_valid_reg[1] && forward[1];
 
         wire [CNT_W-1:0] stored_inc = kx_adv(stored, 1'b1);
-        wire stored_loop;
-
-        if (cand == 0) begin : g_read_stored
-          assign stored_loop = p2_stored_loop_reg[slot];
-        end else begin : g_written_stored
-          assign stored_loop = (stored != trip);
-        end
-        wire bump_0_loop = (bump_0 != trip);
-        wire bump_1_loop = (bump_1 != trip);
 
         assign cand_count[cand*CNT_W+:CNT_W] = forward_1 ? bump_1 : forward_0 ? bump_0 : stored;
         assign cand_count_inc[cand*CNT_W+:CNT_W] = forward_1 ? bump_1_inc :
                                                    forward_0 ? bump_0_inc : stored_inc;
-        // The loop compares are selected as AND-OR terms, which synthesis does
-        // not fold into one compare behind the count select.
+
         wire from_bump_1 = forward_1;
         wire from_bump_0 = forward_0 && !forward_1;
         wire from_stored = !forward_0 && !forward_1;
+
+        // A forwarded bump is the advance or 0
+        wire bump_0_loop = fwd_step_reg[0] ? bump_off[0] : nonzero;
+        wire bump_1_loop = fwd_step_reg[1] ? bump_off[1] : nonzero;
         wire off_trip = (from_bump_1 && bump_1_loop) || (from_bump_0 && bump_0_loop) ||
                         (from_stored && stored_loop);
 
@@ -543,23 +700,30 @@ module kx_pred #(
         // Slot 1 after a not-taken slot 0 on this candidate. With direction 1
         // the count is 0, and with direction 0 it is slot 0's advance.
         if (slot == 1) begin : g_chain
-          wire stored_stop;
+          wire [SLOTS-1:0] bump_stop;
+          wire             one;
+          wire             stored_stop;
 
           if (cand == 0) begin : g_read_next
+            assign bump_stop   = p2_read_bump_stop_reg;
+            assign one         = p2_read_one_reg;
             assign stored_stop = p2_next_stop_reg;
           end else begin : g_written_next
-            wire [CNT_W-1:0] row_next = p2_row_next_reg[FIELD_WAY*CNT_W+:CNT_W];
-
-            assign stored_stop = wq_alloc[FIELD] ? (trip == ONE_COUNT) :
-                                 wq_invert[FIELD] ? (trip == INVERT_COUNT + ONE_COUNT) :
-                                 (row_next == trip);
+            assign bump_stop = p2_row_bump_stop_reg[FIELD*SLOTS+:SLOTS];
+            assign one = p2_row_one_reg[FIELD];
+            assign stored_stop = wq_alloc[FIELD] ? p2_row_one_reg[FIELD] :
+                                 wq_invert[FIELD] ? p2_row_two_reg[FIELD] :
+                                                    p2_row_next_stop_reg[FIELD];
           end
 
-          // Slot 0's advance reaches the trip
-          wire next_stop = (from_bump_1 && (bump_1_inc == trip)) ||
-                           (from_bump_0 && (bump_0_inc == trip)) || (from_stored && stored_stop);
+          // Slot 0's advance reaches the trip. Past a forwarded bump that
+          // advance is the bump's advance by one more or 1.
+          wire bump_0_stop = fwd_step_reg[0] ? bump_stop[0] : one;
+          wire bump_1_stop = fwd_step_reg[1] ? bump_stop[1] : one;
+          wire next_stop = (from_bump_1 && bump_1_stop) || (from_bump_0 && bump_0_stop) ||
+                           (from_stored && stored_stop);
 
-          assign cand_chain_loop[cand] = cand_dir[cand] ? (trip != {CNT_W{1'b0}}) : next_stop;
+          assign cand_chain_loop[cand] = cand_dir[cand] ? nonzero : next_stop;
           assign cand_chain_inc[cand*CNT_W+:CNT_W] = kx_adv(
               cand_count_inc[cand*CNT_W+:CNT_W], 1'b1
           );
@@ -637,7 +801,6 @@ module kx_pred #(
   wire [CNT_W-1:0] chain_inc = sub_dir[1] ? zero_inc : sub_chain_inc[CNT_W+:CNT_W];
 
   wire [SLOTS*CNT_W-1:0] count;
-  wire [SLOTS*CNT_W-1:0] count_inc;
   wire [SLOTS-1:0] loop_dir;
 
   assign count[0+:CNT_W]         = sub_count[0+:CNT_W];
@@ -742,6 +905,8 @@ module kx_pred #(
       wire [CNT_W-1:0] next_if_taken = sub_dir[slot] ? inc_next : ONE_COUNT;
       wire [CNT_W-1:0] next_if_not_taken = sub_dir[slot] ? ONE_COUNT : inc_next;
 
+      assign count_inc_next[slot*CNT_W+:CNT_W] = inc_next;
+
       assign count_new_next[slot*CNT_W+:CNT_W] = final_raw[slot] ? next_if_taken :
                                                                    next_if_not_taken;
     end
@@ -776,11 +941,12 @@ module kx_pred #(
     end
   end
 
+  // The step bit tells whether the bump is the advance rather than 0, which
+  // selects between the two compares that the next block made in P1.
   always @(posedge clk) begin
-    fwd_entry_reg <= pq_entry;
-    fwd_gen_reg   <= pq_gen;
     fwd_count_reg <= count_new;
     fwd_next_reg  <= count_new_next;
+    fwd_step_reg  <= ~(final_raw ^ sub_dir);
   end
 
 endmodule

@@ -233,13 +233,18 @@ module kx_fv_inv #(
   // --------------------------------------------------------------------------
   // Each accepted request in P1 and P2 carries the thread, domain, set and
   // tag that the shadow computes from its own copy, and a registered P1 hit
-  // matched a way of the state that P1 read.
+  // matched a way of the state that P1 read. In P2 the tag is held only in
+  // the written-row matches that P1 registered, which must agree with the
+  // rows of wq_* and the shadow's tag.
 `ifdef FV_I_LOOKUP
   integer slot;
+  integer row_field;
   logic lookup_ok;
+  logic row_match;
   logic [`KX_PC_W-1:0] stage_pc;
   always @(*) begin
     lookup_ok = 1'b1;
+    row_match = 1'b0;
     if (u_pred.p1_valid_reg) begin
       if (!u_fv_props.u_shadow.p_valid[0]) lookup_ok = 1'b0;
       if (u_pred.p1_thread_reg != u_fv_props.u_shadow.p_thread[0]) lookup_ok = 1'b0;
@@ -256,7 +261,12 @@ module kx_fv_inv #(
       if (u_pred.p2_domain_reg != u_fv_props.u_shadow.p_domain[1]) lookup_ok = 1'b0;
       for (slot = 0; slot < `KX_SLOTS; slot = slot + 1) begin
         stage_pc = {u_fv_props.u_shadow.p_pc[1], u_fv_props.u_shadow.p_off[1][slot*OFF_W+:OFF_W]};
-        if (u_pred.p2_tag_reg[slot*TAG_W+:TAG_W] != kx_fold_tag(stage_pc)) lookup_ok = 1'b0;
+        for (row_field = 0; row_field < `KX_LANES * WAYS; row_field = row_field + 1) begin
+          row_match = wq_row_valid[row_field] && (wq_row_thread[row_field] == u_pred.p2_thread_reg) &&
+              (wq_row_domain[row_field*DOM_W+:DOM_W] == u_pred.p2_domain_reg) &&
+              (wq_row_tag[row_field*TAG_W+:TAG_W] == kx_fold_tag(stage_pc));
+          if (u_pred.p2_row_match_reg[slot*`KX_LANES*WAYS+row_field] != row_match) lookup_ok = 1'b0;
+        end
         if (u_pred.p2_hit_reg[slot] && !u_fv_props.u_shadow.own_before[slot]) lookup_ok = 1'b0;
       end
     end
