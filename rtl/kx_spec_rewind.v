@@ -141,21 +141,6 @@ module kx_spec_rewind #(
     end
   endfunction
 
-  // Two redirect points can lie up to FTQ_DEPTH apart in either direction,
-  // where the modulo pointer order breaks down, so they are
-  // ordered by their distance back from the youngest pointer instead.
-  function automatic redirect_older;
-    input [FTQ_PTR_W-1:0] young;
-    input [FTQ_PTR_W-1:0] ptr_a;
-    input slot_a;
-    input [FTQ_PTR_W-1:0] ptr_b;
-    input slot_b;
-    begin
-      redirect_older = (ptr_back(young, ptr_a) > ptr_back(young, ptr_b)) ||
-          ((ptr_a == ptr_b) && !slot_a && slot_b);
-    end
-  endfunction
-
   function automatic [POS_W-1:0] pos_step;
     input [POS_W-1:0] pos;
     input integer offset;
@@ -229,6 +214,67 @@ module kx_spec_rewind #(
   end
 
   // --------------------------------------------------------------------------
+  // Redirect order
+  // --------------------------------------------------------------------------
+  // Two redirect points can lie up to FTQ_DEPTH apart in either direction,
+  // where the modulo pointer order breaks down, so a new point is older than
+  // the held one when its distance back from the youngest pointer is
+  // larger. That distance would put an add and a subtract between the port
+  // and the walk controls. The youngest pointer and the held point are
+  // registers, so for each value of the new wrap bit they give index bounds
+  // ahead of the port, and the port only meets index compares and the wrap
+  // select. The bounds hold for indexes below FTQ_DEPTH, the only ones that
+  // reach the ports.
+  localparam IDX_W = FTQ_PTR_W - 1;
+  localparam BOUND_W = FTQ_PTR_W + 1;
+  localparam [BOUND_W-1:0] FTQ_SPAN = 2 * FTQ_DEPTH;
+
+  reg [`KX_THREADS-1:0] new_older;
+
+  always @* begin : redirect_order
+    integer thread;
+    integer wrap;
+    reg [FTQ_PTR_W-1:0] young_lin;
+    reg [FTQ_PTR_W-1:0] held_back;
+    reg [FTQ_PTR_W-1:0] young_wrap;
+    reg [BOUND_W-1:0] far_bound;
+    reg [BOUND_W-1:0] near_bound;
+    reg [BOUND_W-1:0] index;
+    reg [1:0] older_by_wrap;
+
+    index = {2'b00, rdr_ftq[IDX_W-1:0]};
+    for (thread = 0; thread < `KX_THREADS; thread = thread + 1) begin
+      young_lin = kx_ptr_lin(young_reg[thread*FTQ_PTR_W+:FTQ_PTR_W]);
+      held_back = ptr_back(young_reg[thread*FTQ_PTR_W+:FTQ_PTR_W],
+                           rdr_ftq_reg[thread*FTQ_PTR_W+:FTQ_PTR_W]);
+
+      // Index i with wrap w lies (young_wrap - i) mod 2 * FTQ_DEPTH back. At or
+      // below young_wrap it is older when i < near_bound, above it when
+      // i < far_bound.
+      for (wrap = 0; wrap < 2; wrap = wrap + 1) begin
+        if (wrap == 0) begin
+          young_wrap = young_lin;
+        end else if (young_lin >= FTQ_DEPTH) begin
+          young_wrap = young_lin - FTQ_DEPTH;
+        end else begin
+          young_wrap = young_lin + FTQ_DEPTH;
+        end
+        far_bound  = {1'b0, young_wrap} + FTQ_SPAN - {1'b0, held_back};
+        near_bound = far_bound - FTQ_SPAN;
+        if (index <= {1'b0, young_wrap}) begin
+          older_by_wrap[wrap] = (far_bound > FTQ_SPAN) && (index < near_bound);
+        end else begin
+          older_by_wrap[wrap] = (index < far_bound);
+        end
+      end
+
+      new_older[thread] = (rdr_ftq[FTQ_PTR_W-1] ? older_by_wrap[1] : older_by_wrap[0]) ||
+          ((rdr_ftq == rdr_ftq_reg[thread*FTQ_PTR_W+:FTQ_PTR_W]) && !rdr_slot &&
+           rdr_slot_reg[thread]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Incoming redirect
   // --------------------------------------------------------------------------
   // A redirect replaces the point of its thread when none is held or its
@@ -252,13 +298,7 @@ module kx_spec_rewind #(
         end else if ((rdr_ftq == rdr_ftq_reg[thread*FTQ_PTR_W+:FTQ_PTR_W]) &&
                      (rdr_slot == rdr_slot_reg[thread])) begin
           take_equal[thread] = 1'b1;
-        end else if (redirect_older(
-                young_reg[thread*FTQ_PTR_W+:FTQ_PTR_W],
-                rdr_ftq,
-                rdr_slot,
-                rdr_ftq_reg[thread*FTQ_PTR_W+:FTQ_PTR_W],
-                rdr_slot_reg[thread]
-            )) begin
+        end else if (new_older[thread]) begin
           take_new[thread] = 1'b1;
         end
       end
