@@ -29,25 +29,67 @@ Stage  Work
 P0     Accept; kx_iso writes the block domain; fold set and tag of both slots;
        capture thread domain and control fields into P1
 P1     Two kx_table lookup reads and two kx_spec count reads of the slot sets,
-       tag compare, hit way, stored count against trip; set match against
-       the T2 writes of the cycle; sample the usefulness gate; register
-       into P2
-P2     For a matched set, tag compare again on the written row; forward the
-       previous cycle's landed bumps by entry and generation, chain slot 1
-       to slot 0, loop direction, override, late main selection, response,
-       record and bump requests to kx_spec
+       tag compare, hit way, stored count against trip; set and triple
+       match against the rows that T2 writes in the cycle; trip compares
+       and forwarding matches of every candidate; sample the usefulness
+       gate; register into P2
+P2     For a matched set, select the written row's way; forward the
+       previous cycle's landed bumps, chain slot 1 to slot 0, loop
+       direction, override, late main selection, response, record and bump
+       requests to kx_spec
 =====  =======================================================================
 
-For a matched set P2 takes hit, way, generation, direction, trip,
-confidence and count from the written row. A way that the write allocated
-counts 0 and a way that it inverted counts 1. The P1 result is used only
-when the set did not match. The count, its advance and the loop direction
-are formed for the P1 result and for every way of both written rows in
-parallel, so the lookup and the forwarding only select. The loop direction
-is the entry's ``dir`` short of the trip and its inverse at the trip. The
-bump value is formed for both final directions (the advance when the
-direction equals ``dir``, else 0), and the late final direction selects
-one.
+For a matched set P2 takes hit, way, generation, direction, confidence
+and count from the written row. A way that the write allocated counts 0
+and a way that it inverted counts 1. The P1 result is used only when the
+set did not match. The loop direction is the entry's ``dir`` short of the
+trip and its inverse at the trip. The bump value is formed for both final
+directions (the advance when the direction equals ``dir``, else 0), and
+the late final direction selects one.
+
+No compare stands between the P2 flops and the response. P1 makes every
+compare that hit, override and loop direction depend on and registers its
+result, for each way of the read row and for every way of both rows that
+T2 writes in the P1 cycle (``tw_row_*``, which kx_table registers as
+``wq_*`` at the same edge). The candidates of a slot are the read way that
+hit and the eight written ways, and the compares are listed below.
+
+* The match of valid, thread, domain and tag of each written way with the
+  slot, and the full-confidence test of each written way.
+* The trip of each candidate against 0, 1 and 2, against its stored count
+  and, for slot 1, against the advance of its stored count.
+* The entry and generation of each candidate against the two bumps that
+  the block in P2 issues at the end of the cycle, and the trip of each
+  candidate against the advance of each bump and, for slot 1, against the
+  advance by one more.
+
+The compares of the read row are made way by way and selected by the hit
+way, so that they do not wait for the trip select. P2 selects among the
+registered results with controls that come from flops: the lowest matching
+way of the written row, the registered forwarding matches with
+``fwd_valid_reg``, ``fwd_step_reg``, and ``wq_alloc`` and ``wq_invert`` for
+a written way. The count, its advance and the loop direction are formed for
+every candidate in parallel, and the pick of a candidate is a one-hot
+select. The only input behind these selects is the late main confidence
+into the override.
+
+A forwarded bump exists only in P2, in the cycle in which the block that
+receives it is in P1. Its entry, generation and advance are formed early in
+that cycle from P2 flops, and only the final direction that chooses between
+the advance and 0 comes late. P1 therefore compares every candidate with
+both values of each bump, the advance and 0 (for slot 1's chain the
+advance by one more and 1, where the compares with 0 and 1 are the trip
+compares above). ``fwd_step_reg`` registers with the bump whether the final
+direction equalled ``dir``, which is the case of the advance, and selects
+in P2. No request stalls for the forwarding, and no same-cycle
+write-through is used.
+
+The allocation and inversion of a written way are applied in P2, from
+``wq_alloc`` and ``wq_invert``. They choose among the trip compares
+registered in P1 (against the stored count, 0 or 1), so P2 still holds
+selects only. Applying them in P1 would put ``tw_alloc`` and
+``tw_invert``, which come at the end of the training decision, in front of
+the P2 flops.
 
 Each slot responds as if it is reached. Hit and loop direction come from
 registered state and the substituted rows alone, and the override of slot
@@ -60,11 +102,11 @@ the one that drives the bump enables, so that their fanout into kx_spec
 does not load the output path. When both slots are on one entry, slot 1
 takes the count that a not-taken slot 0 leaves, in the response as well as
 in its record. That count is 0 for ``dir`` 1 and slot 0's advance for
-``dir`` 0, so slot 1 also forms, per candidate, the loop compare of slot
-0's advance and its advance by one more, and ``dir`` selects. No adder
-stands in front of that compare: the advance of a forwarded bump is
-registered with the bump (``fwd_next_reg``), and slot 1's stored advances
-and their compare for the P1 result are formed in P1.
+``dir`` 0, so slot 1 also takes, per candidate, the compare of slot 0's
+advance by one more with the trip, and ``dir`` selects. These compares are
+made in P1 with the others, on slot 1's stored advances and on the advance
+by one more of each bump, which P2 also registers with the bump
+(``fwd_next_reg``) for the count.
 
 The compare results and the thread select of ``s_req_ready`` are read
 through trees of selects rather than by an index. An unknown main input
@@ -167,6 +209,17 @@ held point in the order of section 4.2. An older point replaces it and sends
 the walk back to reading, an equal point adds its mispredict, and a younger
 point is dropped.
 
+The order is the distance back from the thread's youngest accepted pointer,
+which takes an add and a subtract on the redirect pointer. That arithmetic
+is kept off the redirect port, which drives the walk controls in the same
+cycle. For each value of the new point's wrap bit, the youngest pointer and
+the held point, both registers, give two bounds on the new index: an index
+at or below the youngest pointer's position for that wrap value is older
+when it is below the near bound, and a higher index when it is below the far
+bound. The port then meets only three index compares and the wrap select.
+The bounds assume an index below ``FTQ_DEPTH``, which holds for every FTQ
+pointer (interface section 4.2).
+
 2.4 Visibility rules between the pipelines
 ------------------------------------------
 
@@ -177,7 +230,10 @@ that the training lanes write in the same cycle. The next stage (P2, T2)
 then substitutes the written row for the row that it read. The rows come
 from ``wq_*`` of kx_table, which are registered copies of the previous
 cycle's training writes as kx_train issued them (before the flush of that
-cycle) together with the ways that each write allocated. When both lanes
+cycle) together with the ways that each write allocated. kx_pred makes its
+compares on those rows in P1 from ``tw_row_*`` and registers the results
+at the same edge, so it takes only the direction, generation, allocation
+and inversion of a written way from ``wq_*``. When both lanes
 wrote the matched set, lane 1's row is taken, because lane 1's row is built
 on lane 0's, and lane 1's allocated ways then include lane 0's.
 
@@ -511,7 +567,13 @@ Port                     Width               Dir  Meaning
 ``lk_*``                 as 4.1              -    Lookup ports
 ``tw_valid``             2                   in   T2 writes of the P1 cycle, for the
 ``tw_set``               2*SET_W             in   set match registered into P2
-``wq_*``                 as 4.1              in   Rows substituted in P2
+``tw_row_*``             as 4.1              in   Valid, thread, domain, tag, trip,
+                                                  confidence and gen of those writes,
+                                                  for the compares registered into P2
+``wq_row_dir``,          as 4.1              in   Fields of the written rows selected
+``wq_row_gen``,                                   in P2
+``wq_alloc``,
+``wq_invert``
 ``cr_*``                 as 4.2              -    Count read ports; slot 1 reads
                                                   ``dbg_set`` when ``p1_busy`` is low
 ``pq_*``                 as 4.2              out  Record and bump requests
