@@ -325,9 +325,10 @@ had no part in them. The findings and their cover are listed below.
        new entry, used a replaced one, or after an overflow and an
        allocation by the other thread used that thread's entry.
      - Serious
-     - P2 compares valid, thread, domain and tag again on the substituted
-       row and takes trip, confidence, generation and count from it
-       (microarchitecture section 2.1).
+     - P1 registers the match of valid, thread, domain and tag of every
+       row written in the cycle, and P2 selects the substituted row by
+       those matches and takes trip, confidence, generation and count from
+       it (microarchitecture section 2.1).
      - ``trip_overflow``, ``gen_collision`` and ``random`` (top level),
        the isolation property of ``make formal``
    * - 33
