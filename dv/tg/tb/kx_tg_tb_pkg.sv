@@ -431,7 +431,7 @@ package kx_tg_tb_pkg;
         mismatch(now, what, $sformatf("%0h", expected), $sformatf("%0h", seen));
     endfunction
 
-    // Compare every output of one cycle; the model outputs are returned
+    // Compares every output of one cycle and returns the model's outputs
     function kx_tg_out_t check(longint now, kx_tg_in_t c, kx_tg_out_t s);
       kx_tg_out_t e;
       int         flags;
@@ -718,13 +718,18 @@ package kx_tg_tb_pkg;
     int cmt_case;
     int depth_case;
 
+    // Provider and alternate as 2 * provider + alt, since the base table
+    // never defers
     covergroup cg_slot;
       cp_provider : coverpoint provider { bins base = {0}; bins t1 = {1}; bins t2 = {2};
                                           bins t3 = {3}; bins t4 = {4}; }
       cp_alt      : coverpoint alt { bins provider_decides = {0}; bins alt_decides = {1}; }
       cp_dir      : coverpoint dir { bins not_taken = {0}; bins taken = {1}; }
       cp_conf     : coverpoint conf { bins c0 = {0}; bins c1 = {1}; bins c2 = {2}; bins c3 = {3}; }
-      x_provider_alt : cross cp_provider, cp_alt;
+      cp_decides  : coverpoint 2 * provider + alt {
+        bins t1_provider = {2}; bins t1_alt = {3}; bins t2_provider = {4}; bins t2_alt = {5};
+        bins t3_provider = {6}; bins t3_alt = {7}; bins t4_provider = {8}; bins t4_alt = {9};
+      }
     endgroup
 
     // Point stage: 0 in its response cycle, 1 one to three cycles after it,
@@ -757,8 +762,8 @@ package kx_tg_tb_pkg;
       x_reg_kind : cross cp_reg, cp_kind;
     endgroup
 
-    // Commit: 1 training slot, 2 both slots train, 3 mispredicted, 4 with
-    // a response of its own thread and index, 5 with a redirect of its thread
+    // Commit: 1 one live slot, 2 two live slots, 3 a wrong direction, 4 in
+    // the response cycle of its own record, 5 with a redirect of its thread
     covergroup cg_commit;
       cp_case : coverpoint cmt_case { bins one_slot = {1}; bins two_slots = {2};
                                       bins mispredicted = {3}; bins with_response = {4};
@@ -1050,6 +1055,17 @@ package kx_tg_tb_pkg;
       for (int t = 0; t < 2; t++) repair[t] = front.in_repair(now, t);
       front.update(now, c, exp, offered);
       cov.sample_cycle(now, c, exp, front, repair);
+      if (c.rst_n && c.cmt_valid && front.commit_found) begin
+        kx_tg_block_t b = front.committed_block;
+        bit [1:0] live = live_slots(c.cmt_slot_valid, c.cmt_taken);
+        if (live[1] && live[0]) cov.sample_commit(2);
+        else if (live != 0) cov.sample_commit(1);
+        if (live != 0 && (b.rsp_dir & live) != (c.cmt_taken & live)) cov.sample_commit(3);
+        if (c.rdr_valid[c.cmt_thread]) cov.sample_commit(5);
+      end
+      if (c.rst_n && c.cmt_valid && exp.rsp_valid && exp.rsp_thread == c.cmt_thread &&
+          exp.rsp_ftq == c.cmt_ftq)
+        cov.sample_commit(4);
       if (c.rst_n) begin
         n_req += front.accepted;
         n_cmt += front.committed;
@@ -1585,14 +1601,6 @@ package kx_tg_tb_pkg;
           offer_valid[t] = 1'b0;
           if (front.fq[t].size() > 0) prog_pos[t] = front.fq[t][$].mark;
         end
-      end
-      if (c.cmt_valid && front.commit_found) begin
-        kx_tg_block_t b = front.committed_block;
-        bit [1:0] live = live_slots(b.slot_valid, b.taken);
-        if (live[1] && live[0]) cov.sample_commit(2);
-        else if (live != 0) cov.sample_commit(1);
-        if (live != 0 && (b.rsp_dir & live) != (b.taken & live)) cov.sample_commit(3);
-        if (c.rdr_valid[c.cmt_thread]) cov.sample_commit(5);
       end
       if (hold_commits > 0) hold_commits--;
     endfunction

@@ -63,7 +63,8 @@ TG_TB_VFLAGS := --binary --timing --assert --build-jobs $(TB_JOBS) -Wno-fatal -W
                 --x-initial unique --x-assign unique \
                 -Irtl/tg -Idv/tg/tb --top-module tb_top \
                 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)" \
-                $(if $(filter 1,$(TG_TB_COVERAGE)),--coverage-user)
+                $(if $(filter 1,$(TG_TB_COVERAGE)),--coverage-user --coverage-line --coverage-toggle \
+                  --coverage-expr -MAKEFLAGS OPT_SLOW=-O0 dv/tg/cover/kx_tg_cover.sv)
 
 TG_TB_SRCS := $(wildcard $(TG_TB_ROOT)/dv/tg/tb/*.sv $(TG_TB_ROOT)/dv/tg/tb/*.svh)
 TG_TB_RTL  := $(wildcard $(TG_TB_ROOT)/rtl/tg/*.v $(TG_TB_ROOT)/rtl/tg/*.vh \

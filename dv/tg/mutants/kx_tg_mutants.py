@@ -1,0 +1,375 @@
+#!/usr/bin/env python3
+# ============================================================================
+# kx_tg_mutants.py : Apply each Kalix-TG table fault to a copy and run it
+# ============================================================================
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import threading
+import time
+
+REQUIRED_ROWS = 30
+MAX_WAIVED = 2
+NAME = "tg_mutants"
+COLUMNS = ["id", "file", "line", "current", "control", "test", "old", "new", "notes"]
+UNITS = {
+    "kx_tg_hash": ["rtl/tg/kx_tg_hash.v"],
+    "kx_tg_hist": ["rtl/tg/kx_tg_hist.v", "rtl/tg/kx_tg_hist_fold.v"],
+    "kx_tg_pred": ["rtl/tg/kx_tg_pred.v", "rtl/tg/kx_tg_pred_slot.v"],
+    "kx_tg_bank": ["rtl/tg/kx_tg_bank.v"],
+    "kx_tg_ram": ["rtl/tg/kx_tg_ram.v"],
+    "kx_tg_base": ["rtl/tg/kx_tg_base.v"],
+    "kx_tg_meta": ["rtl/tg/kx_tg_meta.v"],
+    "kx_tg_update": ["rtl/tg/kx_tg_update.v", "rtl/tg/kx_tg_update_slot.v"],
+    "kx_tg_regs": ["rtl/tg/kx_tg_regs.v"],
+    "kx_tg_top": ["rtl/tg/kx_tg_top.v"],
+}
+CONFIGS = ("default", "macro", "small")
+TEST_FORMAT = r"(%s) [a-z0-9_]+( \d+)?" % "|".join(CONFIGS)
+TB_MK = "dv/tg/tb/tb.mk"
+COPIED = ("rtl/tg", "dv/tg", "dv/model")
+
+# ----------------------------------------------------------------------------
+# Build flags
+# ----------------------------------------------------------------------------
+# A copy is built once and runs one test for seconds, so its C++ is compiled
+# at -O0 with one job, and the compile dominates. The flags are those of the
+# test build otherwise.
+def build_flags(cache):
+    return ("--binary --timing --assert --build-jobs 1 -Wno-fatal -Wno-WIDTH "
+            "--x-initial unique --x-assign unique -Irtl/tg -Idv/tg/tb --top-module tb_top "
+            "-MAKEFLAGS \"OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 OBJCACHE=%s\"" % cache)
+
+
+def fail(message):
+    raise SystemExit("FAIL %s %s" % (NAME, message))
+
+
+def test_words(test):
+    words = test.split()
+    return words[0], words[1], (words[2] if len(words) > 2 else "")
+
+
+# ----------------------------------------------------------------------------
+# Table
+# ----------------------------------------------------------------------------
+def read_table(name, root):
+    with open(name, newline="") as handle:
+        lines = [text for text in handle if text.strip() and not text.lstrip().startswith("#")]
+    reader = csv.DictReader(lines, skipinitialspace=True)
+    if reader.fieldnames != COLUMNS:
+        fail("table header is %s, expected %s" % (reader.fieldnames, COLUMNS))
+    owner = {path: unit for unit, paths in UNITS.items() for path in paths}
+    rows = []
+    for row in reader:
+        if None in row or any(row[key] is None for key in COLUMNS):
+            fail("unparsed row %s" % row)
+        if row["control"] not in ("yes", "no") or not (row["line"].isdigit() and row["current"].isdigit()):
+            fail("row %s: control must be yes or no, line and current numbers" % row["id"])
+        if not re.fullmatch(TEST_FORMAT, row["test"]):
+            fail("row %s: unparsed test %r" % (row["id"], row["test"]))
+        if row["file"] not in owner:
+            fail("row %s: %s belongs to no unit" % (row["id"], row["file"]))
+        if row["old"] == row["new"]:
+            fail("row %s: old and new text are the same" % row["id"])
+        row["unit"] = owner[row["file"]]
+        row["at"] = locate(root, row)
+        row["waiver"] = row["notes"][len("waived:"):].strip() if row["notes"].startswith("waived:") else ""
+        rows.append(row)
+    if len(set(row["id"] for row in rows)) != len(rows):
+        fail("table ids are not unique")
+    return rows
+
+
+def locate(root, row):
+    with open(os.path.join(root, row["file"])) as handle:
+        text = handle.read().split("\n")
+    number = int(row["current"])
+    if number < 1 or number > len(text) or text[number - 1].count(row["old"]) != 1:
+        fail("row %s: old text not found exactly once on %s:%d" % (row["id"], row["file"], number))
+    return number
+
+
+# ----------------------------------------------------------------------------
+# Copies and faults
+# ----------------------------------------------------------------------------
+def copy_tree(root, dest):
+    if os.path.exists(dest):
+        shutil.rmtree(dest)
+    for part in COPIED:
+        shutil.copytree(os.path.join(root, part), os.path.join(dest, part),
+                        ignore=shutil.ignore_patterns("build", "__pycache__"))
+
+
+def apply_fault(dest, row):
+    path = os.path.join(dest, row["file"])
+    with open(path) as handle:
+        text = handle.read().split("\n")
+    text[row["at"] - 1] = text[row["at"] - 1].replace(row["old"], row["new"])
+    with open(path, "w") as handle:
+        handle.write("\n".join(text))
+
+
+def run(command, cwd, log, timeout, env):
+    start = time.time()
+    with open(log, "w") as handle:
+        try:
+            code = subprocess.call(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   shell=True, timeout=timeout, env=env, start_new_session=True)
+        except subprocess.TimeoutExpired:
+            code = None
+    return code, time.time() - start
+
+
+# ----------------------------------------------------------------------------
+# Job slots
+# ----------------------------------------------------------------------------
+# Under a parent make every step beyond the campaign's own slot waits for a
+# token of the make's jobserver and hands it back when it ends.
+class Slots:
+    def __init__(self):
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.fifo = os.open(match.group(1), os.O_RDWR) if match else None
+        self.own = threading.Semaphore(1)
+
+    def take(self):
+        if self.fifo is None or self.own.acquire(blocking=False):
+            return None
+        return os.read(self.fifo, 1)
+
+    def give(self, token):
+        if token is not None:
+            os.write(self.fifo, token)
+        elif self.fifo is not None:
+            self.own.release()
+
+    def call(self, step, *args):
+        token = self.take()
+        try:
+            return step(*args)
+        finally:
+            self.give(token)
+
+
+# ----------------------------------------------------------------------------
+# Build and run of one copy
+# ----------------------------------------------------------------------------
+# The copy's make runs without the parent's jobserver, because the slot of
+# this step already pays for its single compile job. Each build has a folder
+# of its own, so the two baseline builds never write one model object.
+def build(dest, config, env, timeout, cache):
+    log = os.path.join(dest, "build_%s.log" % config)
+    folder = os.path.join(dest, "build", "tg_tb_" + config)
+    binary = os.path.join(folder, config, "obj", "kx_tg_tb")
+    command = ("make --no-print-directory -f %s TG_TB_BUILD=%s TB_JOBS=1 TG_TB_VFLAGS='%s' %s" %
+               (TB_MK, folder, build_flags(cache), binary))
+    quiet = dict(env)
+    quiet.pop("MAKEFLAGS", None)
+    quiet.pop("MFLAGS", None)
+    code, seconds = run(command, dest, log, timeout, quiet)
+    if code is None:
+        return None, seconds, "build time-out after %d s" % timeout
+    if code != 0 or not os.path.exists(binary):
+        return None, seconds, "build error, see %s" % log
+    return binary, seconds, None
+
+
+# A kill is a FAIL line of the testbench, its cycle watchdog included, or a
+# simulator error such as a failed assertion. A crash without either and a
+# wall-clock time-out are no kill.
+def run_test(dest, binary, test, env, timeout):
+    config, name, seed = test_words(test)
+    seed = seed or "1"
+    folder = os.path.join(dest, "run_%s_%s_%s" % (config, name, seed))
+    os.makedirs(folder, exist_ok=True)
+    log = folder + ".log"
+    code, seconds = run("%s +test=%s +name=%s +seed=%s +verilator+seed+%s +verilator+rand+reset+2" %
+                        (binary, name, name, seed, seed), folder, log, timeout, env)
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    if code is None:
+        return "timeout", seconds, "wall-clock time-out after %d s" % timeout
+    failed = re.search(r"^FAIL .*", text, re.M)
+    error = re.search(r"^(\[\d+\] )?%Error.*", text, re.M)
+    passed = re.search(r"^PASS ", text, re.M)
+    if failed:
+        return "fail", seconds, failed.group(0)[:160]
+    if error:
+        return "fail", seconds, error.group(0)[:160]
+    if passed and code == 0:
+        return "pass", seconds, "test passed"
+    return "other", seconds, "exit code %s without a verdict" % code
+
+
+# ----------------------------------------------------------------------------
+# Campaign
+# ----------------------------------------------------------------------------
+def cache_env(work):
+    env = dict(os.environ)
+    cache = shutil.which("ccache")
+    if not cache:
+        return env, "", "no ccache"
+    env["CCACHE_DIR"] = os.environ.get("CCACHE_DIR", os.path.join(work, "ccache"))
+    env["CCACHE_BASEDIR"] = work
+    env["CCACHE_NOHASHDIR"] = "1"
+    env["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
+    return env, cache, "ccache"
+
+
+def cpu_seconds():
+    times = os.times()
+    return times.user + times.system + times.children_user + times.children_system
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--check", action="store_true", help="check the table against the tree and stop")
+    parser.add_argument("--work")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--build-timeout", type=int, default=1200)
+    parser.add_argument("--run-timeout", type=int, default=300)
+    parser.add_argument("--only", default="", help="comma-separated row ids, for development runs")
+    parser.add_argument("--out")
+    args = parser.parse_args()
+
+    start = time.time()
+    root = os.getcwd()
+    rows = read_table(args.table, root)
+    table_rows = len(rows)
+    control = sum(1 for row in rows if row["control"] == "yes")
+    if args.check:
+        if table_rows != REQUIRED_ROWS or 2 * control != table_rows:
+            fail("table has %d rows with %d in control logic, %d with half in control are required" %
+                 (table_rows, control, REQUIRED_ROWS))
+        print("PASS %s table of %d rows, every old text found once on its current line" % (NAME, table_rows))
+        sys.exit(0)
+    if not args.work or not args.out:
+        fail("--work and --out are required for a campaign")
+    if args.only:
+        wanted = set(args.only.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
+    work = os.path.abspath(args.work)
+    os.makedirs(work, exist_ok=True)
+    env, cache, cache_name = cache_env(work)
+    lines = []
+    lock = threading.Lock()
+    slots = Slots()
+
+    def report(text):
+        with lock:
+            lines.append(text)
+            print(text, flush=True)
+
+    # Baseline on the unchanged tree, one build per configuration, in the same
+    # pool as the mutants. A mutant counts as killed only by a test that passes
+    # here.
+    configs = sorted(set(test_words(row["test"])[0] for row in rows))
+    tests = sorted(set(row["test"] for row in rows))
+    base = os.path.join(work, "base")
+    copy_tree(root, base)
+    baseline = {}
+
+    def base_config(config):
+        binary, seconds, problem = build(base, config, env, args.build_timeout, cache)
+        report("BASE     build %-8s %4.0f s  %s" % (config, seconds, problem or "built"))
+        for test in tests:
+            if test_words(test)[0] != config:
+                continue
+            if binary:
+                result, seconds, why = run_test(base, binary, test, env, args.run_timeout)
+            else:
+                result, seconds, why = "build", 0.0, "no baseline build"
+            baseline[test] = result
+            report("BASE     %-34s %-7s run %4.0f s  %s" % (test, result, seconds, why))
+
+    def mutant(row):
+        dest = os.path.join(work, "m%s" % row["id"])
+        copy_tree(root, dest)
+        apply_fault(dest, row)
+        config = test_words(row["test"])[0]
+        binary, build_time, problem = build(dest, config, env, args.build_timeout, cache)
+        if problem:
+            return row, "build", build_time, 0.0, problem
+        result, run_time, why = run_test(dest, binary, row["test"], env, args.run_timeout)
+        if not os.environ.get("MUT_KEEP"):
+            shutil.rmtree(os.path.join(dest, "build"), ignore_errors=True)
+        return row, result, build_time, run_time, why
+
+    # The large configurations go first, so the pool does not end on one.
+    order = {"macro": 0, "default": 1, "small": 2}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        bases = [pool.submit(slots.call, base_config, config)
+                 for config in sorted(configs, key=lambda item: order[item])]
+        queued = sorted(rows, key=lambda row: order[test_words(row["test"])[0]])
+        futures = [pool.submit(slots.call, mutant, row) for row in queued]
+        outcomes = [future.result() for future in concurrent.futures.as_completed(futures)]
+        for future in bases:
+            future.result()
+
+    counts = {"KILLED": 0, "WAIVED": 0, "SURVIVED": 0, "INVALID": 0, "BROKEN": 0}
+    for row, result, build_time, run_time, why in sorted(outcomes, key=lambda item: int(item[0]["id"])):
+        if result in ("build", "timeout"):
+            verdict = "BROKEN"
+        elif baseline.get(row["test"]) != "pass":
+            verdict = "INVALID"
+            why = "named test does not pass on the unchanged tree"
+        elif result == "fail":
+            verdict = "KILLED"
+        elif row["waiver"]:
+            verdict = "WAIVED"
+            why = "%s (%s)" % (row["waiver"], why)
+        else:
+            verdict = "SURVIVED"
+        counts[verdict] += 1
+        report("%-8s m%-3s %-13s %s:%d %-30s build %4.0f s run %4.0f s  %s" %
+               (verdict, row["id"], row["unit"], row["file"], row["at"], row["test"],
+                build_time, run_time, why))
+
+    control = sum(1 for row in rows if row["control"] == "yes")
+    units = sorted(set(row["unit"] for row in rows))
+    elapsed = time.time() - start
+    summary = ("%s: %d rows in %d of %d units, %d in control logic, %d killed, %d waived, "
+               "%d not killed, %d broken, %.0f s wall and %.0f s CPU at %d jobs with %s" %
+               (NAME, len(rows), len(units), len(UNITS), control, counts["KILLED"], counts["WAIVED"],
+                counts["SURVIVED"] + counts["INVALID"], counts["BROKEN"], elapsed, cpu_seconds(),
+                args.jobs, cache_name))
+    verdicts = []
+    if args.only:
+        verdicts.append("FAIL %s development run of rows %s only" % (NAME, args.only))
+    if table_rows != REQUIRED_ROWS:
+        verdicts.append("FAIL %s table has %d rows, %d are required" % (NAME, table_rows, REQUIRED_ROWS))
+    if 2 * control != len(rows) and not args.only:
+        verdicts.append("FAIL %s %d of %d rows in control logic, half are required" % (NAME, control, len(rows)))
+    if counts["WAIVED"] > MAX_WAIVED:
+        verdicts.append("FAIL %s %d waived, at most %d allowed" % (NAME, counts["WAIVED"], MAX_WAIVED))
+    if counts["BROKEN"]:
+        verdicts.append("FAIL %s %d rows with a build error or a time-out" % (NAME, counts["BROKEN"]))
+    if counts["SURVIVED"] or counts["INVALID"]:
+        verdicts.append("FAIL %s %d neither killed nor waived" % (NAME, counts["SURVIVED"] + counts["INVALID"]))
+    if not verdicts:
+        verdicts.append("PASS %s %d killed, %d waived of %d in %.0f s" %
+                        (NAME, counts["KILLED"], counts["WAIVED"], len(rows), elapsed))
+    lines.append(summary)
+    lines.extend(verdicts)
+    with open(args.out, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    print(summary)
+    print("\n".join(verdicts))
+    sys.exit(0 if verdicts[0].startswith("PASS") else 1)
+
+
+if __name__ == "__main__":
+    try:
+        main()
+    except SystemExit:
+        raise
+    except Exception as error:
+        print("FAIL %s runner error: %r" % (NAME, error))
+        sys.exit(1)
