@@ -1629,6 +1629,7 @@ package kx_tg_tb_pkg;
     `include "kx_tg_tests_regs.svh"
     `include "kx_tg_tests_rand.svh"
     `include "kx_tg_tests_spec.svh"
+    `include "kx_tg_tests_mut.svh"
 
     task dispatch();
       case (test_name)
@@ -1677,6 +1678,10 @@ package kx_tg_tb_pkg;
         "reg_status":          t_reg_status();
         "reset_traffic":      t_reset_traffic();
         "reset_ignore":       t_reset_ignore();
+        "base_sweep":         t_base_sweep();
+        "both_t4":            t_both_t4();
+        "use_alt_two_up":     t_use_alt_two_up();
+        "alloc_fail_both":    t_alloc_fail_both();
         "workload":           t_workload();
         default:              verdict(1'b0, {"unknown test ", test_name});
       endcase

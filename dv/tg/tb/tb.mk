@@ -23,10 +23,12 @@ TG_CHK_F      ?= rtl/tg/kx_tg_chk.f
 # mode. Without it +test=workload fails.
 TG_REPLAY_SRC := $(wildcard $(TG_TB_ROOT)/dv/tg/workload/kx_tg_replay.c)
 
-# TG_TB_COVERAGE=1 adds the cover properties and covergroups of the bench to
-# the coverage data of each run (coverage.dat in the run folder). Such a
-# build goes into a folder of its own, given as TG_TB_BUILD.
+# TG_TB_COVERAGE=1 adds line and user coverage and the cover module to every
+# build, and toggle and expression coverage to the small build alone, so
+# each run leaves coverage.dat in its run folder. Such a build goes into a
+# folder of its own, given as TG_TB_BUILD.
 TG_TB_COVERAGE ?= 0
+TG_TB_COV_SRCS := dv/tg/cover/kx_tg_cover.sv
 
 # ----------------------------------------------------------------------------
 # Builds
@@ -59,12 +61,28 @@ TG_TB_DEF_default  := $(if $(TG_REPLAY_SRC),+define+KX_TG_TB_REPLAY)
 # wait on the clock. -Wno-fatal keeps width and style warnings of RTL under
 # development from stopping the build, because the lint target enforces them.
 # -O1 keeps the C++ build of the full-size design short.
+TG_TB_OPT    := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+TG_TB_XFLAGS ?=
 TG_TB_VFLAGS := --binary --timing --assert --build-jobs $(TB_JOBS) -Wno-fatal -Wno-WIDTH \
                 --x-initial unique --x-assign unique \
-                -Irtl/tg -Idv/tg/tb --top-module tb_top \
-                -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)" \
-                $(if $(filter 1,$(TG_TB_COVERAGE)),--coverage-user --coverage-line --coverage-toggle \
-                  --coverage-expr -MAKEFLAGS OPT_SLOW=-O0 dv/tg/cover/kx_tg_cover.sv)
+                -Irtl/tg -Idv/tg/tb --top-module tb_top $(TG_TB_XFLAGS)
+
+# Coverage flags per build. The constructors that register the coverage
+# points are compiled at -O0, because they run once and are the largest part
+# of an instrumented build.
+TG_TB_COV_OPT     := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+TG_TB_COV_default := --coverage-line --coverage-user
+TG_TB_COV_macro   := --coverage-line --coverage-user
+TG_TB_COV_small   := --coverage-line --coverage-user --coverage-toggle --coverage-expr
+
+ifeq ($(TG_TB_COVERAGE),1)
+tg_tb_flags = $(TG_TB_VFLAGS) -MAKEFLAGS "$(TG_TB_COV_OPT) OBJCACHE=$(OBJCACHE)" \
+              $(TG_TB_COV_$(1)) $(TG_TB_COV_SRCS)
+TG_TB_COV_DEPS := $(TG_TB_ROOT)/$(TG_TB_COV_SRCS)
+else
+tg_tb_flags = $(TG_TB_VFLAGS) -MAKEFLAGS "$(TG_TB_OPT) OBJCACHE=$(OBJCACHE)"
+TG_TB_COV_DEPS :=
+endif
 
 TG_TB_SRCS := $(wildcard $(TG_TB_ROOT)/dv/tg/tb/*.sv $(TG_TB_ROOT)/dv/tg/tb/*.svh)
 TG_TB_RTL  := $(wildcard $(TG_TB_ROOT)/rtl/tg/*.v $(TG_TB_ROOT)/rtl/tg/*.vh \
@@ -86,7 +104,8 @@ TG_TB_DIRECTED := rdr_p2_point rdr_back_to_back rdr_both_threads rdr_full_ftq rd
                   err_hist_count err_req_index err_req_live err_rdr_point err_cmt_record \
                   err_cmt_fields err_slot_off \
                   reg_reset reg_unmapped reg_counters reg_clr_collision reg_ctrl_en reg_status \
-                  reset_traffic reset_ignore
+                  reset_traffic reset_ignore base_sweep both_t4 use_alt_two_up \
+                  alloc_fail_both
 
 TG_TB_RANDOM   := random__1 random__2 random__3 random__4 random_backpressure__1 \
                   random_backpressure__2 random_redirect__1 random_redirect__2 random_full__1 \
@@ -146,10 +165,10 @@ $(TG_TB_BUILD)/model/kx_tg_replay.o: $(TG_REPLAY_SRC) $(TG_TB_ROOT)/dv/tg/worklo
 	$(OBJCACHE) $(TG_TB_CC) $(TG_TB_CCFLAGS) -c $< -o $@
 
 define tg_tb_build_rule
-$(call tg_tb_bin,$(1)): $(TG_TB_SRCS) $(TG_TB_RTL) $(TG_TB_OBJS_$(1))
+$(call tg_tb_bin,$(1)): $(TG_TB_SRCS) $(TG_TB_RTL) $(TG_TB_OBJS_$(1)) $(TG_TB_COV_DEPS)
 	@mkdir -p $(TG_TB_BUILD)/$(1)
 	@test -f $(TG_TB_ROOT)/$(TG_CHK_F) || { echo "missing $(TG_CHK_F)"; exit 1; }
-	cd $(TG_TB_ROOT) && $(VERILATOR) $(TG_TB_VFLAGS) $(TG_TB_CFG_$(1)) $(TG_TB_DEF_$(1)) \
+	cd $(TG_TB_ROOT) && $(VERILATOR) $(call tg_tb_flags,$(1)) $(TG_TB_CFG_$(1)) $(TG_TB_DEF_$(1)) \
 	    -f $(TG_RTL_F) -f $(TG_CHK_F) $(TG_TB_PROPS) dv/tg/tb/kx_tg_tb_pkg.sv dv/tg/tb/tb_top.sv \
 	    -LDFLAGS "$(TG_TB_OBJS_$(1))" --Mdir $(TG_TB_BUILD)/$(1)/obj -o kx_tg_tb \
 	    > $(TG_TB_BUILD)/$(1)/build.log 2>&1 || \
