@@ -3,10 +3,10 @@
 # ============================================================================
 
 TG_COV_BUILD   := $(BUILD)/tg_cover
-TG_COV_TB      := $(abspath $(TG_COV_BUILD))/tb
 TG_COV_SRCS    := dv/tg/cover/kx_tg_cover.sv
 TG_COV_EXCLUDE := dv/tg/cover/kx_tg_cov_exclude.txt
 TG_COV_KNOWN   := dv/tg/known_failures.txt
+TG_COV_PLAN    := dv/tg/tb/tb_top.sv dv/tg/tb/kx_tg_tb_pkg.sv
 
 .PHONY: coverage-tg coverage-tg-report
 
@@ -16,12 +16,7 @@ TG_COV_KNOWN   := dv/tg/known_failures.txt
 # make test-tg-top builds the three testbench builds with TG_TB_COVERAGE=1 in
 # $(TG_COV_TB), and each of its runs leaves coverage.dat in its own run
 # folder, so the report reads the runs of the test and runs nothing again.
-# The testbench binaries do not depend on the cover module, so a binary
-# older than the module is removed first.
 coverage-tg:
-	@for bin in $(TG_COV_TB)/*/obj/kx_tg_tb; do \
-	   if [ -f $$bin ] && [ $(TG_COV_SRCS) -nt $$bin ]; then rm -f $$bin; fi; \
-	 done
 	-@$(MAKE) --no-print-directory test-tg-top
 	@$(MAKE) --no-print-directory coverage-tg-report
 
@@ -33,22 +28,19 @@ coverage-tg:
 coverage-tg-report:
 	@mkdir -p $(TG_COV_BUILD)
 	@set -e; \
-	 ls $(TG_COV_TB)/run/*.dir/coverage.dat > /dev/null 2>&1 || \
-	   { echo "FAIL tg_coverage no data files in $(TG_COV_TB)/run"; exit 1; }; \
 	 test -s $(TG_COV_TB)/results.txt || \
 	   { echo "FAIL tg_coverage no run results in $(TG_COV_TB)"; exit 1; }; \
 	 for build in default macro small; do \
 	   ls $(TG_COV_TB)/run/$${build}__*.dir/coverage.dat > /dev/null 2>&1 || \
-	     { echo "FAIL tg_coverage no data files of the $$build build"; exit 1; }; \
+	     { echo "FAIL tg_coverage no data files of the $$build build in $(TG_COV_TB)/run"; exit 1; }; \
 	 done; \
 	 verilator_coverage --write $(TG_COV_BUILD)/merged.dat $(TG_COV_TB)/run/*.dir/coverage.dat; \
 	 rm -rf $(TG_COV_BUILD)/annotate; \
 	 verilator_coverage --annotate $(TG_COV_BUILD)/annotate --annotate-min 1 \
 	   $(TG_COV_BUILD)/merged.dat > /dev/null; \
 	 status=0; \
-	 python3 dv/tg/cover/kx_tg_cov_report.py --dat $(TG_COV_BUILD)/merged.dat --exclude $(TG_COV_EXCLUDE) --cover $(TG_COV_SRCS) \
+	 python3 dv/tg/cover/kx_tg_cov_report.py --dat $(TG_COV_BUILD)/merged.dat \
+	   --exclude $(TG_COV_EXCLUDE) --cover $(TG_COV_SRCS) $(addprefix --plan ,$(TG_COV_PLAN)) \
 	   --known $(TG_COV_KNOWN) --results $(TG_COV_TB)/results.txt \
 	   --out $(TG_COV_BUILD)/report.txt || status=1; \
-	 times > $(TG_COV_BUILD)/times.txt; \
-	 echo "coverage-tg-report cpu user and sys $$(tail -n 1 $(TG_COV_BUILD)/times.txt)"; \
 	 exit $$status

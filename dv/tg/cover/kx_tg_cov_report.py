@@ -5,7 +5,9 @@
 
 import argparse
 import fnmatch
+import os
 import re
+import subprocess
 import sys
 
 UNITS = [
@@ -63,8 +65,10 @@ class Failure(Exception):
 
 
 # Line and branch exclusions are path[:line[-line]], and toggle exclusions
-# toggle:path:net, the net a glob over names with their generate scopes and
-# without their bit index (g_count?10?.step_two or *ft_tree).
+# toggle:path:net[@bits]. The net is a glob over names with their generate
+# scopes and without their bit index, in which only * and ? are wild
+# (g_count[11].step_two or *ft_tree). bits is a comma-separated list of bit
+# indices, and without it every bit of the net is excluded.
 def read_exclusions(name):
     rules = []
     with open(name) as handle:
@@ -75,10 +79,12 @@ def read_exclusions(name):
             fields = text.split(None, 1)
             if len(fields) < 2:
                 raise Failure("%s:%d exclusion without a reason" % (name, number))
-            toggle = re.fullmatch(r"toggle:([^:]+):(\S+)", fields[0])
+            toggle = re.fullmatch(r"toggle:([^:]+):([^@\s]+)(?:@([\d,]+))?", fields[0])
             match = re.fullmatch(r"([^:]+)(?::(\d+)(?:-(\d+))?)?", fields[0])
             if toggle:
-                rules.append({"kind": "toggle", "pattern": toggle.group(1), "net": toggle.group(2),
+                rules.append({"kind": "toggle", "pattern": toggle.group(1),
+                              "net": toggle.group(2).replace("[", "[[]"),
+                              "bits": set(toggle.group(3).split(",")) if toggle.group(3) else None,
                               "text": fields[0], "reason": fields[1], "points": 0})
             elif match:
                 first = int(match.group(2)) if match.group(2) else None
@@ -100,71 +106,95 @@ def exclude_line(rules, path, line):
     return hit
 
 
-def exclude_toggle(rules, path, net):
+def exclude_toggle(rules, path, net, bit):
     hit = False
     for rule in rules:
         if rule["kind"] == "toggle" and fnmatch.fnmatch(path, rule["pattern"]) and \
-                fnmatch.fnmatch(net, rule["net"]):
+                fnmatch.fnmatchcase(net, rule["net"]) and \
+                (rule["bits"] is None or bit in rule["bits"]):
             rule["points"] += 1
             hit = True
     return hit
 
 
-# Line points cover the lines of their block, given as ranges in S, and
-# branch points are the arms of one if or case line. Both are summed over
-# instances and builds. verilator_coverage --write-info would fold toggle
-# and expression points into these, so the data file is read directly.
-def line_figures(points, spans, rules):
+# Lines and branches are counted as verilator_coverage counts them for lcov,
+# the way of the other blocks' reports. --write-info would fold toggle and
+# expression points into the lines, so the line and branch points alone are
+# written to a data file of their own first and converted.
+def write_info(points_file, work):
+    kept = os.path.join(work, "line_branch.dat")
+    info = os.path.join(work, "line_branch.info")
+    with open(points_file, encoding="latin-1") as source, open(kept, "w", encoding="latin-1") as sink:
+        for text in source:
+            keys = point_keys(text, points_file)
+            if keys is None or keys["t"] in ("line", "branch"):
+                sink.write(text)
+    result = subprocess.run(["verilator_coverage", "--write-info", info, kept],
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, universal_newlines=True)
+    if result.returncode != 0 or not os.path.exists(info):
+        raise Failure("verilator_coverage --write-info failed: %s" % result.stdout.strip()[:200])
+    return info
+
+
+def read_info(name, rules):
     lines, branches = {}, {}
-    for (kind, path, line, column, comment), count in points.items():
-        if kind == "line":
-            lines.setdefault(path, {})
-            for number in spans[(path, line, column, comment)]:
-                if not exclude_line(rules, path, number):
-                    lines[path][number] = lines[path].get(number, 0) + count
-        elif kind == "branch":
-            branches.setdefault(path, {})
-            lines.setdefault(path, {})
-            if not exclude_line(rules, path, int(line)):
-                key = (int(line), column, comment)
-                branches[path][key] = branches[path].get(key, 0) + count
-    for path in lines:
-        branches.setdefault(path, {})
+    path = None
+    with open(name) as handle:
+        for text in handle:
+            text = text.strip()
+            if text.startswith("SF:"):
+                path = short(text[3:])
+                lines.setdefault(path, {})
+                branches.setdefault(path, {})
+            elif text.startswith("DA:"):
+                number, count = text[3:].split(",")[:2]
+                if not exclude_line(rules, path, int(number)):
+                    key = int(number)
+                    lines[path][key] = lines[path].get(key, 0) + int(count)
+            elif text.startswith("BRDA:"):
+                number, block, branch, count = text[5:].split(",")
+                if not exclude_line(rules, path, int(number)):
+                    key = (int(number), block, branch)
+                    taken = 0 if count == "-" else int(count)
+                    branches[path][key] = branches[path].get(key, 0) + taken
+            elif text in ("end_of_record", "") or re.match(r"^(TN|FN|FNDA|FNF|FNH|LF|LH|BRF|BRH):", text):
+                continue
+            else:
+                raise Failure("unparsed line in %s: %r" % (name, text))
     return lines, branches
 
 
-def span_lines(text, line):
-    numbers = []
-    for part in (text or line).split(","):
-        if "-" in part:
-            first, last = part.split("-")
-            numbers.extend(range(int(first), int(last) + 1))
-        elif part:
-            numbers.append(int(part))
-    return numbers
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+
+# The keys of one point line, or None for a header line
+def point_keys(text, name):
+    text = text.rstrip("\n")
+    if text.startswith("# ") or not text:
+        return None
+    match = POINT.match(text)
+    if not match:
+        raise Failure("unparsed line in %s: %r" % (name, text[:80]))
+    keys = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+    if "t" not in keys or "f" not in keys:
+        raise Failure("point without type or file in %s: %r" % (name, text[:80]))
+    keys["count"] = int(match.group(2))
+    return keys
 
 
 # Every point of the merged data file, summed over instances, by type
 def read_points(name):
     points = {}
-    spans = {}
-    pattern = re.compile(r"^C '(.*)' (\d+)$")
     with open(name, encoding="latin-1") as handle:
         for text in handle:
-            text = text.rstrip("\n")
-            if text.startswith("# ") or not text:
+            keys = point_keys(text, name)
+            if keys is None:
                 continue
-            match = pattern.match(text)
-            if not match:
-                raise Failure("unparsed line in %s: %r" % (name, text[:80]))
-            keys = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
-            if "t" not in keys or "f" not in keys:
-                raise Failure("point without type or file in %s: %r" % (name, text[:80]))
-            key = (keys["t"], short(keys["f"]), keys.get("l", "0"), keys.get("n", "0"), keys.get("o", ""))
-            points[key] = points.get(key, 0) + int(match.group(2))
-            if keys["t"] == "line":
-                spans[key[1:]] = span_lines(keys.get("S"), keys.get("l", "0"))
-    return points, spans
+            # A covergroup bin is named by its hierarchy, the others by their comment
+            comment = keys.get("h", "") if keys["t"] == "covergroup" else keys.get("o", "")
+            key = (keys["t"], short(keys["f"]), keys.get("l", "0"), keys.get("n", "0"), comment)
+            points[key] = points.get(key, 0) + keys["count"]
+    return points
 
 
 def read_known(name):
@@ -223,17 +253,27 @@ def unit_rows(lines, branches, seen, report, verdicts):
 # ----------------------------------------------------------------------------
 # A toggle point names one bit of a net, as net or net[bit] after the
 # generate scopes of the net, with __DOT__ or a dot between them. The net
-# is returned bare and with its scopes.
+# is returned bare and with its scopes, with its bit index (empty for a
+# one-bit net) and whether it is a vector.
 def net_of(comment):
     scoped = comment.replace("__DOT__", ".").split(":")[0]
     bit = re.match(r"^(.*?)((?:\[\d+\])*)$", scoped)
-    return bit.group(1).split(".")[-1], bit.group(1), bit.group(2) != ""
+    return bit.group(1).split(".")[-1], bit.group(1), bit.group(2)[1:-1], bit.group(2) != ""
 
 
 def is_control(net, wide):
     name = re.sub(r"_(reg|next)$", "", net)
     return (not wide or name in CONTROL_NAMES or
             any(name == word or name.endswith("_" + word) for word in CONTROL_WORDS))
+
+
+# Points and points hit per unit and for the block, a unit without points
+# given as 100%
+def unit_table(by_unit, report):
+    rows = [(unit, by_unit.get(unit, [0, 0])) for unit in [name for name, _ in UNITS] + ["kx_tg_top"]]
+    rows.append(("block", [sum(count[0] for _, count in rows), sum(count[1] for _, count in rows)]))
+    for unit, (total, hit) in rows:
+        report.append("%-14s %9d %7d %6.1f%%" % (unit, total, hit, 100.0 * hit / total if total else 100.0))
 
 
 def toggle_rows(points, rules, report, verdicts):
@@ -246,13 +286,13 @@ def toggle_rows(points, rules, report, verdicts):
         if unit is None:
             verdicts.append("FAIL %s_toggle %s belongs to no unit" % (NAME, path))
             continue
-        net, scoped, wide = net_of(comment)
+        net, scoped, index, wide = net_of(comment)
         entry = nets.setdefault((unit, path, net), {"bits": 0, "hit": 0, "wide": False, "open": set()})
         entry["bits"] += 1
         entry["hit"] += 1 if count else 0
         entry["wide"] |= wide
         if not count:
-            entry["open"].add(scoped)
+            entry["open"].add((scoped, index))
         totals = by_unit.setdefault(unit, [0, 0])
         totals[0] += 1
         totals[1] += 1 if count else 0
@@ -260,9 +300,7 @@ def toggle_rows(points, rules, report, verdicts):
         verdicts.append("FAIL %s_toggle no toggle points, build without --coverage-toggle" % NAME)
         return
     report.append("%-14s %9s %7s %7s" % ("Unit", "Toggles", "Hit", "%"))
-    for unit in [name for name, _ in UNITS] + ["kx_tg_top"]:
-        total, hit = by_unit.get(unit, [0, 0])
-        report.append("%-14s %9d %7d %6.1f%%" % (unit, total, hit, 100.0 * hit / total if total else 100.0))
+    unit_table(by_unit, report)
 
     # Control nets with a bit that never toggles need a test or a reason.
     # Data nets are listed with the reason of their group, when there is one.
@@ -275,13 +313,13 @@ def toggle_rows(points, rules, report, verdicts):
         control = is_control(net, entry["wide"])
         text = "%-7s %s %s, %d of %d toggle points hit" % (
             "control" if control else "data", path, net, entry["hit"], entry["bits"])
-        if all(exclude_toggle(rules, path, scoped) for scoped in sorted(entry["open"])):
+        if all(exclude_toggle(rules, path, scoped, index) for scoped, index in sorted(entry["open"])):
             excused += control
             report.append("  excluded " + text)
         elif control:
             missing.append("%s:%s" % (path, net))
             report.append("  open     " + text)
-            scopes = sorted(name for name in entry["open"] if name != net)
+            scopes = sorted("%s[%s]" % (name, index) if index else name for name, index in entry["open"])
             if scopes:
                 report.append("           never toggled in %s%s" %
                               (" ".join(scopes[:6]), " and %d more" % (len(scopes) - 6) if len(scopes) > 6 else ""))
@@ -295,65 +333,107 @@ def toggle_rows(points, rules, report, verdicts):
                      (": " + " ".join(missing[:12]) + (" ..." if len(missing) > 12 else "")) if missing else ""))
 
 
+# Expression terms carry no target of their own. The unit figures are given
+# with every term never hit, by line.
 def expr_rows(points, report, verdicts):
     by_unit = {}
+    missed = {}
     for (kind, path, line, column, comment), count in points.items():
         if kind != "expr" or not design_file(path):
             continue
         unit = unit_of(path)
+        if unit is None:
+            verdicts.append("FAIL %s_expr %s belongs to no unit" % (NAME, path))
+            continue
         totals = by_unit.setdefault(unit, [0, 0])
         totals[0] += 1
         totals[1] += 1 if count else 0
+        if not count:
+            missed.setdefault((path, int(line)), []).append(comment)
     if not by_unit:
         verdicts.append("FAIL %s_expr no expression points, build without --coverage-expr" % NAME)
         return
     report.append("%-14s %9s %7s %7s" % ("Unit", "Terms", "Hit", "%"))
-    for unit in [name for name, _ in UNITS] + ["kx_tg_top"]:
-        total, hit = by_unit.get(unit, [0, 0])
-        report.append("%-14s %9d %7d %6.1f%%" % (unit, total, hit, 100.0 * hit / total if total else 100.0))
+    unit_table(by_unit, report)
+    report.append("")
+    report.append("Terms never hit")
+    for (path, line), terms in sorted(missed.items()):
+        report.append("  %s:%d, %d terms" % (path, line, len(terms)))
+        for term in sorted(terms)[:4]:
+            report.append("    " + term)
+        if len(terms) > 4:
+            report.append("    and %d more" % (len(terms) - 4))
 
 
 # ----------------------------------------------------------------------------
 # Cover points and runs
 # ----------------------------------------------------------------------------
-def cover_rows(points, cover_file, report, verdicts):
+# The cover points of the verification plan are the cover properties of the
+# cover module and of tb_top, and every bin of the bench's covergroups.
+# Properties are named in their files, so one without a record is a
+# failure. Covergroup bins are taken from the data, and a covergroup of the
+# bench without any bin is a failure.
+def plan_points(points, cover_files, plan_files, verdicts):
     expected = []
-    with open(cover_file) as handle:
-        for text in handle:
-            match = re.match(r"\s*(c_\w+)\s*:", text)
-            if match:
-                expected.append(match.group(1))
-    if not expected:
-        verdicts.append("FAIL %s_points no cover points found in %s" % (NAME, cover_file))
-        return
-    counts = {}
+    for name in cover_files + plan_files:
+        with open(name) as handle:
+            text = handle.read()
+        expected.extend((name, point) for point in re.findall(r"^\s*(c_\w+)\s*:", text, re.M))
+        for group in re.findall(r"^\s*covergroup\s+(\w+)", text, re.M):
+            expected.append((name, "covergroup " + group))
+    counts, groups = {}, {}
     for (kind, path, line, column, comment), count in points.items():
-        if kind == "user" and path == cover_file:
-            counts[comment] = counts.get(comment, 0) + count
-    report.append("Of %s, each summed over its slots and threads" % cover_file)
+        if kind == "user" and path in cover_files + plan_files:
+            key = (path, comment)
+            counts[key] = counts.get(key, 0) + count
+        elif kind == "covergroup" and path in plan_files:
+            group = comment.split(".")[0].replace("__vlAnonCG_", "")
+            key = (path, "covergroup " + group)
+            groups.setdefault(key, {})
+            groups[key][comment.replace("__vlAnonCG_", "")] = \
+                groups[key].get(comment.replace("__vlAnonCG_", ""), 0) + count
+    rows = []
+    for key in expected:
+        if key[1].startswith("covergroup "):
+            if key not in groups:
+                rows.append((key[0], key[1], None))
+            for name, count in sorted(groups.get(key, {}).items()):
+                rows.append((key[0], name, count))
+        else:
+            rows.append((key[0], key[1], counts.get(key)))
+    return rows
+
+
+def cover_rows(points, cover_files, plan_files, report, verdicts):
+    rows = plan_points(points, cover_files, plan_files, verdicts)
+    if not rows:
+        verdicts.append("FAIL %s_points no cover points found" % NAME)
+        return
+    report.append("Summed over instances, slots, threads and builds")
     missed, absent = [], []
-    for name in expected:
-        count = counts.get(name)
+    for path, name, count in rows:
+        where = path.split("/")[-1]
         if count is None:
             absent.append(name)
-            report.append("  %-28s %10s" % (name, "no record"))
+            report.append("  %-18s %-44s %10s" % (where, name, "no record"))
             continue
-        report.append("  %-28s %10d" % (name, count))
+        report.append("  %-18s %-44s %10d" % (where, name, count))
         if count == 0:
             missed.append(name)
     if absent:
         verdicts.append("FAIL %s_points %d cover points without a record: %s" %
                         (NAME, len(absent), " ".join(absent)))
     verdicts.append("%s %s_points %d of %d hit%s" %
-                    ("FAIL" if missed or absent else "PASS", NAME, len(expected) - len(missed) - len(absent),
-                     len(expected), (", missed " + " ".join(missed)) if missed else ""))
+                    ("FAIL" if missed or absent else "PASS", NAME, len(rows) - len(missed) - len(absent),
+                     len(rows), (", missed " + " ".join(missed)) if missed else ""))
 
-    # The bench's own cover properties are listed for information only.
+    # The cover properties of the checkers and proof properties are listed
+    # for information only.
     report.append("")
-    report.append("Cover properties of the testbench and the checkers (not part of the verdict)")
+    report.append("Cover properties of the checkers and proof properties (not part of the verdict)")
     other = {}
     for (kind, path, line, column, comment), count in points.items():
-        if kind == "user" and path != cover_file and comment.startswith("c_"):
+        if kind == "user" and path not in cover_files + plan_files and comment.startswith("c_"):
             key = (path.split("/")[-1], comment)
             other[key] = other.get(key, 0) + count
     for (path, name), count in sorted(other.items()):
@@ -391,7 +471,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dat", required=True)
     parser.add_argument("--exclude", required=True)
-    parser.add_argument("--cover", required=True)
+    parser.add_argument("--cover", action="append", required=True)
+    parser.add_argument("--plan", action="append", default=[])
     parser.add_argument("--known", required=True)
     parser.add_argument("--results", action="append", default=[])
     parser.add_argument("--out", required=True)
@@ -399,15 +480,15 @@ def main():
 
     report, verdicts = [], []
     rules = read_exclusions(args.exclude)
-    points, spans = read_points(args.dat)
-    lines, branches = line_figures(points, spans, rules)
+    points = read_points(args.dat)
+    lines, branches = read_info(write_info(args.dat, os.path.dirname(os.path.abspath(args.out))), rules)
     seen = set(key[1] for key in points)
     known = read_known(args.known)
 
     sections = [("Line and branch coverage of rtl/tg", lambda: unit_rows(lines, branches, seen, report, verdicts)),
-                ("Toggle coverage of rtl/tg", lambda: toggle_rows(points, rules, report, verdicts)),
-                ("Expression coverage of rtl/tg", lambda: expr_rows(points, report, verdicts)),
-                ("Cover points", lambda: cover_rows(points, args.cover, report, verdicts)),
+                ("Toggle coverage of rtl/tg, small build", lambda: toggle_rows(points, rules, report, verdicts)),
+                ("Expression coverage of rtl/tg, small build", lambda: expr_rows(points, report, verdicts)),
+                ("Cover points", lambda: cover_rows(points, args.cover, args.plan, report, verdicts)),
                 ("Runs", lambda: run_rows(args.results, known, report, verdicts))]
     rtl = []
     for title, step in sections:
