@@ -38,13 +38,10 @@ COPIED = ("rtl/tg", "dv/tg", "dv/model")
 # ----------------------------------------------------------------------------
 # Build flags
 # ----------------------------------------------------------------------------
-# A copy is built once and runs one test for seconds, so its C++ is compiled
-# at -O0 with one job, and the compile dominates. The flags are those of the
-# test build otherwise.
-def build_flags(cache):
-    return ("--binary --timing --assert --build-jobs 1 -Wno-fatal -Wno-WIDTH "
-            "--x-initial unique --x-assign unique -Irtl/tg -Idv/tg/tb --top-module tb_top "
-            "-MAKEFLAGS \"OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 OBJCACHE=%s\"" % cache)
+# A copy is built once and runs one short test, so its C++ is compiled at -O0
+# with one job, and the compile dominates. The other flags are those of the
+# plain test build of tb.mk.
+BUILD_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 
 def fail(message):
@@ -167,8 +164,8 @@ def build(dest, config, env, timeout, cache):
     log = os.path.join(dest, "build_%s.log" % config)
     folder = os.path.join(dest, "build", "tg_tb_" + config)
     binary = os.path.join(folder, config, "obj", "kx_tg_tb")
-    command = ("make --no-print-directory -f %s TG_TB_BUILD=%s TB_JOBS=1 TG_TB_VFLAGS='%s' %s" %
-               (TB_MK, folder, build_flags(cache), binary))
+    command = ("make --no-print-directory -f %s TG_TB_BUILD=%s TB_JOBS=1 TG_TB_COVERAGE=0 "
+               "TG_TB_OPT='%s' OBJCACHE=%s %s" % (TB_MK, folder, BUILD_OPT, cache, binary))
     quiet = dict(env)
     quiet.pop("MAKEFLAGS", None)
     quiet.pop("MFLAGS", None)

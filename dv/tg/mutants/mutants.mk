@@ -3,7 +3,7 @@
 # ============================================================================
 
 TG_MUT_BUILD   := $(BUILD)/tg_mut
-TG_MUT_JOBS    ?= 2
+TG_MUT_JOBS    ?= $(MUT_JOBS)
 TG_MUT_TIMEOUT ?= 300
 
 .PHONY: mutants-tg
