@@ -1,5 +1,5 @@
 # ============================================================================
-# tg.mk : Kalix-TG lint, elaboration and test targets
+# tg.mk : Kalix-TG lint, elaboration, test, coverage and mutant targets
 # ============================================================================
 
 BUILD       ?= build
@@ -34,6 +34,8 @@ TG_SLANG    := $(SLANG) -Werror --top $(TG_TOP)
 lint: lint-tg
 elab: elab-tg
 test: test-tg
+coverage-reports: coverage-tg-report
+mutants: mutants-tg
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -77,7 +79,8 @@ TG_UNIT_MKS    := $(wildcard dv/tg/unit/*/unit.mk)
 TG_MODEL_MK    := dv/tg/model/model.mk
 TG_TB_MK       := dv/tg/tb/tb.mk
 TG_MODEL_RES   := $(BUILD)/tg_model/results.txt
-TG_TB_RES      := $(BUILD)/tg_tb/results.txt
+TG_COV_TB      := $(BUILD)/tg_cover/tb
+TG_TB_RES      := $(TG_COV_TB)/results.txt
 
 TG_KNOWN_FILE   = $(if $(wildcard $(TG_KNOWN_LIST)),$(TG_KNOWN_LIST),/dev/null)
 
@@ -117,10 +120,13 @@ test-tg-unit:
 	  echo "FAIL tg_unit no unit testbench found" > $(BUILD)/tg_unit/results.txt
 	$(call tg_collect,$(BUILD)/tg_unit/results.txt,tg_unit)
 
+# The three builds carry coverage in a folder of their own, so the runs of
+# the test are also the data of make coverage-tg.
 test-tg-top:
-	@mkdir -p $(BUILD)/tg_tb
+	@mkdir -p $(TG_COV_TB)
 	@rm -f $(TG_TB_RES)
-	-@test -f $(TG_TB_MK) && $(MAKE) --no-print-directory -f $(TG_TB_MK) test > $(BUILD)/tg_tb.log 2>&1
+	-@test -f $(TG_TB_MK) && $(MAKE) --no-print-directory -f $(TG_TB_MK) test TG_TB_COVERAGE=1 \
+	  TG_TB_BUILD=$(abspath $(TG_COV_TB)) > $(BUILD)/tg_tb.log 2>&1
 	@test -s $(TG_TB_RES) || \
 	  echo "FAIL tg_tb no results, see $(BUILD)/tg_tb.log" > $(TG_TB_RES)
 	$(call tg_collect,$(TG_TB_RES),tg_tb)
@@ -132,18 +138,21 @@ test-tg-top:
 TG_WL_MK  := dv/tg/workload/workload.mk
 TG_WL_RES := $(BUILD)/tg_workload/results.txt
 
-# The replay uses the default build of the top-level tests, so it waits for
-# them instead of building it a second time.
+# The replay uses the default coverage build of the top-level tests, so it
+# waits for them instead of building a plain one.
+TG_WL_TB := TGW_TB_COVER=1 TGW_TB_BUILD=$(abspath $(TG_COV_TB))
+
 test-tg-workload: test-tg-top
 	@mkdir -p $(BUILD)/tg_workload
 	@rm -f $(TG_WL_RES)
-	-@test -f $(TG_WL_MK) && $(MAKE) --no-print-directory -f $(TG_WL_MK) test > $(BUILD)/tg_workload.log 2>&1
+	-@test -f $(TG_WL_MK) && $(MAKE) --no-print-directory -f $(TG_WL_MK) test $(TG_WL_TB) \
+	  > $(BUILD)/tg_workload.log 2>&1
 	@test -s $(TG_WL_RES) || \
 	  echo "FAIL tg_workload no results, see $(BUILD)/tg_workload.log" > $(TG_WL_RES)
 	$(call tg_collect,$(TG_WL_RES),tg_workload)
 
 test-tg-workload-full:
-	@$(MAKE) --no-print-directory -f $(TG_WL_MK) test-full
+	@$(MAKE) --no-print-directory -f $(TG_WL_MK) test-full $(TG_WL_TB)
 
 # ----------------------------------------------------------------------------
 # Formal
@@ -158,3 +167,9 @@ formal-tg:
 	$(MAKE) --no-print-directory formal-tg-hist || status=1; \
 	$(MAKE) --no-print-directory formal-tg-top || status=1; \
 	exit $$status
+
+# ----------------------------------------------------------------------------
+# Coverage and mutants
+# ----------------------------------------------------------------------------
+include dv/tg/cover/cover.mk
+include dv/tg/mutants/mutants.mk

@@ -9,6 +9,9 @@ TGW_CASES    := $(TGW_ROOT)/dv/tests/cases
 TGW_BUILD    := $(TGW_ROOT)/build/tg_workload
 TGW_RUN      := $(TGW_BUILD)/run
 TGW_TB_MK    := $(TGW_ROOT)/dv/tg/tb/tb.mk
+# TGW_TB_COVER=1 replays on the coverage build of make test-tg, whose data of
+# these runs stays in the run folder and is not merged.
+TGW_TB_COVER ?= 0
 TGW_TB_BUILD ?= $(TGW_ROOT)/build/tg_tb
 TGW_TB_BIN   := $(TGW_TB_BUILD)/default/obj/kx_tg_tb
 TGW_JOBS     ?= 2
@@ -61,7 +64,8 @@ test:
 	@mkdir -p $(TGW_RUN)
 	@if ! $(MAKE) --no-print-directory -f $(TGW_MK) tgw-tools > $(TGW_BUILD)/tools.log 2>&1; then \
 	     grep -v '^make' $(TGW_BUILD)/tools.log | sed 's/^/FAIL workload_tg_tools /' > $(TGW_BUILD)/results.txt; \
-	 elif ! $(MAKE) --no-print-directory -f $(TGW_TB_MK) TG_TB_BUILD=$(TGW_TB_BUILD) $(TGW_TB_BIN) \
+	 elif ! $(MAKE) --no-print-directory -f $(TGW_TB_MK) TG_TB_BUILD=$(TGW_TB_BUILD) \
+	          TG_TB_COVERAGE=$(TGW_TB_COVER) $(TGW_TB_BIN) \
 	          > $(TGW_BUILD)/tb_build.log 2>&1; then \
 	     echo "FAIL workload_tg_tb_build see $(TGW_BUILD)/tb_build.log" > $(TGW_BUILD)/results.txt; \
 	 else \
@@ -185,7 +189,8 @@ $(TGW_RUN)/%.result: $(TGW_TB_BIN) $$(addprefix $(TGW_BUILD)/,$$(addsuffix .stre
 	@name=workload_tg_$*; log=$(TGW_RUN)/$*.log; \
 	 timeout $(TGW_TIMEOUT) $(TGW_TB_BIN) +test=workload +stream=$(call tgw_streams,$*) +kernel=$* \
 	     +limit=$(WL_LIMIT) +seed=$(TGW_SEED) +verilator+seed+$(TGW_SEED) +verilator+rand+reset+2 \
-	     +verilator+error+limit+100 > $$log 2>&1; rc=$$?; \
+	     +verilator+error+limit+100 $(if $(filter 1,$(TGW_TB_COVER)),+verilator+coverage+file+$(TGW_RUN)/$*.dat) \
+	     > $$log 2>&1; rc=$$?; \
 	 line=$$(grep -m 1 -E '^(PASS|FAIL) ' $$log | sed -E "s/^(PASS|FAIL) [^ ]+/\1 $$name/"); \
 	 simerr=$$(grep -m 1 -E '%Error|KX_TG_PROTOCOL' $$log); \
 	 if [ $$rc -eq 124 ]; then line="FAIL $$name time-out after $(TGW_TIMEOUT) s"; \
