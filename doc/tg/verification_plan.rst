@@ -182,6 +182,25 @@ build jobs, ccache when present and ``-O1``. The replay source of the
 workload flow is compiled into the default build when it is present, and
 only that build has the workload test mode.
 
+``make test-tg`` builds all three with ``TG_TB_COVERAGE=1`` in
+``build/tg_cover/tb``, so its runs are also the coverage runs of section 10.
+These builds add the options below and the cover module
+``dv/tg/cover/kx_tg_cover.sv``, which is bound into ``kx_tg_top``. Their
+constructors, which register the coverage points, are compiled at ``-O0``
+(``OPT_SLOW``), and the rest stays at ``-O1``.
+
+=========  ===================================================================
+Build      Coverage options
+=========  ===================================================================
+default    ``--coverage-line --coverage-user``
+macro      ``--coverage-line --coverage-user``
+small      ``--coverage-line --coverage-user --coverage-toggle --coverage-expr``
+=========  ===================================================================
+
+Toggle and expression coverage are left out of the full-size builds to keep
+their build and run times down, so the toggle and expression figures are
+those of the small build alone.
+
 4 Tests
 =======
 
@@ -353,27 +372,53 @@ Test                       Traffic
 ``workload``               Replay of a workload stream (workload flow)
 =========================  ===================================================
 
+4.7 Coverage holes
+------------------
+
+The tests below close holes that the coverage of section 10 showed. They
+run in all three builds.
+
+=======================  =====================================================
+Test                     Checks
+=======================  =====================================================
+``base_sweep``           Every base counter trained once by a right
+                         not-taken commit from each slot, with ``TRAIN[0]``
+                         rising by two per block and ``MISP[0]`` unchanged
+``both_t4``              Both slots of one block with a T4 provider, and
+                         ``PROV[4]`` rising by two in one response, per thread
+``use_alt_two_up``       Both slots of one commit with a new T1 provider over
+                         a base counter at 1, resolved as the alternate, so
+                         ``USE_ALT`` of the thread rises by two, per thread
+``alloc_fail_both``      Both slots of one commit wrong below T4 while the T4
+                         entries at their indices are useful, so rule 3 fails
+                         in both and ``FAIL[t]`` rises by two, per thread
+=======================  =====================================================
+
 5 Cover points
 ==============
 
 The cover points of the testbench are listed below. The covergroups are
-sampled by the bench and the cover properties are placed in ``tb_top``.
-Both are counted with ``TG_TB_COVERAGE=1``.
+sampled by the bench, and the cover properties are placed in ``tb_top``.
+Every bin of a covergroup is a cover point of its own.
 
 ===========================  ===================================================
 Cover point                  Bins
 ===========================  ===================================================
-``cg_slot``                  Provider 0 to 4 per valid slot, crossed with the
-                             alternate deciding, direction and confidence
+``cg_slot``                  Provider 0 to 4, alternate deciding or not,
+                             direction and confidence per valid slot, and the
+                             provider of each tagged table with the alternate
+                             deciding or not
 ``cg_redirect``              Point stage (response cycle, recent, old, oldest)
                              and kind (single, both threads, in repair, with a
                              commit, full queue)
 ``cg_ready``                 Repair of one or both threads, stall, stall beside
                              a repair
 ``cg_proto``                 Each protocol flag
-``cg_apb``                   Each register group and unmapped, read and write
-``cg_commit``                One or two training slots, wrong direction, with a
-                             redirect of its thread
+``cg_apb``                   Each register group and unmapped, read and write,
+                             and their cross
+``cg_commit``                One or two live slots, wrong direction, in the
+                             response cycle of its own record, with a redirect
+                             of its thread
 ``cg_depth``                 Queue empty, partly full and full per thread
 ``c_rdr_both``               Redirects of both threads in one cycle
 ``c_rdr_restart_1/2``        Redirect in ``r + 1`` and ``r + 2``
@@ -383,6 +428,41 @@ Cover point                  Bins
 ``c_commit_with_response``   Commit in the response cycle of its record
 ``c_rdr_with_commit``        Redirect and commit of one thread in one cycle
 ``c_apb_error``              Access with ``PSLVERR``
+===========================  ===================================================
+
+The cover module ``kx_tg_cover`` adds the cover properties below on ports
+and nets of ``kx_tg_top``. A point in a generate loop is counted over all
+its slots or threads, because Verilator merges the instances of a loop into
+one point.
+
+===========================  ===================================================
+Cover point                  Condition
+===========================  ===================================================
+``c_provider_base`` to       Valid slot with each provider
+``c_provider_t4``
+``c_alt_decides``            Valid slot whose alternate decides
+``c_conf_0`` to              Valid slot with each confidence
+``c_conf_3``
+``c_alloc_t1`` to            Allocation into each tagged table
+``c_alloc_t4``
+``c_alloc_both_banks``       Allocation from both slots in one cycle
+``c_alloc_fail``             Commit whose rule 3 found no entry
+``c_gen_mismatch``           Tagged provider trained with another generation
+``c_gen_alias``              Tagged provider reallocated after the block's
+                             lookup and trained with an equal generation
+``c_gen_wrap``               Allocation into an entry of generation 3
+``c_stall``                  Allocation stall
+``c_stall_beside_repair``    Stall while a thread repairs
+``c_rdr_both_threads``       Redirects of both threads taken in one cycle
+``c_rdr_in_repair``          Redirect of a thread during its repair
+``c_hist_wrap``              Insertion that wraps the history head
+``c_hist_restore_wrap``      Restore across the wrap of the head
+``c_use_alt_0``, ``_7``,     Use-alternate counter at 0, 7, 8 and 15
+``_8``, ``_15``
+``c_hist_count_0`` to        Accepted request with a history count of 0, 1
+``c_hist_count_2``           and 2
+``c_proto_<flag>``           Each of the seven protocol flags
+``c_clr_collision``          ``CTRL.CLEAR`` in a cycle with a counter event
 ===========================  ===================================================
 
 6 Running
@@ -397,6 +477,8 @@ Target         Action
 ``build``      The three builds, in ``build/tg_tb/<build>/obj``
 ``test``       The three builds, then every test of continuous integration,
                with one line per run in ``build/tg_tb/results.txt``
+               (``make test-tg`` runs it with ``TG_TB_COVERAGE=1`` in
+               ``build/tg_cover/tb``)
 ``test-long``  The long random forms on the default build, with lines in
                ``build/tg_tb/results_long.txt``
 =============  ===============================================================
@@ -626,28 +708,30 @@ left out of the totals.
 7.8 Results
 -----------
 
-The figures of seed 1 are listed below.
+The figures of seed 1 on the RTL and replay of this tree are listed below,
+from ``make test-tg`` and ``make test-tg-workload-full``.
 
 ==============  ======================  ======================  ======================
 Kernel          Short form, MPKI        Full form, MPKI         Reduction, short /
                 Kalix-TG / gshare       Kalix-TG / gshare       full
 ==============  ======================  ======================  ======================
-``tg_sort``     64.371 / 91.144         69.478 / 79.348         29.38% / 12.44%
-``tg_search``   176.300 / 231.131       53.202 / 156.389        23.72% / 65.98%
-``tg_corr``     71.045 / 144.714        80.963 / 129.697        50.91% / 37.58%
-``loop_limit``  0.300 / 1.550           0.068 / 0.106           80.65% / 35.58%
+``tg_sort``     64.326 / 91.154         69.150 / 79.348         29.43% / 12.85%
+``tg_search``   171.420 / 230.798       55.242 / 156.389        25.73% / 64.68%
+``tg_corr``     69.243 / 144.605        80.358 / 129.697        52.12% / 38.04%
+``loop_limit``  0.400 / 1.550           0.070 / 0.106           74.19% / 33.65%
 ``loop_long``   0.250 / 1.400           0.073 / 0.121           82.14% / 39.66%
 ``loop_break``  10.588 / 27.671         6.922 / 22.358          61.74% / 69.04%
-``loop_trips``  7.171 / 19.600          2.672 / 9.124           63.41% / 70.72%
-``loop_nest``   11.679 / 33.757         2.777 / 19.998          65.40% / 86.11%
-Total           41.781 / 66.743         15.791 / 29.379         37.40% / 46.25%
+``loop_trips``  7.569 / 19.600          2.687 / 9.124           61.38% / 70.55%
+``loop_nest``   11.839 / 33.757         2.785 / 19.998          64.93% / 86.07%
+Total           41.107 / 66.768         15.832 / 29.379         38.43% / 46.11%
 ==============  ======================  ======================  ======================
 
 Both targets are met in both forms. Every run passed through the testbench
-with no history check or order check failed and no protocol warning, and
-the figures equal those of the replay against the reference model alone.
-The short form took about 100 s of CPU after the builds and the full form
-29 minutes (18 minutes with two runs at a time).
+with no history check or order check failed and no protocol warning. Both
+forms ran on the default coverage build of ``make test-tg``, and the full
+form took 2,656 CPU seconds (1,917 s with two runs at a time). The replay
+against the reference model alone (``+model_only``) was not repeated for
+these figures.
 
 8 Top-level formal proofs
 =========================
@@ -890,6 +974,292 @@ checker asserts in every simulation.
 10 Coverage and mutants
 =======================
 
-Coverage (lines, branches, toggles and expressions per unit, and the cover
-points of this plan) and the mutant campaign of Kalix-TG are not built yet.
-The README lists both as known issues.
+10.1 Coverage data
+------------------
+
+Coverage is measured on the top-level testbench. ``make test-tg`` builds
+the default, macro and small builds with the coverage options of section 3
+and runs every test and seed of their test lists with random initial state
+and assertions on, so the test runs are the coverage runs and the suite
+runs once. Each run writes ``coverage.dat`` in its run folder, and
+``verilator_coverage`` merges the files of all three builds. The workload
+replay runs on the default coverage build, and its data stay in
+``build/tg_workload/run`` and are not merged. The unit testbenches and the
+model self-test are not instrumented.
+
+10.2 Lines and branches
+-----------------------
+
+Lines and branches are counted as ``verilator_coverage --write-info``
+counts them, from the line and branch points alone. Verilator's line
+points cover procedural blocks, the arms of every ``if`` and ``case`` and
+the ``?:`` operators, and each arm is a branch. A continuous assignment
+without ``?:`` carries no line point, so ``kx_tg_hash`` and ``kx_tg_top``
+have none and are measured by toggles and expressions only. The figures are
+summed over the instances and the three builds. The ``KX_TG_MACRO`` branch
+of ``kx_tg_ram`` is measured in the macro build alone.
+
+The target is 90% of lines and 90% of branches for every unit and for the
+block, and a figure below it is a FAIL line. The units and their files are
+listed below.
+
+================  =============================================================
+Unit              Files
+================  =============================================================
+``kx_tg_hist``    ``kx_tg_hist.v``, ``kx_tg_hist_fold.v``
+``kx_tg_hash``    ``kx_tg_hash.v``
+``kx_tg_pred``    ``kx_tg_pred.v``, ``kx_tg_pred_slot.v``
+``kx_tg_bank``    ``kx_tg_bank.v``
+``kx_tg_ram``     ``kx_tg_ram.v``
+``kx_tg_base``    ``kx_tg_base.v``
+``kx_tg_meta``    ``kx_tg_meta.v``
+``kx_tg_update``  ``kx_tg_update.v``, ``kx_tg_update_slot.v``
+``kx_tg_regs``    ``kx_tg_regs.v``
+``kx_tg_top``     ``kx_tg_top.v``, wiring only
+================  =============================================================
+
+The line and branch exclusions of ``dv/tg/cover/kx_tg_cov_exclude.txt`` are
+listed below.
+
+==================================  ===========================================
+Exclusion                           Reason
+==================================  ===========================================
+``rtl/tg/chk/*``                    Bound checkers, not design logic
+``dv/*``                            Testbench, model, proof properties, macro
+                                    models and cover module
+``rtl/tg/kx_tg_hist_fold.v:33-39``  Body of the constant function
+                                    ``tree_mask``, which runs at elaboration
+==================================  ===========================================
+
+10.3 Toggles and expressions
+----------------------------
+
+Toggles and expressions are measured in the small build alone (section 3),
+so their figures are those of the small sizes. A toggle point is one
+direction of one bit. A net is a control net when it is one bit wide or
+when its name, without ``_reg`` or ``_next``, is one of the flag names of
+the report script (``valid``, ``ready``, ``en``, ``sel``, ``train``,
+``misp``, ``alloc``, ``fail``, ``hit``, ``tree``, ``rotate``, ``cases`` and
+the others listed there). Every bit of every other net is data.
+
+Every control net with a bit that never toggles in the suite fails the
+report unless an exclusion names it with its reason. The control
+exclusions are listed below. Each names the bits that are constant by
+construction.
+
+=====================================  ========================================
+Net                                    Reason
+=====================================  ========================================
+``seen_any``, ``seen_one`` bit 4 of    Tie-off above T4 of the provider scan,
+``kx_tg_pred_slot``                    constant 0
+``alt_sel`` bit 3 of                   T4 as the alternate needs a hit above
+``kx_tg_pred_slot``                    T4, so it is constant 0
+``s_apb_pready`` of ``kx_tg_regs``     Tied high, because the register map
+and ``kx_tg_top``                      has no wait states
+``event_slot1`` bits 11 and 18 of      Slot 1 events of the ``RDR`` counters,
+``kx_tg_regs``                         tied 0, because a thread takes one
+                                       redirect per cycle
+``step_two`` of ``g_count[11]`` and    Two-event step of the ``RDR`` counters,
+``g_count[18]``                        whose slot 1 event is tied 0
+=====================================  ========================================
+
+Data nets whose bits never toggle are listed in the report. Wide data
+fields may be excluded as a group with a reason, and the groups are the
+fold bits at or above the history length of their table (held at zero by
+the fold masks), single history bits shifted to a fixed position, bit 1 of
+a base confidence, the loop variable of the provider encoder, the
+read-as-zero bits of ``CTRL``, ``STATUS`` and ``USE_ALT``, and the upper
+bits of the 32-bit event counters with the read data that only they drive.
+Twenty-two data nets outside these groups also keep bits that never toggle,
+all of them fold values and record data, and they are listed without a
+verdict.
+
+Expression coverage has no target. Its figures are given per unit, and the
+report lists every term never hit. In the last run these were 29
+combinations of history bits in the XOR tree of ``kx_tg_hist_fold`` (data,
+whose folds are proved for every buffer content by the history proof of
+section 9), the terms of the tie-off above T4 in ``kx_tg_pred_slot``, and
+the terms of the ``RDR`` counters in which slot 1 is 1, tied 0 as above.
+
+10.4 Cover points
+-----------------
+
+Every cover point of section 5 must be hit at least once in the suite, and
+a point without a record fails the report. The cover properties of the
+bound checkers and of ``kx_tg_fv_props`` are listed in the report for
+information and are not part of the verdict.
+
+10.5 Results
+------------
+
+The figures below were measured by ``make test-tg`` and ``make
+coverage-tg-report`` on the RTL of this tree, over 148 runs that all
+passed. Lines and branches come from the three builds, toggles and
+expressions from the small build.
+
+================  =====  ========  ========  ========  =======  ======  =====  ======
+Unit              Lines  Hit       Branches  Hit       Toggles  Hit     Terms  Hit
+================  =====  ========  ========  ========  =======  ======  =====  ======
+``kx_tg_hist``    37     100.0%    53        100.0%    7,028    89.8%   113    74.3%
+``kx_tg_hash``    0      none      0         none      402      99.5%   0      none
+``kx_tg_pred``    65     100.0%    56        100.0%    3,462    97.1%   157    96.2%
+``kx_tg_bank``    12     100.0%    16        100.0%    488      100.0%  150    100.0%
+``kx_tg_ram``     6      100.0%    8         100.0%    276      100.0%  0      none
+``kx_tg_base``    13     100.0%    16        100.0%    618      100.0%  106    100.0%
+``kx_tg_meta``    18     100.0%    26        100.0%    862      99.1%   36     100.0%
+``kx_tg_update``  119    100.0%    147       100.0%    3,784    99.9%   237    100.0%
+``kx_tg_regs``    18     100.0%    7         100.0%    4,398    87.9%   238    97.5%
+``kx_tg_top``     0      none      0         none      2,008    96.0%   0      none
+Block             288    100.0%    329       100.0%    23,326   93.8%   1,037  96.0%
+================  =====  ========  ========  ========  =======  ======  =====  ======
+
+No control net is open, and all 121 cover points were hit (41 of the
+cover module, 9 of ``tb_top`` and 71 covergroup bins). The four tests of
+section 4.7 close the holes that earlier measurements left:
+the base counters of the small build (``base_sweep``), two T4 providers in
+one response (``both_t4``), the use-alternate case of two up steps of
+thread 0 (``use_alt_two_up``) and the two-event step of ``FAIL[t]``
+(``alloc_fail_both``).
+
+10.6 Mutants
+------------
+
+Thirty one-line faults of the RTL are kept in
+``dv/tg/mutants/kx_tg_mutants.csv`` as file, line of the draw, current line,
+control or data, test, old text, new text and notes. Every row is a
+deliberate test bug, and ``dv/tg/mutants/kx_tg_mutants.py`` applies it to a
+copy of ``rtl/tg``, ``dv/tg`` and ``dv/model`` under ``build/tg_mut`` and
+never to the product.
+
+The lines were drawn once. The eligible lines are the logic lines of the
+unit files, 538 on the RTL of commit b999577, shuffled by ``shuf`` with a
+random source of ``yes kalix-tg``, and the table's header gives the
+command. Lines were taken in the order of the draw until 15 control and 15
+data lines were held, which passed over three data lines once the data half
+was full. The draw took no line of ``kx_tg_bank``, ``kx_tg_hash`` or
+``kx_tg_top``.
+
+Each copy is built without coverage at ``-O0`` with one job and runs its
+one named test. Every row runs on the small build except row 2, whose line
+of ``kx_tg_ram`` is compiled only in the macro build at full size. Each row
+names the first test that killed it when the tests of the small build ran
+in the order of their run time on the unchanged tree. A mutant is killed by
+a FAIL line of the testbench, the cycle watchdog included, or by a simulator
+error such as a failed assertion. A build error, a crash without either and
+a wall-clock time-out are no kill. The named test must pass on an unchanged
+copy built the same way, or the row counts as not killed. At most two rows
+may be waived, each with its reason in the table.
+
+Every row was killed in the last ``make mutants-tg`` and none is waived.
+The rows and what caught each are listed below.
+
+====  ==========================  =======  ===========================  ============================================
+Row   Line                        Control  Test                         Caught by
+====  ==========================  =======  ===========================  ============================================
+1     ``kx_tg_base.v:137``        no       small ``alloc_fail``         Model comparison of ``m_rsp_dir``
+2     ``kx_tg_ram.v:40``          no       macro ``reg_reset``          ``a_lookup_tag`` of the bank checker
+3     ``kx_tg_update.v:136``      yes      small ``reg_ctrl_en``        ``a_stall_rule`` of the update checker
+4     ``kx_tg_pred_slot.v:128``   no       small ``alloc_fail``         Model comparison of ``m_rsp_provider``
+5     ``kx_tg_pred_slot.v:124``   no       small ``cmt_back_to_back``   Model comparison of ``m_rsp_conf``
+6     ``kx_tg_hist.v:230``        no       small ``alloc_fail``         ``a_state`` of the history checker
+7     ``kx_tg_update.v:318``      yes      small ``alloc_fail``         ``a_use_alt_step`` of the update checker
+8     ``kx_tg_hist.v:107``        no       small ``hist_wrap``          ``a_state`` of the history checker
+9     ``kx_tg_meta.v:149``        no       small ``alloc_fail``         ``a_read_data`` of the record checker
+10    ``kx_tg_regs.v:147``        yes      small ``alloc_fail``         ``a_count_step`` of the register checker
+11    ``kx_tg_pred.v:329``        no       small ``alloc_both_banks``   ``a_record_block`` of the lookup checker
+12    ``kx_tg_regs.v:186``        yes      small ``reg_clr_collision``  ``a_count_clear`` of the register checker
+13    ``kx_tg_pred_slot.v:142``   no       small ``alloc_fail``         Model comparison of ``m_rsp_dir``
+14    ``kx_tg_hist.v:91``         yes      small ``alloc_both_banks``   ``a_state`` of the history checker
+15    ``kx_tg_update_slot.v:72``  yes      small ``alloc_fail``         ``a_write_kind`` of the update checker
+16    ``kx_tg_update.v:190``      yes      small ``alloc_fail``         Model comparison of ``m_rsp_conf``
+17    ``kx_tg_hist.v:244``        no       small ``alloc_both_banks``   ``a_fold_regs`` of the history checker
+18    ``kx_tg_hist_fold.v:52``    no       small ``hist_wrap``          ``a_lookup_folds`` of ``kx_tg_fv_props``
+19    ``kx_tg_hist_fold.v:50``    no       small ``alloc_both_banks``   ``a_lookup_folds`` of ``kx_tg_fv_props``
+20    ``kx_tg_pred.v:133``        yes      small ``alloc_fail``         ``a_stall`` of the lookup checker
+21    ``kx_tg_pred.v:303``        no       small ``alloc_fail``         ``a_provider_longest`` of the lookup checker
+22    ``kx_tg_regs.v:152``        yes      small ``alloc_fail``         ``a_count_step`` of the register checker
+23    ``kx_tg_update_slot.v:68``  no       small ``alloc_fail``         ``a_write_alloc`` of the update checker
+24    ``kx_tg_hist_fold.v:39``    no       small ``hist_wrap``          ``a_fold_regs`` of the history checker
+25    ``kx_tg_update.v:187``      yes      small ``realloc_in_flight``  ``a_write_provider`` of the update checker
+26    ``kx_tg_update.v:252``      yes      small ``alloc_fail``         ``a_use_alt_step`` of the update checker
+27    ``kx_tg_meta.v:40``         yes      small ``alloc_fail``         ``a_read_data`` of the record checker
+28    ``kx_tg_pred.v:235``        yes      small ``err_req_index``      ``a_record_index`` of the lookup checker
+29    ``kx_tg_pred.v:190``        yes      small ``hist_wrap``          ``a_lookup`` of the lookup checker
+30    ``kx_tg_update.v:255``      yes      small ``alloc_fail``         ``a_event_valid`` of the update checker
+====  ==========================  =======  ===========================  ============================================
+
+Five rows were caught by the model comparison and twenty-five by an
+assertion of a bound checker or of ``kx_tg_fv_props``. Row 24 changes the
+constant function that builds the fold masks, which the line figures
+exclude because it runs at elaboration, and the fold checker still sees
+its effect.
+
+10.7 Running
+------------
+
+The targets are listed below. ``make coverage`` and ``make mutants`` run
+them beside those of the other blocks, through the prerequisites
+``coverage-reports: coverage-tg-report`` and ``mutants: mutants-tg`` of
+``dv/tg/tg.mk``, and ``make ci`` collects their PASS and FAIL lines.
+
+========================  ====================================================  ===================================
+Target                    Action                                                Results
+========================  ====================================================  ===================================
+``coverage-tg``           ``test-tg-top``, then ``coverage-tg-report``          ``build/tg_cover/report.txt``
+``coverage-tg-report``    Merge and report of the data of the last test runs,   ``build/tg_cover/report.txt``
+                          which it never runs again
+``mutants-tg``            The 30 rows with ``TG_MUT_JOBS`` copies at once       ``build/tg_mut/results.txt``
+                          (``MUT_JOBS`` by default)
+========================  ====================================================  ===================================
+
+The report holds the unit tables, the nets with a bit that never toggles,
+the expression terms never hit, the cover points, the runs of the
+instrumented builds, the exclusions with the points that each removed and
+the unreached lines and branches. A build without data, a file of
+``rtl/tg`` in no unit, a cover point without a record, an exclusion that
+matches no point, a failed run that is not in ``dv/tg/known_failures.txt``
+and an unparsed line of any input are FAIL lines. The mutant runner fails a
+table that has not 30 rows or not 15 control rows, more than two waivers,
+and a row whose old text is not found exactly once on its current line.
+
+The costs below were measured on this 8-core machine while other builds
+ran beside them, with two jobs. A cold cache is an empty ccache folder, and
+a warm one holds the objects of an earlier run of the same sources.
+
+=============================  =====  ==========  ========
+Run                            Cache  CPU         Wall
+=============================  =====  ==========  ========
+``make test-tg`` of commit     cold   1,487 s     1,495 s
+fe4bd3d, without coverage
+``make test-tg`` with the      cold   1,968 s     1,833 s
+coverage builds
+``make coverage-tg-report``           31 s        34 s
+``make mutants-tg``            warm   515 s       291 s
+``make mutants-tg``            cold   1,393 s     844 s
+=============================  =====  ==========  ========
+
+The coverage builds and the four tests of section 4.7 add 481 CPU seconds
+to ``make test-tg``. With a cold cache a copy compiles nearly all of its
+C++ again, because every file of the Verilated model includes the model's
+headers and a fault can change one of them (row 7 changes the header of
+the root module). Two of the builds are also full size, the unchanged and
+the faulty macro build of row 2. A warm cache holds only when neither
+``rtl/tg`` nor the testbench has changed since the last campaign.
+
+10.8 Limits
+-----------
+
+* Line and branch points do not cover continuous assignments without
+  ``?:``, which hold the hash and the wiring and much of the selects.
+  Toggles and expressions cover them in the small build only, so logic
+  that exists only at full size (the long folds, the upper index bits, the
+  full-size record and RAM macros) has no toggle or expression figure.
+* A cover point inside a generate loop counts all its slots or threads
+  together, because Verilator merges the instances of a loop.
+* The 22 data nets outside the groups of section 10.3 keep bits that never
+  toggle, and no test was written for them.
+* A mutant is run against one test and one seed. A change of the tests or
+  of the random streams of the bench can lose a kill, and the campaign
+  then reports the row as not killed. Sixteen rows rely on ``alloc_fail``.
+* Twenty-five of the thirty rows are caught by assertions of the bound
+  checkers rather than by the model comparison.
