@@ -1142,8 +1142,8 @@ was full. The draw took no line of ``kx_tg_bank``, ``kx_tg_hash`` or
 Each copy is built without coverage at ``-O0`` with one job and runs its
 one named test. Every row runs on the small build except row 2, whose line
 of ``kx_tg_ram`` is compiled only in the macro build at full size. Each row
-names the first test that killed it when the tests of the small build ran
-in the order of their run time on the unchanged tree. A mutant is killed by
+names the first test that killed it when the tests of its build ran in
+the order of their run time in the small build of the unchanged tree. A mutant is killed by
 a FAIL line of the testbench, the cycle watchdog included, or by a simulator
 error such as a failed assertion. A build error, a crash without either and
 a wall-clock time-out are no kill. The named test must pass on an unchanged
