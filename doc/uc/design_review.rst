@@ -183,12 +183,27 @@ specification. Each now has a directed test of its own in ``make test``.
 The install was changed after the reviews above so that a run takes its
 first step in the cycle in which it reaches the head of the install queue
 (interface section 8.6). The change was worked through cycle by cycle by its
-designer and has not had an independent review. The cases were a release
+designer. The cases were a release
 and a completion in one cycle with the queue otherwise empty, a release with
 a run queued behind the head, a run that reaches the head in the cycle after
 a commit to its own set, a stale run that reaches the head, a mode change in
 the first cycle at the head, and reset with runs queued. They held, and the
 findings that led to the change are listed below.
+
+A review of the change by an engineer other than its designer read the
+RTL, the checkers and the formal invariant against interface sections 8.2
+and 8.6 and ran directed sweeps outside the test list: a second run
+completing before, in and after the end of the first (90 cases), a flush of
+either thread in each cycle of an install (60 cases), reset in each of 8
+cycles of an install, and a request in the cycle before a freeing step. It
+found no fault. It found that no mutant row covers the new set register of
+kx_uc_fill (a fault there that names the wrong set in the head's first
+step is caught only by ``a_queue_set`` in ``smoke`` and ``install_rate``, and
+by the scoreboard in ``random``), that the install unit bench does not fail
+a due step that is missing (``a_head_acts`` and the top-level model do),
+and that ``evict_hot_run`` no longer runs a fill with no delay after the
+first hits. The ten proof and reach tasks of ``make formal-uc`` passed on
+the changed invariant.
 
 .. list-table::
    :header-rows: 1

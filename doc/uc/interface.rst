@@ -472,11 +472,12 @@ a run is whole or absent.
 
 A run reaches the head of the install queue in the cycle after its last
 beat when no other run is queued, and otherwise in the cycle after the
-install ahead of it ends. From that cycle up to its end the install acts in
-every cycle. It takes one step per cycle up to and including the place
-step, and waits only in a cycle in which the evict step has no candidate
-(section 8.1). It then writes its lines as section 8.2 gives, and ends in
-the cycle after the last write (section 8.5).
+install ahead of it ends. From that cycle up to its end the install takes
+a step, a write or its end in every cycle but those of the waits below. It
+takes one step per cycle up to and including the place step, and waits
+only in a cycle in which the evict step has no candidate (section 8.1). It
+then writes its lines as section 8.2 gives, waiting for the port, and ends
+in the cycle after the last write (section 8.5).
 
 A run of ``n`` lines that reaches the head in cycle ``h``, finds ``n`` free
 ways in a half and finds the port free therefore takes its place step in

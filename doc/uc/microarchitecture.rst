@@ -901,7 +901,10 @@ Assertion                  Property
                            and otherwise the thread owns all ways
 ``a_commit_ways``          The committed ways are the targets
 ``a_one_step``             At most one step per cycle, and none after the place step
-``a_step_ticket``          A step is taken only on a current ticket
+``a_step_after_place``     No free and no second place step after the place step
+``a_step_current``         A step or write is taken only by a run that is not stale
+``a_evict_choice``         An evict frees the run of the pseudo-LRU way when it may, else
+                           the run of the lowest eligible way, and waits only without one
 ``a_stale_end``            A run at the head with its stale bit set ends as stale in that
                            cycle
 ``a_head_acts``            Every cycle with a run at the head takes a step, a write or
@@ -912,6 +915,10 @@ Assertion                  Property
 ``a_evict_held``           An evict frees no held way
 ``a_write_*``              A write goes to the next target of the run, once per line
 ``a_commit_ticket``        A commit only when ``epoch_next`` of the thread equals the ticket
+``a_end_rule``             The end after the last write commits exactly when the ticket is
+                           current
+``a_commit_end``           A commit is an end that commits
+``a_end_release``          An end releases the head of the queue, and only an end does
 ``a_commit_whole``         A commit follows the last of all the run's writes by one cycle
 ``a_grant_*``              The grant follows the request except on a take, and a take
                            always writes
