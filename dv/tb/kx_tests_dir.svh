@@ -76,14 +76,16 @@ endfunction
 // Responses as if each slot is reached
 // --------------------------------------------------------------------------
 
-// Entry A (offset 2, trip 2) and entry B (offset 9, trip 3) at full
+// Entry A (offset 2, trip 2) and entry B (offset 13, trip 3) at full
 // confidence. Slot 1 on B reports its hit and override after slot 0 is
 // overridden taken, main-predicted taken while it hits, and main-predicted
 // taken while it misses, and logs no record and changes no count each time.
+// A and B share the tag of the block, so their offsets differ in the parity
+// of PC bits 4:2, which keeps them in different sets also at 2 sets.
 task test_rsp_slot0_taken_slot1_hit();
   longint unsigned blk = 64'({2'(rnd(4)), 32'(rnd32())});
   longint unsigned pc_a = make_pc(blk, 2);
-  longint unsigned pc_b = make_pc(blk, 9);
+  longint unsigned pc_b = make_pc(blk, 13);
   longint unsigned pc_miss = make_pc(blk, 5);
   kx_rsp_t r;
   int      ftq;
@@ -96,7 +98,7 @@ task test_rsp_slot0_taken_slot1_hit();
 
   // Slot 0 overridden taken at count 0, main not taken
   occupancy = kx_model_log_occupancy(0);
-  s_fetch(0, blk, 2'b11, 8'h92, 2'b00, ftq, 400, 0);
+  s_fetch(0, blk, 2'b11, 8'hD2, 2'b00, ftq, 400, 0);
   r = rsp_pipe[2'(now + 1)];
   expect_rsp(r, 2'b11, 2'b11, 2'b11, "slot 0 overridden taken");
   if (kx_model_log_occupancy(0) != occupancy + 1) err("slot 0 overridden taken: model logged a record for slot 1");
@@ -111,7 +113,7 @@ task test_rsp_slot0_taken_slot1_hit();
   // the main predicts it taken
   apb_write(REG_QUOTA, 32'h0000_0222);
   occupancy = kx_model_log_occupancy(0);
-  s_fetch(0, blk, 2'b11, 8'h92, 2'b01, ftq, 400, 3);
+  s_fetch(0, blk, 2'b11, 8'hD2, 2'b01, ftq, 400, 3);
   r = rsp_pipe[2'(now + 1)];
   expect_rsp(r, 2'b11, 2'b10, 2'b11, "slot 0 main taken");
   if (kx_model_log_occupancy(0) != occupancy + 1) err("slot 0 main taken: model logged a record for slot 1");
@@ -123,9 +125,16 @@ task test_rsp_slot0_taken_slot1_hit();
   apb_write(REG_QUOTA, 32'h0000_0422);
   quiet_check();
 
+  // Entry B alone for the slot 0 misses
+  // Every word of the block folds to the tag of A and B, and at 2 sets the
+  // slot 0 word shares the set of one of them, so A is left out.
+  fresh_start();
+  s_confident(0, pc_b, 1'b1, 3);
+  quiet_check();
+
   // Slot 0 misses and the main predicts it taken
   occupancy = kx_model_log_occupancy(0);
-  s_fetch(0, blk, 2'b11, 8'h95, 2'b01, ftq, 400, 0);
+  s_fetch(0, blk, 2'b11, 8'hD5, 2'b01, ftq, 400, 0);
   r = rsp_pipe[2'(now + 1)];
   expect_rsp(r, 2'b10, 2'b10, 2'b10, "slot 0 miss, main taken");
   if (kx_model_log_occupancy(0) != occupancy) err("slot 0 miss, main taken: model logged a record for slot 1");
@@ -136,7 +145,7 @@ task test_rsp_slot0_taken_slot1_hit();
 
   // Slot 0 misses not taken, so slot 1 is live and counts
   occupancy = kx_model_log_occupancy(0);
-  s_fetch(0, blk, 2'b11, 8'h95, 2'b00, ftq, 400, 0);
+  s_fetch(0, blk, 2'b11, 8'hD5, 2'b00, ftq, 400, 0);
   r = rsp_pipe[2'(now + 1)];
   expect_rsp(r, 2'b10, 2'b10, 2'b10, "slot 0 miss, main not taken");
   if (kx_model_log_occupancy(0) != occupancy + 1) err("slot 0 miss, main not taken: model logged no record for slot 1");
@@ -219,11 +228,17 @@ task test_dir_exit_taken_loop();
   longint unsigned pc;
   longint start;
   longint warm;
+  int offset;
   void'(p.add_block());
   void'(p.add_block());
   void'(p.add_block());
   p.add_branch(1, rnd_range(0, 15), BR_LOOP, 1, inner, 0);
-  p.add_branch(2, rnd_range(0, 15), BR_EXIT, 0, outer, 0);
+
+  // Blocks 1 and 2 share a tag, so the exit branch is kept out of the set of
+  // the inner loop branch, which at 2 sets depends on their offsets.
+  do offset = rnd_range(0, 15);
+  while (set_of(make_pc(64'(p.base[33:0] + 34'd2), offset)) == set_of(p.pc_of(1, 0)));
+  p.add_branch(2, offset, BR_EXIT, 0, outer, 0);
   pc = p.pc_of(2, 0);
   make_front_end(0, p);
   fe[0].fetch_permille = 1000;

@@ -226,14 +226,26 @@ task rdr_undelivered_case(int t, longint unsigned blk, int which, bit slot, bit 
     err($sformatf("%s: model keeps %0d records at the end", what, kx_model_log_occupancy(t)));
 endtask
 
+// The far point needs a pointer that no request has carried since reset.
+// At 8 FTQ entries the 16 pointers are reused within a few cases, so the
+// setup and its reset are repeated before a far case whose point would wrap.
 task test_rdr_undelivered();
   longint unsigned blk [2];
   int              entry [2];
+  int              used [2];
   err_setup(blk, entry);
+  used = s_pos;
   for (int t = 0; t < 2; t++)
     for (int which = 0; which < 3; which++)
       for (int variant = 0; variant < 4; variant++) begin
+        int pos = s_pos[t];
+        if (which == 2 && used[t] + 6 > LOG_DEPTH) begin
+          err_setup(blk, entry);
+          used = s_pos;
+          pos  = s_pos[t];
+        end
         rdr_undelivered_case(t, blk[t], which, 1'(variant), variant >= 2, 1'(rnd(2)));
+        used[t] += (s_pos[t] - pos + LOG_DEPTH) % LOG_DEPTH;
         quiet_check();
         debug_entry(entry[t]);
       end
