@@ -175,7 +175,7 @@ Port                   Width                Dir  Peer                  Meaning
 ``epoch_next``         16                   in   inval                 Epochs after this cycle's advances
 ``queue_valid``        1                    out  install               A completed run is at the head
 ``queue_thread``       1                    out  install               Its thread
-``queue_set``          SET_W                out  install               Set
+``queue_set``          SET_W                out  install               Set, from a register
 ``queue_tag``          TAG_W                out  install               Tag
 ``queue_entry``        5                    out  install               Entry offset
 ``queue_ticket``       8                    out  install               Ticket
@@ -695,6 +695,7 @@ Register               Size                         Content
 ``queue_head_reg``,    log2(FILL_RUNS) each,        Queue pointers and occupancy
 ``queue_tail_reg``,    log2(FILL_RUNS + 1)
 ``queue_count_reg``
+``queue_set_reg``      log2(SETS)                   Set of the head run, reset
 =====================  ===========================  ==========================================
 
 7.3 Buffer and shares
@@ -726,6 +727,16 @@ header registers, and ``queue_word`` selects the buffer line of part
 ``queue_part`` of the head run, so the word reaches the RAM from flops
 through two multiplexer levels.
 
+``queue_set`` is the exception. It comes from ``queue_set_reg``, which is
+loaded in every cycle with the set of the run that will be at the head in
+the next cycle. When a run stays queued after the release of the cycle,
+that is the set of the entry at the head pointer after the release.
+Otherwise it is the set of the run that completes in the cycle, taken from
+``s_fill_addr`` on a first beat and from the open header on a later one.
+The register keeps its value when the queue stays empty. The set therefore
+feeds the view multiplexer of kx_uc_tag from a flop in the cycle in which
+the run reaches the head.
+
 7.5 Timing
 ----------
 
@@ -756,7 +767,8 @@ Assertion                    Property
 ``a_drop_*``                 Drops count only in the beat's thread, at most one cause per
                              run and a restart exactly with a first beat on an open run
 ``a_queue_*``                The queue stays within ``FILL_RUNS``, is released only when
-                             valid and its head names an allocated header
+                             valid, its head names an allocated header and
+                             ``queue_set`` is the set of that header
 ===========================  ==============================================================
 
 8 kx_uc_install
@@ -765,31 +777,35 @@ Assertion                    Property
 8.1 Design
 ----------
 
-kx_uc_install takes the run at the head of the install queue through four
-states. In ``IDLE`` it registers the run's set, which drives ``view_set``
-and ``held_set`` from the next cycle. In ``STEP`` it takes at most one step
-per cycle, a replace, a place or an evict, until a place step chooses the
-targets. In ``WRITE`` it writes one line per cycle to the RAM. ``END`` is the
-cycle after the last write, in which the run commits or ends as stale. A run
-of ``n`` lines therefore ends at the earliest ``n + 3`` cycles after it
-reaches the head, and ``busy`` is ``queue_valid``.
+kx_uc_install takes the run at the head of the install queue through three
+states. ``STEP`` is also the state of an empty queue, so a run takes its
+first step in the cycle in which it reaches the head, which is the cycle
+after its last beat or after the end of the run ahead of it. In ``STEP`` the
+install takes at most one step per cycle, a replace, a place or an evict,
+until a place step chooses the targets. In ``WRITE`` it writes one line per
+cycle to the RAM. ``END`` is the cycle after the last write, in which the
+run commits or ends as stale, and the next run steps in the cycle after it.
+A run of ``n`` lines therefore ends at the earliest ``n + 1`` cycles after it
+reaches the head, so queued runs install in ``n + 2`` cycles each, and
+``busy`` is ``queue_valid``.
 
 The install states are listed below.
 
 =============  ===================================================================
 State          Action
 =============  ===================================================================
-``IDLE``       Register the head run's set when the queue is not empty
-``STEP``       Replace, place or evict, or wait
+``STEP``       With a run at the head, replace, place or evict, or wait
 ``WRITE``      Write line ``part_reg`` to target ``part_reg`` when the port is free
                or taken
 ``END``        Commit when ``epoch_next`` of the thread equals the ticket, else
                end as stale, and release the head
 =============  ===================================================================
 
-The run's key, ticket, lines and offsets are read from the ``queue_*``
-outputs of kx_uc_fill, which stay fixed while the run is at the head, and
-only the set is copied, because it feeds the view multiplexer of kx_uc_tag.
+The run's set, key, ticket, lines and offsets are read from the ``queue_*``
+outputs of kx_uc_fill, which stay fixed while the run is at the head. The
+set drives ``view_set``, ``held_set`` and the set of the RAM address, and it
+comes from ``queue_set_reg`` of kx_uc_fill (section 7.4), because it feeds
+the view multiplexer of kx_uc_tag.
 
 8.2 Steps
 ---------
@@ -812,9 +828,11 @@ once, and the install applies them in the order replace, place, evict.
   line. It waits when every valid run of the half is held.
 
 An install ends as stale before its next step or write in any cycle in which
-the stale bit of its run header is set. kx_uc_fill sets that bit in every
-cycle after the run's last beat in which its thread's epoch advances. It also ends as
-stale from ``STEP`` when its thread owns no ways. A change that takes a
+the stale bit of its run header is set, its first cycle at the head
+included. kx_uc_fill sets that bit in every cycle after the run's last beat
+in which its thread's epoch advances, so the bit is seen from the cycle
+after the advance. It also ends as stale from ``STEP`` when its thread owns
+no ways. A change that takes a
 thread's ways advances that thread's epoch, so this term only guards the
 case in which the run's stale bit is already set.
 
@@ -854,8 +872,9 @@ The step is the timing-critical path of the unit. It starts at the set
 register and the tag entries, runs through the 32-to-1 view multiplexer in
 kx_uc_tag, and ends at the valid flops of kx_uc_tag through ``free_ways`` or
 at ``target_way_reg`` and the install state. The victim keeps it short in
-three ways. The set comes from a register of the install rather than through
-the queue multiplexers of kx_uc_fill. The 28 key compares of every pair of
+three ways. The set comes from ``queue_set_reg`` rather than through the
+queue multiplexers of kx_uc_fill, and the multiplexers that choose the next
+head's set lie before that register. The 28 key compares of every pair of
 ways run beside the tree walk, so the candidate's run mask is an 8-bit row
 selected by the one-hot candidate instead of a key multiplexer followed by
 eight compares. The replace and place results do not depend on the tree, so
@@ -868,7 +887,8 @@ The worst slack of each path group is reported by ``make synth-uc``.
 
 The bound checker kx_uc_install_chk holds the assertions below, and covers a
 replace of a held run, a wait on a held candidate, an evict, a forced port
-take, a three-line commit, and an early and an end stale.
+take, a three-line commit, an early and an end stale, and a step in the
+cycle after the end of the run ahead.
 
 =========================  ===================================================================
 Assertion                  Property
@@ -881,13 +901,24 @@ Assertion                  Property
                            and otherwise the thread owns all ways
 ``a_commit_ways``          The committed ways are the targets
 ``a_one_step``             At most one step per cycle, and none after the place step
-``a_step_ticket``          A step is taken only on a current ticket
+``a_step_after_place``     No free and no second place step after the place step
+``a_step_current``         A step or write is taken only by a run that is not stale
+``a_evict_choice``         An evict frees the run of the pseudo-LRU way when it may, else
+                           the run of the lowest eligible way, and waits only without one
+``a_stale_end``            A run at the head with its stale bit set ends as stale in that
+                           cycle
+``a_head_acts``            Every cycle with a run at the head takes a step, a write or
+                           the end, or waits for an evict candidate or for the port
 ``a_free_valid``           A free names valid ways only
 ``a_replace_run``          A replace frees every line of the run's key
 ``a_free_whole``           A free takes every valid way of each key it touches
 ``a_evict_held``           An evict frees no held way
 ``a_write_*``              A write goes to the next target of the run, once per line
 ``a_commit_ticket``        A commit only when ``epoch_next`` of the thread equals the ticket
+``a_end_rule``             The end after the last write commits exactly when the ticket is
+                           current
+``a_commit_end``           A commit is an end that commits
+``a_end_release``          An end releases the head of the queue, and only an end does
 ``a_commit_whole``         A commit follows the last of all the run's writes by one cycle
 ``a_grant_*``              The grant follows the request except on a take, and a take
                            always writes
@@ -1219,9 +1250,9 @@ synth-uc-units  The same netlist with units kept, for cells per unit
 ASAP7 RVT cells and times it with OpenSTA at the slow corner, with a clock
 of 1,876 ps and 20% of the period as input and output delay on every port
 (the convention of the Kalix-LP constraints). The netlist of this tree has
-157,253 cells, 20,901 of them flops, and two fakeram7_256x256 macros, for 25,499 um2 of
-cell and macro area, and the timing run passes with a worst setup slack of
-234.5 ps.
+157,189 cells, 20,898 of them flops, and two fakeram7_256x256 macros, for
+25,493 um2 of cell and macro area, and the timing run passes with a worst
+setup slack of 232.8 ps.
 
 Every pair of start and end classes (inputs, each unit's flops, the RAM
 macros, outputs) is its own path group. The groups with a path are listed
@@ -1230,63 +1261,65 @@ below, and the other 27 pairs have none.
 ===============  ==========  ======
 Group            Slack (ps)  Levels
 ===============  ==========  ======
-worst                 234.5      26
-in_tag                320.3      27
+worst                 232.8      26
+in_tag                330.1      27
 in_lookup             987.8      12
 in_rsp                903.8      14
-in_fill               477.0      24
-in_install            867.9      14
+in_fill               464.2      23
+in_install            897.7      13
 in_inval             1154.0       8
-in_regs               234.5      26
-in_out                607.4      12
-tag_tag               670.3      25
-tag_lookup            750.2      24
-tag_install           966.5      18
+in_regs               232.8      26
+in_out                607.2      12
+tag_tag               673.8      24
+tag_lookup            763.5      23
+tag_install           955.9      19
 tag_regs              698.0      22
-lookup_tag            536.0      29
-lookup_lookup         538.0      30
-lookup_rsp            843.9      23
-lookup_install        892.1      20
-lookup_regs           543.8      27
-lookup_ram           1329.6       9
+lookup_tag            535.6      28
+lookup_lookup         545.2      27
+lookup_rsp            862.1      23
+lookup_install        885.3      21
+lookup_regs           547.9      27
+lookup_ram           1339.0       9
 lookup_out           1354.3       1
-rsp_tag               777.3      22
+rsp_tag               766.3      21
 rsp_lookup           1295.0      12
 rsp_rsp              1234.6      13
-rsp_install           938.4      19
+rsp_install           903.2      20
 rsp_regs             1212.4      13
-rsp_ram              1311.7       9
-rsp_out              1352.9       1
-fill_tag              645.4      26
-fill_fill             818.1      23
-fill_install          810.4      22
-fill_regs             617.3      23
-fill_ram              776.5      22
-fill_out             1116.0       5
-install_tag           511.3      28
-install_lookup       1232.9      14
-install_fill         1357.7      10
-install_install       700.9      27
-install_regs         1203.4      13
-install_ram          1126.7      13
-inval_tag             826.0      20
-inval_fill            755.7      24
-inval_install        1096.4      15
-inval_inval          1395.7       9
-inval_regs            555.0      24
-inval_ram            1255.3      10
-inval_out            1102.3       6
-regs_tag              826.0      19
+rsp_ram              1321.0       9
+rsp_out              1350.0       1
+fill_tag              524.4      28
+fill_fill             797.2      23
+fill_install          674.1      26
+fill_regs             642.5      22
+fill_ram              762.1      23
+fill_out             1121.6       5
+install_tag          1119.6      16
+install_lookup       1239.7      14
+install_fill         1191.9      14
+install_install      1359.6      11
+install_regs         1081.0      15
+install_ram          1180.9      13
+inval_tag             826.6      20
+inval_fill            714.1      24
+inval_install        1126.8      14
+inval_inval          1396.3       9
+inval_regs            559.4      23
+inval_ram            1243.5      11
+inval_out            1119.0       6
+regs_tag              825.9      19
 regs_lookup          1239.6      13
-regs_fill             755.7      23
-regs_install         1096.4      14
-regs_inval           1395.8       8
-regs_regs             555.0      23
-regs_ram             1253.2      10
-regs_out              931.8      11
-ram_rsp               777.6      22
+regs_fill             727.1      23
+regs_install         1126.1      13
+regs_inval           1395.7       8
+regs_regs             572.5      22
+regs_ram             1262.6      10
+regs_out              926.8      11
+ram_rsp               798.8      22
 ===============  ==========  ======
 
 The worst path runs from ``s_inv_line[0]`` through the fanout of the line
 address, the compare of the 16 ways of the line's two sets in
 ``kx_uc_tag`` and the count of the matches into ``inv_lines_step_reg``.
+The install step starts at ``queue_set_reg`` of kx_uc_fill, so its path
+through the view multiplexer is timed in ``fill_tag`` and ``fill_install``.
