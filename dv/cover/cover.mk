@@ -6,8 +6,23 @@ COV_BUILD   := $(BUILD)/cover
 COV_TB      := $(BUILD)/tb_cov
 COV_UNIT    := $(BUILD)/unit_spec_cov
 COV_DIRS    := $(COV_TB)/coverage $(COV_UNIT)/coverage
+COV_TOGGLE  := $(BUILD)/tb_small_toggle
+COV_TG_ARGS := TB_SIZE=small TB_TOGGLE=1
 
-.PHONY: coverage coverage-reports coverage-report
+# Short form of the toggle runs, chosen so that every unexcluded toggle point
+# of the full form is toggled once more. The toggle build compiles for about
+# as long as the coverage build and runs as slowly as the full-size build,
+# so the whole suite on it would double the coverage CPU time.
+COV_TOGGLE_TESTS := log_room__1 alloc_beside_invert__1 rand_init__2 rand_init__3 reset_first_cycle__1 \
+                    orphan__1 regs__1 rewind_full__1 rsp_both_one_entry_taken__1 toggle_domains__1 \
+                    toggle_limits__1 toggle_owner__1 toggle_overflow_pair__1 toggle_age__1
+
+# Full form, outside continuous integration: every run of test-small except
+# three that fail at 2 sets in test-small as well, which would fail the
+# report.
+COV_TOGGLE_NOT_SMALL := rdr_undelivered rsp_slot0_taken_slot1_hit dir_exit_taken_loop
+
+.PHONY: coverage coverage-reports coverage-report test-toggle coverage-toggle-full
 
 # ----------------------------------------------------------------------------
 # Data of the test runs
@@ -23,25 +38,52 @@ coverage:
 coverage-reports: coverage-report
 
 # ----------------------------------------------------------------------------
+# Toggle build
+# ----------------------------------------------------------------------------
+# Toggle and expression coverage come from a build of their own at the small
+# size of dv/tb/tb.mk, which holds every unit. At full size the points would
+# be about 30 times as many. The short form runs as part of make test.
+test: test-toggle
+
+test-toggle:
+	@mkdir -p $(COV_TOGGLE)
+	@rm -f $(COV_TOGGLE)/results.txt
+	-@$(MAKE) --no-print-directory -f dv/tb/tb.mk test $(COV_TG_ARGS) TB_TESTS="$(COV_TOGGLE_TESTS)" \
+	    > $(BUILD)/tb_toggle.log 2>&1
+	@test -f $(COV_TOGGLE)/results.txt || echo "FAIL tb_toggle_build no results" > $(COV_TOGGLE)/results.txt
+	$(call collect,$(COV_TOGGLE)/results.txt,tb_toggle)
+	@cat $(RESULTS)/tb_toggle.txt
+
+coverage-toggle-full:
+	-@tests="$$($(MAKE) --no-print-directory -s -f dv/tb/tb.mk tb-list)"; \
+	 $(MAKE) --no-print-directory -f dv/tb/tb.mk test-small TB_TOGGLE=1 TB_TESTS="$$(for run in $$tests; do \
+	     case " $(COV_TOGGLE_NOT_SMALL) " in *" $${run%%__*} "*) ;; *) echo $$run;; esac; done)" \
+	     > $(BUILD)/tb_toggle.log 2>&1
+	@$(MAKE) --no-print-directory coverage-report
+
+# ----------------------------------------------------------------------------
 # Report
 # ----------------------------------------------------------------------------
 # Both suites must have left their results and data, so a build that failed
 # or a suite that did not run is a failure and never a figure of older runs.
 coverage-report:
 	@mkdir -p $(COV_BUILD)
-	@for dir in $(COV_DIRS); do \
+	@for dir in $(COV_DIRS) $(COV_TOGGLE)/coverage; do \
 	  ls $$dir/*.dat > /dev/null 2>&1 || { echo "FAIL coverage no data files in $$dir"; exit 1; }; \
 	 done
-	@for file in $(COV_TB)/results.txt $(COV_UNIT)/results.txt; do \
+	@for file in $(COV_TB)/results.txt $(COV_UNIT)/results.txt $(COV_TOGGLE)/results.txt; do \
 	  test -s $$file || { echo "FAIL coverage no run results in $$file"; exit 1; }; \
 	 done
 	verilator_coverage --write $(COV_BUILD)/merged.dat $(addsuffix /*.dat,$(COV_DIRS))
 	verilator_coverage --write-info $(COV_BUILD)/merged.info $(COV_BUILD)/merged.dat
 	@rm -rf $(COV_BUILD)/annotate
 	verilator_coverage --annotate $(COV_BUILD)/annotate --annotate-min 1 $(COV_BUILD)/merged.dat > /dev/null
+	verilator_coverage --write $(COV_BUILD)/toggle.dat $(COV_TOGGLE)/coverage/*.dat
+	@rm -rf $(COV_BUILD)/annotate_toggle
+	verilator_coverage --annotate $(COV_BUILD)/annotate_toggle --annotate-min 1 $(COV_BUILD)/toggle.dat > /dev/null
 	python3 dv/cover/kx_cov_report.py --info $(COV_BUILD)/merged.info --dat $(COV_BUILD)/merged.dat \
-	  --exclude dv/cover/kx_cov_exclude.txt --results $(COV_TB)/results.txt \
-	  --results $(COV_UNIT)/results.txt --out $(COV_BUILD)/report.txt
+	  --toggle $(COV_BUILD)/toggle.dat --exclude dv/cover/kx_cov_exclude.txt --results $(COV_TB)/results.txt \
+	  --results $(COV_UNIT)/results.txt --results $(COV_TOGGLE)/results.txt --out $(COV_BUILD)/report.txt
 
 # ----------------------------------------------------------------------------
 # Continuous integration

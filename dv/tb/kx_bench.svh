@@ -1206,6 +1206,7 @@ class kx_bench;
   `include "kx_tests_mut.svh"
   `include "kx_tests_err.svh"
   `include "kx_tests_dir.svh"
+  `include "kx_tests_toggle.svh"
 
   // ------------------------------------------------------------------------
   // Entry

@@ -1096,6 +1096,7 @@ task dispatch();
     "dir_exit_taken_loop":      cycle_limit = 80000;
     "dir_loop_once":            cycle_limit = 80000;
     "reset_first_cycle":        cycle_limit = 80000;
+    "toggle_overflow_pair":     cycle_limit = 80000;
     default:                    cycle_limit = 40000;
   endcase
   case (test_name)
@@ -1157,6 +1158,11 @@ task dispatch();
     "dir_change_next_request":   test_dir_change_next_request();
     "dir_both_slots_inverted":   test_dir_both_slots_inverted();
     "dir_change_flush":          test_dir_change_flush();
+    "toggle_domains":            test_toggle_domains();
+    "toggle_limits":             test_toggle_limits();
+    "toggle_owner":              test_toggle_owner();
+    "toggle_overflow_pair":      test_toggle_overflow_pair();
+    "toggle_age":                test_toggle_age();
     default:                err($sformatf("unknown test %s", test_name));
   endcase
 endtask

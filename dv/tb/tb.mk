@@ -31,8 +31,10 @@ TB_DUT_SRCS   ?= -f rtl/kx.f -f rtl/kx_chk.f
 TB_CHECKER    ?= 1
 
 # TB_COVER=1 adds line and user coverage and the cover module, and every run
-# writes its own data file into TB_COV_DATA.
+# writes its own data file into TB_COV_DATA. TB_TOGGLE=1 adds toggle and
+# expression coverage of the design files alone.
 TB_COVER      ?= 0
+TB_TOGGLE     ?= 0
 
 ifeq ($(TB_SIZE),small)
 TB_SETS      ?= 2
@@ -53,7 +55,7 @@ TB_DEFINES := +define+KX_TB_SETS=$(TB_SETS) +define+KX_TB_FTQ_DEPTH=$(TB_FTQ_DEP
 
 # Each option set builds in its own folder
 TB_NAME    ?= tb$(if $(filter small,$(TB_SIZE)),_small)$(if $(filter 1,$(TB_PORTS_ONLY)),_ports)$(if \
-              $(filter 1,$(TB_COVER)),_cov)
+              $(filter 1,$(TB_COVER)),_cov)$(if $(filter 1,$(TB_TOGGLE)),_toggle)
 TB_BUILD   := $(TB_ROOT)/build/$(TB_NAME)
 TB_OBJ     := $(TB_BUILD)/obj
 TB_BIN     := $(TB_OBJ)/kx_tb
@@ -92,6 +94,7 @@ TB_TESTS += alloc_beside_overflow__1 alloc_beside_invert__1
 TB_TESTS += rsp_slot0_taken_slot1_hit__1 rsp_both_one_entry_taken__1 dir_exit_taken_loop__1 dir_exit_taken_loop__2 \
             dir_loop_once__1 dir_change_rewind__1 dir_two_lanes_one_entry__1 dir_alternating__1 \
             dir_change_next_request__1 dir_both_slots_inverted__1 dir_change_flush__1
+TB_TESTS += toggle_domains__1 toggle_limits__1 toggle_owner__1 toggle_overflow_pair__1 toggle_age__1
 
 # --------------------------------------------------------------------------
 # Tests left out of the option runs, by name, with their reasons
@@ -128,17 +131,21 @@ TB_RESULTS := $(addprefix $(TB_RUN)/,$(addsuffix .result,$(TB_TESTS)))
 # -O1 the runs are as fast as at -Os and the compile is a quarter shorter,
 # and at -O0 the runs are eight times slower.
 TB_COVER_SRCS := $(TB_ROOT)/dv/cover/kx_shadow.sv $(TB_ROOT)/dv/cover/kx_cover.sv
+TB_TOGGLE_SRCS := $(TB_ROOT)/dv/cover/kx_cov_toggle.vlt $(TB_ROOT)/dv/cover/kx_cov_start.sv \
+                  $(TB_ROOT)/dv/cover/kx_cov_zero.cpp
 
 TB_VFLAGS := --cc --exe --main --timing --assert -j 2 -Wno-fatal \
              --x-initial unique --x-assign unique --output-groups 12 \
              -Irtl -Idv/tb --top-module tb_top $(TB_DEFINES) \
-             $(if $(filter 1,$(TB_COVER)),--coverage-line --coverage-user $(TB_COVER_SRCS))
+             $(if $(filter 1,$(TB_COVER)),--coverage-line --coverage-user $(TB_COVER_SRCS)) \
+             $(if $(filter 1,$(TB_TOGGLE)),--coverage-toggle --coverage-expr --coverage-max-width 8192 $(TB_TOGGLE_SRCS))
 TB_OPT    ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 TB_SRCS := $(TB_ROOT)/dv/tb/kx_tb_pkg.sv $(TB_ROOT)/dv/tb/kx_bench.svh \
            $(TB_ROOT)/dv/tb/kx_tests.svh $(TB_ROOT)/dv/tb/kx_tests_iso.svh \
            $(TB_ROOT)/dv/tb/kx_tests_work.svh $(TB_ROOT)/dv/tb/kx_tests_mut.svh \
            $(TB_ROOT)/dv/tb/kx_tests_err.svh $(TB_ROOT)/dv/tb/kx_tests_dir.svh \
+           $(TB_ROOT)/dv/tb/kx_tests_toggle.svh \
            $(TB_ROOT)/dv/tb/tb_top.sv
 TB_RTL  := $(wildcard $(TB_ROOT)/rtl/*.v $(TB_ROOT)/rtl/*.vh $(TB_ROOT)/rtl/chk/*.sv) \
            $(TB_ROOT)/rtl/kx.f $(TB_ROOT)/rtl/kx_chk.f
@@ -146,7 +153,7 @@ TB_RTL  := $(wildcard $(TB_ROOT)/rtl/*.v $(TB_ROOT)/rtl/*.vh $(TB_ROOT)/rtl/chk/
 TB_MODEL_OBJS := $(patsubst %.c,$(TB_BUILD)/model/%.o,$(notdir $(KX_MODEL_SRCS)))
 TB_MODEL_LIB  := $(TB_BUILD)/model/libkxmodel.a
 
-.PHONY: test test-small test-ports test-small-ports tb-build tb-results tb-collect
+.PHONY: test test-small test-ports test-small-ports tb-build tb-results tb-collect tb-list
 
 test:
 	@rm -rf $(TB_RUN) $(TB_COV_DATA)
@@ -172,6 +179,9 @@ test-small-ports:
 
 tb-build: $(TB_BIN)
 
+tb-list:
+	@echo $(TB_TESTS)
+
 # The longest runs start first, so that none of them is left to run alone at
 # the end. Results are still listed in test order.
 TB_FIRST := alloc_beside_overflow__1 fairness__1 fairness__2
@@ -193,7 +203,8 @@ $(TB_MODEL_LIB): $(TB_MODEL_OBJS)
 	rm -f $@
 	ar rcs $@ $^
 
-$(TB_BIN): $(TB_SRCS) $(TB_RTL) $(TB_MODEL_LIB) $(if $(filter 1,$(TB_COVER)),$(TB_COVER_SRCS))
+$(TB_BIN): $(TB_SRCS) $(TB_RTL) $(TB_MODEL_LIB) $(if $(filter 1,$(TB_COVER)),$(TB_COVER_SRCS)) \
+          $(if $(filter 1,$(TB_TOGGLE)),$(TB_TOGGLE_SRCS))
 	@mkdir -p $(TB_BUILD)
 	cd $(TB_ROOT) && $(VERILATOR) $(TB_VFLAGS) $(TB_DUT_SRCS) \
 	    dv/tb/kx_tb_pkg.sv dv/tb/tb_top.sv -LDFLAGS $(TB_MODEL_LIB) \
@@ -239,7 +250,7 @@ $(TB_RUN)/%.result: $(TB_BIN)
 	 extra=$(if $(filter mc,$(word 3,$(subst __, ,$*))),+mode_changes); \
 	 label=$${name}$(if $(filter mc,$(word 3,$(subst __, ,$*))),_mc); \
 	 log=$(TB_RUN)/$*.log; \
-	 $(if $(filter 1,$(TB_COVER)),mkdir -p $(TB_COV_DATA); extra="$$extra +verilator+coverage+file+$(TB_COV_DATA)/tb_$*.dat";) \
+	 $(if $(filter 1,$(TB_COVER) $(TB_TOGGLE)),mkdir -p $(TB_COV_DATA); extra="$$extra +verilator+coverage+file+$(TB_COV_DATA)/tb_$*.dat";) \
 	 timeout $(TB_TIMEOUT) $(TB_BIN) +test=$$name +seed=$$seed $$extra +verilator+seed+$$seed \
 	     +verilator+rand+reset+2 +verilator+error+limit+100 > $$log 2>&1; rc=$$?; \
 	 line=$$(grep -E '^(PASS|FAIL) ' $$log | head -1); \
