@@ -6,18 +6,39 @@ UC_COV_BUILD   := $(BUILD)/uc_cover
 UC_COV_TB      := $(BUILD)/uc_tb_cov
 UC_COV_DATA    := $(UC_COV_TB)/coverage
 UC_COV_SRCS    := dv/uc/cover/kx_uc_cover.sv
+UC_COV_TOGGLE  := $(BUILD)/uc_tb/small_toggle
+UC_COV_TG_ARGS := UC_TB_SIZE=small UC_TB_TOGGLE=1
 
-.PHONY: coverage-uc coverage-uc-report
+.PHONY: coverage-uc coverage-uc-report test-uc-toggle
 
 # ----------------------------------------------------------------------------
 # Data of the test runs
 # ----------------------------------------------------------------------------
 # The top-level build of make test-uc carries the coverage flags and the
-# cover module, and each of its runs writes its own data file, so the report
-# reads the runs of make test-uc and runs nothing again.
+# cover module, and each of its runs writes its own data file. So does the
+# toggle build below, so the report reads the runs of make test-uc and runs
+# nothing again.
 coverage-uc:
-	-@$(MAKE) --no-print-directory test-uc-top
+	-@$(MAKE) --no-print-directory test-uc-top test-uc-toggle
 	@$(MAKE) --no-print-directory coverage-uc-report
+
+# ----------------------------------------------------------------------------
+# Toggle build
+# ----------------------------------------------------------------------------
+# Toggle and expression coverage come from a build of their own at 2 sets, on
+# which the whole top-level suite runs once more as part of make test-uc.
+# Every unit is present at 2 sets, and at 32 sets the points of the line
+# metadata and the data RAM would be 16 times as many.
+test-uc: test-uc-toggle
+
+test-uc-toggle:
+	@mkdir -p $(UC_COV_TOGGLE)
+	@rm -rf $(UC_COV_TOGGLE)/run $(UC_COV_TOGGLE)/coverage $(UC_COV_TOGGLE)/results.txt
+	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) uc-tb-build $(UC_COV_TG_ARGS) > $(BUILD)/uc_tb_toggle.log 2>&1
+	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j2) \
+	    uc-tb-results $(UC_COV_TG_ARGS) >> $(BUILD)/uc_tb_toggle.log 2>&1
+	@$(MAKE) --no-print-directory -f $(UC_TB_MK) uc-tb-collect $(UC_COV_TG_ARGS) > $(UC_COV_TOGGLE)/results.txt
+	$(call uc_collect,$(UC_COV_TOGGLE)/results.txt,uc_tb_toggle)
 
 # ----------------------------------------------------------------------------
 # Report
@@ -27,14 +48,22 @@ coverage-uc:
 # reported as KNOWN by the report.
 coverage-uc-report:
 	@mkdir -p $(UC_COV_BUILD)
-	@ls $(UC_COV_DATA)/*.dat > /dev/null 2>&1 || { echo "FAIL uc_coverage no data files in $(UC_COV_DATA)"; exit 1; }
-	@test -s $(UC_COV_TB)/results.txt || { echo "FAIL uc_coverage no run results in $(UC_COV_TB)"; exit 1; }
+	@for dir in $(UC_COV_DATA) $(UC_COV_TOGGLE)/coverage; do \
+	  ls $$dir/*.dat > /dev/null 2>&1 || { echo "FAIL uc_coverage no data files in $$dir"; exit 1; }; \
+	 done
+	@for dir in $(UC_COV_TB) $(UC_COV_TOGGLE); do \
+	  test -s $$dir/results.txt || { echo "FAIL uc_coverage no run results in $$dir"; exit 1; }; \
+	 done
 	@$(MAKE) --no-print-directory -f dv/uc/tb/tb.mk UC_TB_COVER=1 uc-tb-collect > $(UC_COV_BUILD)/tb_results.txt
 	@verilator_coverage --write $(UC_COV_BUILD)/merged.dat $(UC_COV_DATA)/*.dat
 	@verilator_coverage --write-info $(UC_COV_BUILD)/merged.info $(UC_COV_BUILD)/merged.dat
 	@rm -rf $(UC_COV_BUILD)/annotate
 	@verilator_coverage --annotate $(UC_COV_BUILD)/annotate --annotate-min 1 $(UC_COV_BUILD)/merged.dat > /dev/null
+	@verilator_coverage --write $(UC_COV_BUILD)/toggle.dat $(UC_COV_TOGGLE)/coverage/*.dat
+	@rm -rf $(UC_COV_BUILD)/annotate_toggle
+	@verilator_coverage --annotate $(UC_COV_BUILD)/annotate_toggle --annotate-min 1 $(UC_COV_BUILD)/toggle.dat > /dev/null
 	@python3 dv/uc/cover/kx_uc_cov_report.py --info $(UC_COV_BUILD)/merged.info --dat $(UC_COV_BUILD)/merged.dat \
-	  --exclude dv/uc/cover/kx_uc_cov_exclude.txt --cover $(UC_COV_SRCS) \
+	  --toggle $(UC_COV_BUILD)/toggle.dat --exclude dv/uc/cover/kx_uc_cov_exclude.txt --cover $(UC_COV_SRCS) \
 	  --known dv/uc/known_failures.txt --results $(UC_COV_BUILD)/tb_results.txt \
+	  --results $(UC_COV_TOGGLE)/results.txt \
 	  --out $(UC_COV_BUILD)/report.txt

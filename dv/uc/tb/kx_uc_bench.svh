@@ -641,6 +641,7 @@ class kx_uc_bench;
   `include "kx_uc_tests_work.svh"
   `include "kx_uc_tests_mut.svh"
   `include "kx_uc_tests_reset.svh"
+  `include "kx_uc_tests_toggle.svh"
 
   // ------------------------------------------------------------------------
   // Entry

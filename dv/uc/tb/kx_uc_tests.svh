@@ -59,6 +59,7 @@
       "epoch_wrap_queued":  t_epoch_wrap_queued();
       "workload":           t_workload();
       "mut_drop_first":     t_mut_drop_first();
+      "toggle_fill_full":   t_toggle_fill_full();
       default:              found = 1'b0;
     endcase
   endtask

@@ -13,7 +13,10 @@ UC_TB_PAR      = $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(UC_TB_JOBS))
 
 # UC_TB_COVER=1 adds line and user coverage and the cover module in a folder
 # of its own, and every run writes its own data file into UC_TB_COV_DATA.
+# UC_TB_TOGGLE=1 adds toggle and expression coverage of the design files
+# alone, also in a folder of its own.
 UC_TB_COVER   ?= 0
+UC_TB_TOGGLE  ?= 0
 
 # UC_TB_SIZE=small builds the bench, the model and the design at 2 sets, the
 # size of the formal proofs, in a folder of its own.
@@ -34,6 +37,9 @@ UC_TB_DEFINES :=
 endif
 ifeq ($(UC_TB_COVER),1)
 UC_TB_BUILD   := $(UC_TB_BUILD)_cov
+endif
+ifeq ($(UC_TB_TOGGLE),1)
+UC_TB_BUILD   := $(UC_TB_BUILD)_toggle
 endif
 UC_TB_OBJ     := $(UC_TB_BUILD)/obj
 UC_TB_BIN     := $(UC_TB_OBJ)/kx_uc_tb
@@ -73,6 +79,7 @@ UC_TB_TESTS_FULL := smoke__1 regs__1 \
                mode_back_to_back__1 mode_back_to_back__2 \
                partition__1 partition__2 partition_t1__1 \
                plru_three_line__1 evict_hot_run__1 epoch_wrap_queued__1 mut_drop_first__1
+UC_TB_TESTS_FULL += toggle_fill_full__1
 
 # At 2 sets the directed tests fold their set numbers into the two sets, so
 # more of their windows share a set than at full size.
@@ -101,11 +108,14 @@ UC_TB_RESULTS := $(addprefix $(UC_TB_RUN)/,$(addsuffix .result,$(UC_TB_TESTS)))
 # stopping the simulation build, because those are enforced by the lint target.
 # The C++ is compiled by a make of this file's own, which takes job slots.
 UC_TB_COVER_SRCS := $(UC_TB_ROOT)/dv/uc/cover/kx_uc_cover.sv
+UC_TB_TOGGLE_SRCS := $(UC_TB_ROOT)/dv/uc/cover/kx_uc_cov_toggle.vlt $(UC_TB_ROOT)/dv/uc/cover/kx_uc_cov_start.sv \
+                     $(UC_TB_ROOT)/dv/uc/cover/kx_uc_cov_zero.cpp
 
 UC_TB_VFLAGS := --cc --exe --main --timing --assert -j 2 -Wno-fatal \
                 --x-initial unique --x-assign unique --output-groups 12 \
                 -Irtl/uc -Idv/uc/tb --top-module tb_top $(UC_TB_DEFINES) \
-                $(if $(filter 1,$(UC_TB_COVER)),--coverage-line --coverage-user $(UC_TB_COVER_SRCS))
+                $(if $(filter 1,$(UC_TB_COVER)),--coverage-line --coverage-user $(UC_TB_COVER_SRCS)) \
+                $(if $(filter 1,$(UC_TB_TOGGLE)),--coverage-toggle --coverage-expr --coverage-max-width 8192 $(UC_TB_TOGGLE_SRCS))
 UC_TB_OPT    ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 UC_TB_SRCS := $(wildcard $(UC_TB_ROOT)/dv/uc/tb/*.sv $(UC_TB_ROOT)/dv/uc/tb/*.svh)
@@ -164,7 +174,8 @@ $(UC_TB_MODEL_OBJ): $(UC_TB_ROOT)/dv/uc/model/kx_uc_model.c $(UC_TB_ROOT)/dv/uc/
 	@mkdir -p $(dir $@)
 	$(UC_TB_CC) -std=c99 -O2 -Wall -fPIC -I$(UC_TB_ROOT)/dv/uc/model -c $< -o $@
 
-$(UC_TB_BIN): $(UC_TB_SRCS) $(UC_TB_RTL) $(UC_TB_MODEL_OBJ) $(if $(filter 1,$(UC_TB_COVER)),$(UC_TB_COVER_SRCS))
+$(UC_TB_BIN): $(UC_TB_SRCS) $(UC_TB_RTL) $(UC_TB_MODEL_OBJ) $(if $(filter 1,$(UC_TB_COVER)),$(UC_TB_COVER_SRCS)) \
+             $(if $(filter 1,$(UC_TB_TOGGLE)),$(UC_TB_TOGGLE_SRCS))
 	@mkdir -p $(UC_TB_BUILD)
 	cd $(UC_TB_ROOT) && $(VERILATOR) $(UC_TB_VFLAGS) $(UC_TB_DUT_SRCS) \
 	    dv/uc/tb/kx_uc_tb_pkg.sv dv/uc/tb/tb_top.sv -LDFLAGS $(UC_TB_MODEL_OBJ) \
@@ -203,7 +214,7 @@ $(UC_TB_RUN)/%.result: $(UC_TB_BIN)
 	@mkdir -p $(UC_TB_RUN)
 	@name=$(word 1,$(subst __, ,$*)); seed=$(word 2,$(subst __, ,$*)); \
 	 log=$(UC_TB_RUN)/$*.log; \
-	 $(if $(filter 1,$(UC_TB_COVER)),mkdir -p $(UC_TB_COV_DATA); cover=+verilator+coverage+file+$(UC_TB_COV_DATA)/tb_$*.dat;) \
+	 $(if $(filter 1,$(UC_TB_COVER) $(UC_TB_TOGGLE)),mkdir -p $(UC_TB_COV_DATA); cover=+verilator+coverage+file+$(UC_TB_COV_DATA)/tb_$*.dat;) \
 	 timeout $(UC_TB_TIMEOUT) $(UC_TB_BIN) +test=$$name +seed=$$seed +verilator+seed+$$seed \
 	     +verilator+rand+reset+2 +verilator+error+limit+100 $$cover > $$log 2>&1; rc=$$?; \
 	 line=$$(grep -E '^(PASS|FAIL) ' $$log | head -1); \
