@@ -60,6 +60,7 @@
       "workload":           t_workload();
       "mut_drop_first":     t_mut_drop_first();
       "install_rate":       t_install_rate();
+      "toggle_fill_full":   t_toggle_fill_full();
       default:              found = 1'b0;
     endcase
   endtask
