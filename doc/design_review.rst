@@ -696,3 +696,55 @@ listed below.
        and ``a_alloc_alone`` of kx_train_chk flags an attempt beside either.
      - ``alloc_beside_overflow`` and ``alloc_beside_invert`` (top level,
        both threads and both lanes)
+
+9 Review of the P1 response compares
+====================================
+
+Every compare behind ``m_rsp_hit``, ``m_rsp_override`` and
+``m_rsp_loop_dir`` was moved from P2 into P1 (microarchitecture section
+2.1), and the redirect order of kx_spec_rewind was built from index bounds
+for both wrap values. An engineer other than the designer reviewed the
+change against the RTL before it. A miter of the two versions of kx_pred,
+with free inputs apart from the registering of the write copies by
+kx_table, passed k-induction at 2 sets with an FTQ depth of 3 and at full
+size, and each of 9 faults planted in the new lines failed it. An
+exhaustive comparison of the redirect order found no difference for
+pointers below ``FTQ_DEPTH`` at FTQ depths 2 to 8, 12, 16, 24, 32, 48 and
+64. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 12 28 18
+
+   * - No.
+     - Finding
+     - Severity
+     - Fix or reason for none
+     - Cover
+   * - 53
+     - The error table of interface section 12 has no row for a request or
+       redirect with an index of ``FTQ_DEPTH`` or above. The model takes
+       such an index modulo ``FTQ_DEPTH``, the RTL does not, and with a held
+       point more than ``FTQ_DEPTH`` behind the present RTL may take such a
+       redirect as the older point.
+     - Minor, document
+     - Not fixed. Listed as a known issue until the table gets a row.
+     - None
+   * - 54
+     - The select controls of P2 (lowest matching way, lane priority, the
+       slot 1 chain and the forwarding priority) are decoded in P2 from
+       registered matches, not registered in P1 as one-hot picks.
+     - Minor
+     - Not changed. No compare is left between the P2 flops and the
+       response, and the P2 response group has +226.7 ps in ``make
+       synth``. Registering the picks would lengthen the T2 path into P1
+       (+63.1 ps).
+     - ``make synth``
+   * - 55
+     - No mutant row lies in the new P1 compare or P2 select lines, and the
+       path from the P2 count into the P1 compares has no path group.
+     - Minor
+     - Not changed. 7 of 8 faults placed there by the review were killed by
+       ``random`` at the small size, and the eighth is equivalent because an
+       allocated way has trip 0.
+     - ``random`` (small build)
