@@ -34,8 +34,15 @@ fifo_both: depth 3
 timeout 2400
 multiclock off
 
+# isolation runs on bitwuzla, which takes its induction step in about a
+# fifth of the time of yices. quota and unique stay on yices, on which they
+# take half the time that they take on bitwuzla.
 [engines]
-kind: smtbmc yices
+quota: smtbmc yices
+unique: smtbmc yices
+isolation: smtbmc bitwuzla
+fifo_inv: smtbmc yices
+fifo_both: smtbmc yices
 pdr: abc pdr
 
 [script]
