@@ -186,7 +186,11 @@ ci:
 	     END { printf "%d passed, %d failed, %d known failures\n", p, f, k }'; \
 	exit $$status
 
-ci-stages: ci-formal ci-mutants ci-test ci-lint ci-elab ci-coverage
+# Each stage holds one slot from its start to its end, so the order below
+# decides which stages share the cores first. The tests start first, because
+# their workloads and the coverage report wait on their builds and runs. The
+# proofs, which are many short tasks, fill the slots at the end.
+ci-stages: ci-test ci-mutants ci-formal ci-lint ci-elab ci-coverage
 
 ci-coverage: ci-test
 
