@@ -65,10 +65,12 @@ TG_TB_DEF_default  := $(if $(TG_REPLAY_SRC),+define+KX_TG_TB_REPLAY)
 # --timing because the directed tests are written as sequential tasks that
 # wait on the clock. -Wno-fatal keeps width and style warnings of RTL under
 # development from stopping the build, because the lint target enforces them.
-# -O1 keeps the C++ build of the full-size design short.
+# -O1 keeps the C++ build of the full-size design short. -fno-dfg-peephole
+# skips an optimisation that took two thirds of the Verilator time of a
+# full-size build and made neither the C++ compile nor the runs faster.
 TG_TB_OPT    := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
 TG_TB_XFLAGS ?=
-TG_TB_VFLAGS := --binary --timing --assert $(TG_TB_BUILD_JOBS) -Wno-fatal -Wno-WIDTH \
+TG_TB_VFLAGS := --binary --timing --assert $(TG_TB_BUILD_JOBS) -Wno-fatal -Wno-WIDTH -fno-dfg-peephole \
                 --x-initial unique --x-assign unique \
                 -Irtl/tg -Idv/tg/tb --top-module tb_top $(TG_TB_XFLAGS)
 
