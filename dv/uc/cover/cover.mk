@@ -9,7 +9,15 @@ UC_COV_SRCS    := dv/uc/cover/kx_uc_cover.sv
 UC_COV_TOGGLE  := $(BUILD)/uc_tb/small_toggle
 UC_COV_TG_ARGS := UC_TB_SIZE=small UC_TB_TOGGLE=1
 
-.PHONY: coverage-uc coverage-uc-report test-uc-toggle
+# Short form of the toggle runs, chosen so that every unexcluded toggle point
+# of the full form is toggled once more. The full form runs the whole test
+# list, and its runs and their data files took about eight times the CPU time
+# of these.
+UC_COV_TOGGLE_TESTS := redirect_stages__1 reset_ignore__2 toggle_fill_full__1 epoch_wrap__1 reset_traffic__2 \
+                       mode_back_to_back__2 inv_sixteen__1 random_mode__1 random_mode__3 regs__1 \
+                       reset_outputs__3
+
+.PHONY: coverage-uc coverage-uc-report test-uc-toggle coverage-uc-toggle-full
 
 # ----------------------------------------------------------------------------
 # Data of the test runs
@@ -25,20 +33,31 @@ coverage-uc:
 # ----------------------------------------------------------------------------
 # Toggle build
 # ----------------------------------------------------------------------------
-# Toggle and expression coverage come from a build of their own at 2 sets, on
-# which the whole top-level suite runs once more as part of make test-uc.
-# Every unit is present at 2 sets, and at 32 sets the points of the line
-# metadata and the data RAM would be 16 times as many.
+# Toggle and expression coverage come from a build of their own at 2 sets,
+# which holds every unit, and the short form runs on it as part of make
+# test-uc. At 32 sets the points of the line metadata and the data RAM would
+# be 16 times as many.
 test-uc: test-uc-toggle
 
 test-uc-toggle:
+	@$(MAKE) --no-print-directory uc-toggle-runs UC_COV_TG_RUNS="$(UC_COV_TOGGLE_TESTS)"
+	$(call uc_collect,$(UC_COV_TOGGLE)/results.txt,uc_tb_toggle)
+
+# Full form, outside continuous integration
+coverage-uc-toggle-full:
+	@$(MAKE) --no-print-directory uc-toggle-runs UC_COV_TG_RUNS="$$($(MAKE) --no-print-directory -s -f $(UC_TB_MK) \
+	    uc-tb-list UC_TB_SIZE=small)"
+	@$(MAKE) --no-print-directory coverage-uc-report
+
+.PHONY: uc-toggle-runs
+uc-toggle-runs:
 	@mkdir -p $(UC_COV_TOGGLE)
 	@rm -rf $(UC_COV_TOGGLE)/run $(UC_COV_TOGGLE)/coverage $(UC_COV_TOGGLE)/results.txt
 	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) uc-tb-build $(UC_COV_TG_ARGS) > $(BUILD)/uc_tb_toggle.log 2>&1
 	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j2) \
-	    uc-tb-results $(UC_COV_TG_ARGS) >> $(BUILD)/uc_tb_toggle.log 2>&1
-	@$(MAKE) --no-print-directory -f $(UC_TB_MK) uc-tb-collect $(UC_COV_TG_ARGS) > $(UC_COV_TOGGLE)/results.txt
-	$(call uc_collect,$(UC_COV_TOGGLE)/results.txt,uc_tb_toggle)
+	    uc-tb-results $(UC_COV_TG_ARGS) UC_TB_TESTS="$(UC_COV_TG_RUNS)" >> $(BUILD)/uc_tb_toggle.log 2>&1
+	@$(MAKE) --no-print-directory -f $(UC_TB_MK) uc-tb-collect $(UC_COV_TG_ARGS) UC_TB_TESTS="$(UC_COV_TG_RUNS)" \
+	    > $(UC_COV_TOGGLE)/results.txt
 
 # ----------------------------------------------------------------------------
 # Report
