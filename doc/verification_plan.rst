@@ -630,7 +630,107 @@ its branches, when a cover point has no hit, when a run of the instrumented
 suite fails, or when a data file, a report section or a line of the data
 cannot be read. Every exclusion is listed with its reason in
 ``dv/cover/kx_cov_exclude.txt``. Only the bound checkers and the testbench
-files are excluded.
+files are excluded from the line and branch figures.
+
+Toggle and expression coverage come from a third build, the top-level
+testbench at the reduced size of section 3.2 (2 sets, 8 FTQ entries and
+16-record logs of 8 banks), which holds every unit. It adds
+``--coverage-toggle``, ``--coverage-expr`` and ``--coverage-max-width 8192``,
+so that every net of the design is instrumented (the widest has 2,048
+bits), and ``dv/cover/kx_cov_toggle.vlt`` turns coverage off in the
+testbench, the checkers and the simulator library. A toggle point is one
+direction of one bit, and an expression point is one combination of the
+terms of a condition that decides its value. Every flop starts from a random
+value, and its reset would count as a toggle of each bit that started at 1,
+so ``dv/cover/kx_cov_start.sv`` clears every count in the first cycle after
+the first reset.
+
+``make test`` runs a short form of 14 runs on this build, listed in
+``dv/cover/cover.mk``, which toggles every point that the full form toggles
+outside the exclusions. Its runs took 50 CPU seconds, against 444 for the
+runs of the full form before the tests below were added, because a run on
+the toggle build is as slow as one at full size. ``make
+coverage-toggle-full`` runs the full form outside continuous integration:
+every run of ``test-small`` except ``rdr_undelivered``,
+``rsp_slot0_taken_slot1_hit`` and ``dir_exit_taken_loop``, which fail at 2
+sets in ``test-small`` as well. The first raises ``redirect_undelivered`` 22
+times against the 24 that it states, and in the other two the model does not
+reach the allocation and the confidence that the scripts set up. Both forms
+report through the same script.
+
+The toggle floor is every unexcluded toggle point of every unit, so every
+bit of every unexcluded net must rise and fall after reset. A unit with a
+point that was not hit is a FAIL line, and so is a net exclusion that matches
+no point. Expression coverage has no floor. The report gives the excluded
+points of each unit and lists the untoggled nets and the expression points
+that were never hit.
+
+The toggle exclusions name nets, and they fall into the groups below.
+
+=====================  ======================================  ===========================================
+Group                  Nets                                    Reason
+=====================  ======================================  ===========================================
+Structure constants    Generate indices, way numbers of the    The net cannot change
+                       substitution candidates, chain outputs
+                       of slot 0, record reservations,
+                       one-lane increments, unused register
+                       bits
+Size constants         Entry counts above 8, record counts     The net changes only at a larger size
+                       above 16, the FTQ index range
+Count and trip data    Every net that carries 14-bit counts    Data of wide fields, compared with the
+                       or trips, and the tag storage           model at every quiet point. The compares
+                                                               and selects that they feed stay measured
+Counter data           ``OVR_CNT``, ``OVR_OK``, bit 7 of       Counter data, compared with the model by
+                       ``ORPHAN``                              the register reads
+Next rows              The six outcome rows of each training   Copies of entry fields, checked through
+                       lane                                    the table writes
+=====================  ======================================  ===========================================
+
+The tests below drive the control nets that the rest of the suite left
+still. They are in ``dv/tb/kx_tests_toggle.svh``, run in every top-level
+build, and take their expected values from the reference model like every
+other test.
+
+========================  ==================================================================
+Test                      Nets it drives
+========================  ==================================================================
+``toggle_domains``        Domains 8 to 15 on both threads, at every FTQ index and in every
+                          way, and records killed by a flush while their block is in P1
+``toggle_limits``         ``CONF_LIMIT`` of 0 and of 7
+``toggle_owner``          Every entry held by one thread, and refill counts through 255
+``toggle_overflow_pair``  An overflow on both lanes in one cycle, and on each lane alone
+``toggle_age``            An age above 3 in the last way, and its ageing down
+========================  ==================================================================
+
+The figures below were measured by ``make coverage`` on the RTL of this
+tree, with the short form.
+
+==========  ========  ========  ========  ===========  ===========
+Unit        Toggle    Toggled   Excluded  Expression   Expression
+            points                        points       points hit
+==========  ========  ========  ========  ===========  ===========
+kx_table    4,242     100%      2,432     31           100%
+kx_spec     14,252    100%      4,626     541          97.8%
+kx_pred     2,630     100%      6,776     403          98.5%
+kx_train    19,230    100%      30,020    469          99.1%
+kx_share    1,094     100%      64        38           100%
+kx_iso      356       100%      4         55           96.4%
+kx_regs     1,556     100%      1,646     122          100%
+kx_top      4,304     100%      2,820     22           68.2%
+block       47,664    100%      48,388    1,681        98.2%
+==========  ========  ========  ========  ===========  ===========
+
+The toggle and expression figures hold at the reduced size. Nets that only a
+larger size moves, such as set bits above the first and counts of more than
+8 entries, are measured nowhere.
+
+The CPU time of ``make test-unit test-top test-workload`` and ``make
+coverage-report`` with ``CI_JOBS=2`` was measured on the tree before the
+toggle build and on this tree, side by side on this machine at a load of
+about 8. It rose from 1,717 to 2,108 seconds. The 391 seconds cover the
+toggle build, the short form, the five tests above in the full-size suite
+(24 seconds) and the merge of the toggle data in the report (about 55
+seconds).
 
 The units of the report are listed below.
 
