@@ -919,6 +919,91 @@ kx_uc_regs       30     100.0 %    19        100.0 %
 Block            496    100.0 %    257       100.0 %
 ===============  =====  =========  ========  ==========
 
+Toggle and expression coverage come from a second build, the top-level
+testbench at 2 sets (``UC_TB_SIZE=small``), which holds every unit. It adds
+``--coverage-toggle``, ``--coverage-expr`` and ``--coverage-max-width 8192``,
+so that every net of the design is instrumented (the widest, the data RAM
+of 16 words at 2 sets, has 6,672 bits), and
+``dv/uc/cover/kx_uc_cov_toggle.vlt`` turns coverage off in the testbench,
+the checkers and the simulator library. A toggle point is one direction of
+one bit, and an expression point is one combination of the terms of a
+condition that decides its value. Every flop starts from a random value,
+and its reset would count as a toggle of each bit that started at 1, so
+``dv/uc/cover/kx_uc_cov_start.sv`` clears every count in the first cycle
+after the first reset.
+
+``make test-uc`` runs a short form of 11 runs on this build, listed in
+``dv/uc/cover/cover.mk``, which toggles every point that the whole test list
+of section 3.2 toggles outside the exclusions. The runs of the whole list
+took 158 CPU seconds and left 637 MB of data files, whose merge took about
+60 seconds, against 20 seconds and about 10 seconds for the short form.
+``make coverage-uc-toggle-full`` runs the whole list on the toggle build,
+outside continuous integration, and reports through the same script.
+
+The toggle floor is every unexcluded toggle point of every unit, so every
+bit of every unexcluded net must rise and fall after reset. A unit with a
+point that was not hit is a FAIL line, and so is an exclusion that matches
+no point. Expression coverage has no floor. The report gives the excluded
+points of each unit and lists the untoggled nets and the expression points
+that were never hit.
+
+The toggle exclusions name nets in ``dv/uc/cover/kx_uc_cov_exclude.txt``,
+and they fall into the groups below.
+
+=====================  ======================================  ===========================================
+Group                  Nets                                    Reason
+=====================  ======================================  ===========================================
+Structure constants    Picks and part matches below the ways   The net cannot change, because the parts
+                       that the placement rule allows, runs    of a run take the lowest free ways of one
+                       across halves, part and last fields of  half in increasing order
+                       the lowest and highest ways of a half
+Other constants        Zero extensions, ``PREADY``, unused     The net cannot change
+                       ``STATUS`` bits, drop causes counted
+                       on their own terms
+Size constants         Set bits above the first, the pair of   The net changes only at more sets
+                       sets of an invalidation
+Counter data           The 32-bit event counters, their        Counter data, compared with the model by
+                       increments and the read data bits that  the register reads. The event strobes stay
+                       only counts past 2^26 set               measured
+=====================  ======================================  ===========================================
+
+The test ``toggle_fill_full`` in ``dv/uc/tb/kx_uc_tests_toggle.svh`` drives
+the nets that the rest of the suite left still: with one thread active,
+four runs of two lines arrive while the installs wait for the RAM port, so
+that thread holds every header and every line of the fill buffer. It runs in
+every build of the test list and is checked by the model like every other
+test.
+
+The figures below were measured by ``make coverage-uc`` on the RTL of this
+tree, with the short form. The whole list gives the same toggle figures and
+expression figures of 97.0% for ``kx_uc_tag`` and 91.8% for the block.
+
+==============  ========  ========  ========  ===========  ===========
+Unit            Toggle    Toggled   Excluded  Expression   Expression
+                points                        points       points hit
+==============  ========  ========  ========  ===========  ===========
+kx_uc_tag       9,238     100%      100       296          96.3%
+kx_uc_lookup    4,932     100%      16        145          95.9%
+kx_uc_rsp       14,918    100%      0         19           100%
+kx_uc_fill      10,882    100%      4         160          100%
+kx_uc_install   5,174     100%      98        259          93.4%
+kx_uc_inval     334       100%      0         28           100%
+kx_uc_ram       15,860    100%      0         0            none
+kx_uc_regs      490       100%      5,620     119          56.3%
+kx_uc_top       7,226     100%      18        0            none
+Block           69,054    100%      5,856     1,026        91.6%
+==============  ========  ========  ========  ===========  ===========
+
+The toggle and expression figures hold at 2 sets. Set bits above the first
+and the pair selection of an invalidation at more sets are measured
+nowhere.
+
+The CPU time of ``make test-uc-top test-uc-workload`` and ``make
+coverage-uc-report`` with ``CI_JOBS=2`` was measured on the tree before the
+toggle build and on this tree, side by side on this machine at a load of
+about 9. It rose from 673 to 864 seconds. The 191 seconds cover the toggle
+build, the short form and the merge of its data in the report.
+
 9.2 Cover points
 ----------------
 
@@ -1075,8 +1160,9 @@ Target              Jobs                          Results
 ==================  ============================  ======================================
 
 The coverage report holds the unit table, the cover points, the runs of the
-instrumented build, the exclusions with the points that each removed and
-the unreached lines and branches. A unit without data, a file of ``rtl/uc``
+instrumented builds, the exclusions with the points that each removed, the
+unreached lines and branches, the untoggled nets and the expression points
+never hit. A unit without data, a file of ``rtl/uc``
 in no unit, a cover point without a record, an exclusion that matches no
 point, a failed run that is not in ``dv/uc/known_failures.txt`` and an
 unparsed line of any input are FAIL lines. The mutant runner fails a table
@@ -1104,9 +1190,10 @@ The continuous integration runs both with 8 jobs, which was not measured.
 
 * The line and branch figures do not cover continuous assignments, which
   hold much of the logic of ``kx_uc_tag``, ``kx_uc_lookup_trim`` and
-  ``kx_uc_install_victim``. Toggle and expression coverage are not
-  measured.
-* The 2-set build and the unit testbenches are not instrumented.
+  ``kx_uc_install_victim``. The toggle and expression figures do, at 2 sets
+  only.
+* The unit testbenches are not instrumented, and the 2-set build carries
+  toggle and expression coverage alone.
 * Fourteen mutants are caught by the assertions of the bound checkers
   rather than by a model comparison.
 * A mutant is run against one test and one seed. A change of the random
