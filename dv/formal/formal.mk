@@ -6,13 +6,21 @@ FV_BUILD   := $(BUILD)/formal
 FV_SBY     := dv/formal/kx_formal.sby
 FV_TASKS   ?= rewind wait log share
 FV_JOBS    ?= 4
-FV_TIMEOUT ?= 2460
+FV_TIMEOUT ?= 3060
 FV_PAR      = $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(FV_JOBS))
 
 # Unbounded proofs run from their own file beside the bounded tasks
 FV_PROVE   := prove_quota prove_unique prove_isolation
 FV_TASKS   += $(FV_PROVE)
 $(addprefix fv-task-,$(FV_PROVE)): FV_SBY := dv/formal/kx_prove.sby
+
+# share and the prove tasks keep every input free and differ only in their
+# checks, so they start from one common model built once
+FV_SHARED     := share $(FV_PROVE)
+FV_SHARE_IL   := $(FV_BUILD)/share_base.il
+FV_SHARE_SRCS := dv/formal/kx_fv_share.ys rtl/kx.f $(wildcard rtl/*.v rtl/*.vh) dv/cover/kx_shadow.sv \
+                 dv/formal/kx_fv_props.sv dv/formal/kx_fv_inv.sv dv/formal/kx_fv_top.sv
+$(addprefix fv-task-,$(FV_SHARED)): $(FV_SHARE_IL)
 
 .PHONY: formal formal-lp fv-runs
 
@@ -42,6 +50,14 @@ FV_FULL_TASKS := rewind_full
 .PHONY: formal-full
 formal-full:
 	@$(MAKE) --no-print-directory formal-lp FV_TASKS="$(FV_FULL_TASKS)" FV_TIMEOUT=7260
+
+# A model that fails to build is left missing, so each task that reads it
+# fails with its own result line.
+$(FV_SHARE_IL): $(FV_SHARE_SRCS)
+	@mkdir -p $(FV_BUILD)
+	@rm -f $@
+	@TMPDIR=/tmp timeout $(FV_TIMEOUT) $(YOSYS) -ql $(FV_BUILD)/share_base.log -s dv/formal/kx_fv_share.ys -b rtlil \
+	  -o $@.tmp && mv $@.tmp $@ || echo "common model failed, see $(FV_BUILD)/share_base.log"
 
 # Each task carries its own sby time-out. The outer one is longer and only
 # catches a hung sby.

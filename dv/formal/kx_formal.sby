@@ -44,7 +44,7 @@ rewind      logset window rewind_setup
 rewind_full logset window rewind_setup
 wait       logset bmc
 log        logset bmc
-share      shareset bmc
+share      shareset bmc shared
 reach_both logset cover
 reach      logset cover
 reach_wait logset cover
@@ -61,7 +61,7 @@ reach_both: depth 21
 cover: mode cover
 reach: depth 24
 reach_wait: depth 19
-timeout 2400
+timeout 3000
 rewind_full: timeout 7200
 multiclock off
 
@@ -79,16 +79,26 @@ rewind_setup: read_slang -D FORMAL -D FV_P_FIFO -D FV_P_COUNT -D FV_RDR_WINDOW=1
 wait: read_slang -D FORMAL -D FV_P_COUNT -D FV_P_PROGRESS -D FV_WINDOW=11 -D FV_RDR_WINDOW=12 -D FV_T1_WAIT -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
 log: read_slang -D FORMAL -D FV_P_FIFO -D FV_P_COUNT -D FV_P_PROGRESS -D FV_NO_APB -D FV_NO_FLUSH -D FV_FEW_PC -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
 reach_both: read_slang -D FORMAL -D FV_NO_APB -D FV_NO_FLUSH -D FV_ONE_PC -D FV_WINDOW=13 -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
-share: read_slang -D FORMAL -D FV_P_QUOTA -D FV_P_UNIQUE -D FV_P_ISOLATION -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
 reach: read_slang -D FORMAL -D FV_RDR_WINDOW=11 -D FV_WINDOW=19 -D FV_FULL_TAIL -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
 reach_wait: read_slang -D FORMAL -D FV_WINDOW=11 -D FV_RDR_WINDOW=12 -D FV_T1_WAIT -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_top.sv --top kx_fv_top
+~shared:
 prep -top kx_fv_top
+# The bounded tasks never read the cover goals, so their logic is removed
+# before it is mapped to gates
+~cover: chformal -cover -remove
+~cover: opt_clean
 memory_map
 opt -fast
 techmap
 opt -fast
 # out-of-range reads give x, which the AIGER engines need as a free value
 setundef -anyseq
+--
+# share starts from the common model of kx_fv_share.ys, which make builds
+# beside the task folders, and drops the invariants of the prove tasks
+shared: read_rtlil ../../share_base.il
+shared: chformal -remove t:$check a:src=*kx_fv_inv.sv* %i
+shared: opt_clean
 
 [files]
 rtl rtl

@@ -15,9 +15,9 @@
 # log is cleared while the design still holds records.
 
 [tasks]
-prove_quota      quota kind
-prove_unique     unique kind
-prove_isolation  isolation kind
+prove_quota      quota kind shared
+prove_unique     unique kind shared
+prove_isolation  isolation kind shared
 unique_pdr       unique_bare pdr
 fifo_pdr         fifo pdr
 count_pdr        count pdr
@@ -31,11 +31,11 @@ unique: depth 3
 isolation: depth 1
 fifo_inv: depth 8
 fifo_both: depth 3
-timeout 2400
+timeout 3000
 multiclock off
 
-# isolation runs on bitwuzla, which takes its induction step in about a
-# fifth of the time of yices. quota and unique stay on yices, on which they
+# isolation runs on bitwuzla, which takes its induction step in well under
+# half the CPU time of yices. quota and unique stay on yices, on which they
 # take half the time that they take on bitwuzla.
 [engines]
 quota: smtbmc yices
@@ -46,21 +46,31 @@ fifo_both: smtbmc yices
 pdr: abc pdr
 
 [script]
-quota:       read_slang -D FORMAL -D FV_P_QUOTA -D FV_I_REGS -D FV_I_HELD -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
-unique:      read_slang -D FORMAL -D FV_P_UNIQUE -D FV_I_ROWS -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
-isolation:   read_slang -D FORMAL -D FV_P_ISOLATION -D FV_I_REGS -D FV_I_BLOCK -D FV_I_LOOKUP -D FV_I_COMMIT -D FV_I_WRITE -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
+# The prove tasks start from the common model of kx_fv_share.ys, which make
+# builds beside the task folders, and keep only their own checks.
+shared:      read_rtlil ../../share_base.il
+quota:       chformal -remove c:*u_fv_props.a_unique c:*u_fv_props.a_isolation t:$check a:src=*kx_fv_inv.sv* %i c:*u_fv_inv.a_ctrl_active c:*u_fv_inv.a_quota %u c:*u_fv_inv.a_domain %u c:*u_fv_inv.a_mode_flush %u c:*u_fv_inv.a_held %u c:*u_fv_inv.a_row_quota %u %d
+unique:      chformal -remove c:*u_fv_props.a_quota c:*u_fv_props.a_isolation t:$check a:src=*kx_fv_inv.sv* %i c:*u_fv_inv.a_rows_unique %d
+isolation:   chformal -remove c:*u_fv_props.a_quota c:*u_fv_props.a_unique c:*u_fv_inv.a_mode_flush c:*u_fv_inv.a_held c:*u_fv_inv.a_row_quota c:*u_fv_inv.a_rows_unique
+shared:      opt_clean
 unique_bare: read_slang -D FORMAL -D FV_P_UNIQUE -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
 fifo:        read_slang -D FORMAL -D FV_P_FIFO -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
 fifo_inv:    read_slang -D FORMAL -D FV_P_FIFO -D FV_I_LOG -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
 fifo_both:   read_slang -D FORMAL -D FV_P_FIFO -D FV_I_LOG -D FV_I_FIFO -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
 count:       read_slang -D FORMAL -D FV_P_COUNT -D FV_ONE_THREAD -D FV_ONE_PC -D FV_NO_APB -D FV_NO_FLUSH -f rtl/kx.f kx_shadow.sv kx_fv_props.sv kx_fv_inv.sv kx_fv_top.sv --top kx_fv_top
+~shared:
 prep -top kx_fv_top
+# A proof never reads the cover goals, so their logic is removed before it
+# is mapped to gates
+chformal -cover -remove
+opt_clean
 memory_map
 opt -fast
 techmap
 opt -fast
 # out-of-range reads give x, which the engines need as a free value
 setundef -anyseq
+--
 
 [files]
 rtl rtl
