@@ -863,8 +863,9 @@ step 0 only, and step 1 is the ignored cycle after it.
 
 The four bounded tasks below and the three unbounded tasks listed further
 on run in parallel (``FV_JOBS`` 4 by default, or the job slots of ``make
-ci``), each with a time-out of 2,400 s, which leaves room for a machine
-loaded by other jobs. Each of the four is a bounded proof with ``abc bmc3``. smtbmc with
+ci``), each with a time-out of 3,600 s. That is more than twice the longest
+wall time of a task in the run of ``make -j2 formal-lp`` listed at the end
+of this section, so a run at half that speed still passes. Each of the four is a bounded proof with ``abc bmc3``. smtbmc with
 bitwuzla was far slower per step on the ``log`` properties, and smtbmc with
 yices took 106 s for ``log`` at depth 12, where ``abc bmc3`` took 53 to 94 s.
 
@@ -988,7 +989,8 @@ its slot 1 had committed. Such a point does not name the last surviving slot
 the speculative count at 1 where the reference model gives 0.
 
 The tasks of ``dv/formal/kx_prove.sby`` prove quota, unique and isolation
-for every depth by k-induction with smtbmc and yices. Every input of the
+for every depth by k-induction with smtbmc, on yices for quota and unique
+and on bitwuzla for isolation. Every input of the
 harness is free within the rules. Each task asserts, beside its property,
 the strengthening invariants of ``dv/formal/kx_fv_inv.sv`` that its
 induction step needs, and proves them in the same run. The invariants tie
@@ -999,7 +1001,7 @@ commit stages of the RTL to the shadow and harness pipelines. The shadow
 block-domain copy has no reset and is assumed to start at the RTL reset
 value 0, and no other assumption is added to the input rules. The three
 tasks run in ``make formal`` beside the bounded tasks, each with a time-out
-of 2,400 s, as listed below.
+of 3,600 s, as listed below.
 
 ===================  =========  =====  =========  ===============================================
 Task                 Property   Depth  Induction  Invariants
@@ -1042,6 +1044,42 @@ first cycle after reset does, while the design logs still hold records. No
 invariant ties that cycle to the reset state. After these two attempts
 log_fifo and count are left as bounded proofs. These tried tasks are not
 part of ``make formal``.
+
+``share`` and the three prove tasks keep every input free and differ only
+in their checks. ``dv/formal/kx_fv_share.ys`` therefore builds their common
+model once, with the checks of all four, and each task removes the checks
+that it does not prove before its engine runs. Each task keeps exactly the
+assertions and assumptions of a model read with its own defines, and the
+two models have the same free inputs. The bounded tasks remove the cover
+goals before the model is mapped to gates, because no proof reads them.
+
+The CPU time of each task (user and system time of sby) in one run of
+``make -j2 formal-lp`` is listed below. The run was made on a shared
+6-core machine while a layout and other builds ran beside it, so the wall
+times are four to six times the CPU times. The whole target took 1,057 s
+of CPU time, 59 s of it in the common model, and 2,961 s of wall time.
+
+===================  ===============  ========  ================  =========
+Task                 Engine           CPU time  Of it, in Yosys   Wall time
+===================  ===============  ========  ================  =========
+``rewind``           abc bmc3         201 s     125 s             1,238 s
+``wait``             abc bmc3         250 s     124 s             1,597 s
+``log``              abc bmc3         144 s     124 s             897 s
+``share``            abc bmc3         133 s     45 s              765 s
+``prove_quota``      smtbmc yices     73 s      18 s              361 s
+``prove_unique``     smtbmc yices     100 s     18 s              420 s
+``prove_isolation``  smtbmc bitwuzla  85 s      18 s              246 s
+===================  ===============  ========  ================  =========
+
+Most of the Yosys time of a bounded task goes to the gate-level mapping and
+optimization of the model, which the out-of-range reads need so that their
+unknown bits become free values. A model that maps only the shifts that
+produce those bits took half the Yosys time, but the induction step of
+``prove_isolation`` failed on it (``a_block_domain0``), so the mapping of
+the whole model is kept. ``abc bmc3`` with CaDiCaL was slower than with its
+default solver in every frame of ``wait``. The induction step of
+``prove_isolation`` on yices had used 141 s of CPU time when it was stopped,
+against 67 s for both steps on bitwuzla.
 
 7.5 Mutants
 -----------

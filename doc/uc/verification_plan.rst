@@ -930,8 +930,10 @@ a valid line and a RAM write into a set in which a request holds ways.
 install in both-active mode, a mode change that kills a line of a single
 owner and the third response of one request.
 
-The make target ``formal`` runs the tasks, each under a time-out of 1,080 s,
-and an undecided, failed or timed-out task fails it. Beside them it builds
+The make target ``formal`` runs the tasks, each under a time-out of 2,100 s,
+and an undecided, failed or timed-out task fails it. The time-out is more
+than twice the longest wall time of a task in the ``make -j2 formal-uc`` run
+of section 8.3 (``held``, 953 s), so a run at half that speed still passes. Beside them it builds
 the top-level bench at 2 sets with ``kx_uc_fv_props`` bound into
 ``kx_uc_top`` and runs the concurrent assertions in 22 of its tests. The
 results are listed below.
@@ -949,6 +951,32 @@ Whole target                519 s wall time
 The run was made on a shared machine with a load average of about 20 on 8
 cores. An earlier run of the nine tasks other than ``fresh`` on a less
 loaded machine took 277 s, with ``whole`` at 230 s.
+
+The CPU time of each task (user and system time of sby) in one run of
+``make -j2 formal-uc`` on a shared 6-core machine is listed below. A layout
+and other builds ran beside it, so the wall times are three to eight times
+the CPU times. The whole target took 805 s of CPU time and 2,764 s of wall
+time, and the bench build with its 22 runs took about 160 s of the CPU time.
+
+==============  =================  ========  =========
+Task            Engine             CPU time  Wall time
+==============  =================  ========  =========
+``partition``   smtbmc bitwuzla    25 s      101 s
+``unique``      smtbmc bitwuzla    95 s      511 s
+``whole``       smtbmc bitwuzla    111 s     829 s
+``inv``         smtbmc bitwuzla    58 s      489 s
+``stale``       smtbmc bitwuzla    15 s      83 s
+``fresh``       smtbmc bitwuzla    63 s      463 s
+``rsp``         smtbmc bitwuzla    50 s      355 s
+``held``        smtbmc bitwuzla    135 s     953 s
+``reach_port``  smtbmc bitwuzla    40 s      254 s
+``reach_run``   smtbmc bitwuzla    53 s      366 s
+==============  =================  ========  =========
+
+The model preparation in Yosys takes 172 s of the 645 s of the ten tasks.
+The induction step of ``held`` on yices had used 123 s of CPU time when it
+was stopped, against about 105 s for the base case and the induction step
+together on Bitwuzla, so the tasks stay on Bitwuzla.
 
 8.4 Limits
 ----------

@@ -6,7 +6,7 @@ FV_BUILD   := $(BUILD)/formal
 FV_SBY     := dv/formal/kx_formal.sby
 FV_TASKS   ?= rewind wait log share
 FV_JOBS    ?= 4
-FV_TIMEOUT ?= 3060
+FV_TIMEOUT ?= 3660
 FV_PAR      = $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(FV_JOBS))
 
 # Unbounded proofs run from their own file beside the bounded tasks

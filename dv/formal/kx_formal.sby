@@ -61,7 +61,7 @@ reach_both: depth 21
 cover: mode cover
 reach: depth 24
 reach_wait: depth 19
-timeout 3000
+timeout 3600
 rewind_full: timeout 7200
 multiclock off
 

@@ -31,7 +31,7 @@ unique: depth 3
 isolation: depth 1
 fifo_inv: depth 8
 fifo_both: depth 3
-timeout 3000
+timeout 3600
 multiclock off
 
 # isolation runs on bitwuzla, which takes its induction step in well under

@@ -6,7 +6,7 @@ UC_FV_BUILD   := $(BUILD)/uc_formal
 UC_FV_SBY     := dv/uc/formal/kx_uc_prove.sby
 UC_FV_TASKS   ?= partition unique whole inv stale fresh rsp held reach_port reach_run
 UC_FV_JOBS    ?= 4
-UC_FV_TIMEOUT ?= 1140
+UC_FV_TIMEOUT ?= 2160
 
 # Concurrent forms of the properties, bound into the top-level bench at the
 # size of the proofs

@@ -35,7 +35,7 @@ reach_port: depth 9
 reach_run: depth 17
 cover: vcd off
 multiclock off
-timeout 1080
+timeout 2100
 
 [engines]
 smtbmc bitwuzla
