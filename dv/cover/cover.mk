@@ -17,11 +17,6 @@ COV_TOGGLE_TESTS := log_room__1 alloc_beside_invert__1 rand_init__2 rand_init__3
                     orphan__1 regs__1 rewind_full__1 rsp_both_one_entry_taken__1 toggle_domains__1 \
                     toggle_limits__1 toggle_owner__1 toggle_overflow_pair__1 toggle_age__1
 
-# Full form, outside continuous integration: every run of test-small except
-# three that fail at 2 sets in test-small as well, which would fail the
-# report.
-COV_TOGGLE_NOT_SMALL := rdr_undelivered rsp_slot0_taken_slot1_hit dir_exit_taken_loop
-
 .PHONY: coverage coverage-reports coverage-report test-toggle coverage-toggle-full
 
 # ----------------------------------------------------------------------------
@@ -54,11 +49,9 @@ test-toggle:
 	$(call collect,$(COV_TOGGLE)/results.txt,tb_toggle)
 	@cat $(RESULTS)/tb_toggle.txt
 
+# Full form, outside continuous integration: every run of test-small
 coverage-toggle-full:
-	-@tests="$$($(MAKE) --no-print-directory -s -f dv/tb/tb.mk tb-list)"; \
-	 $(MAKE) --no-print-directory -f dv/tb/tb.mk test-small TB_TOGGLE=1 TB_TESTS="$$(for run in $$tests; do \
-	     case " $(COV_TOGGLE_NOT_SMALL) " in *" $${run%%__*} "*) ;; *) echo $$run;; esac; done)" \
-	     > $(BUILD)/tb_toggle.log 2>&1
+	-@$(MAKE) --no-print-directory -f dv/tb/tb.mk test-small TB_TOGGLE=1 > $(BUILD)/tb_toggle.log 2>&1
 	@$(MAKE) --no-print-directory coverage-report
 
 # ----------------------------------------------------------------------------
