@@ -13,9 +13,8 @@ UC_COV_TG_ARGS := UC_TB_SIZE=small UC_TB_TOGGLE=1
 # of the full form is toggled once more. The full form runs the whole test
 # list, and its runs and their data files took about eight times the CPU time
 # of these.
-UC_COV_TOGGLE_TESTS := redirect_stages__1 reset_ignore__2 toggle_fill_full__1 epoch_wrap__1 reset_traffic__2 \
-                       mode_back_to_back__2 inv_sixteen__1 random_mode__1 random_mode__3 regs__1 \
-                       reset_outputs__3
+UC_COV_TOGGLE_TESTS := reset_ignore__2 toggle_fill_full__1 epoch_wrap__1 mode_back_to_back__2 inv_sixteen__1 \
+                       random_mode__1 random_mode__3 random__5
 
 .PHONY: coverage-uc coverage-uc-report test-uc-toggle coverage-uc-toggle-full
 
@@ -43,10 +42,11 @@ test-uc-toggle:
 	@$(MAKE) --no-print-directory uc-toggle-runs UC_COV_TG_RUNS="$(UC_COV_TOGGLE_TESTS)"
 	$(call uc_collect,$(UC_COV_TOGGLE)/results.txt,uc_tb_toggle)
 
-# Full form, outside continuous integration
+# Full form, outside continuous integration. The list comes one run a line
+# and is joined, because a newline would split the recipe of uc-toggle-runs.
 coverage-uc-toggle-full:
 	@$(MAKE) --no-print-directory uc-toggle-runs UC_COV_TG_RUNS="$$($(MAKE) --no-print-directory -s -f $(UC_TB_MK) \
-	    uc-tb-list UC_TB_SIZE=small)"
+	    uc-tb-list UC_TB_SIZE=small | tr '\n' ' ')"
 	@$(MAKE) --no-print-directory coverage-uc-report
 
 .PHONY: uc-toggle-runs
