@@ -1007,12 +1007,12 @@ Unit             Lines  Lines hit  Branches  Branches
 kx_uc_tag        76     100.0 %    34        100.0 %
 kx_uc_lookup     84     100.0 %    30        100.0 %
 kx_uc_rsp        43     100.0 %    13        100.0 %
-kx_uc_fill       168    100.0 %    103       100.0 %
-kx_uc_install    77     100.0 %    50        100.0 %
+kx_uc_fill       178    100.0 %    109       100.0 %
+kx_uc_install    69     100.0 %    46        100.0 %
 kx_uc_inval      12     100.0 %    4         100.0 %
 kx_uc_ram        6      100.0 %    4         100.0 %
 kx_uc_regs       30     100.0 %    19        100.0 %
-Block            496    100.0 %    257       100.0 %
+Block            498    100.0 %    259       100.0 %
 ===============  =====  =========  ========  ==========
 
 Toggle and expression coverage come from a second build, the top-level
@@ -1028,11 +1028,11 @@ and its reset would count as a toggle of each bit that started at 1, so
 ``dv/uc/cover/kx_uc_cov_start.sv`` clears every count in the first cycle
 after the first reset.
 
-``make test-uc`` runs a short form of 11 runs on this build, listed in
+``make test-uc`` runs a short form of 8 runs on this build, listed in
 ``dv/uc/cover/cover.mk``, which toggles every point that the whole test list
-of section 3.2 toggles outside the exclusions. The runs of the whole list
-took 158 CPU seconds and left 637 MB of data files, whose merge took about
-60 seconds, against 20 seconds and about 10 seconds for the short form.
+of section 3.2 toggles outside the exclusions. The 72 runs of the whole
+list and the report on them took 274 CPU seconds and left 646 MB of data
+files, against 45 CPU seconds for the short form, at a load of about 18.
 ``make coverage-uc-toggle-full`` runs the whole list on the toggle build,
 outside continuous integration, and reports through the same script.
 
@@ -1064,30 +1064,34 @@ Counter data           The 32-bit event counters, their        Counter data, com
 =====================  ======================================  ===========================================
 
 The test ``toggle_fill_full`` in ``dv/uc/tb/kx_uc_tests_toggle.svh`` drives
-the nets that the rest of the suite left still: with one thread active,
+the nets that the rest of the suite left still. With one thread active,
 four runs of two lines arrive while the installs wait for the RAM port, so
-that thread holds every header and every line of the fill buffer. It runs in
-every build of the test list and is checked by the model like every other
-test.
+that thread holds every header and every line of the fill buffer. Two more
+rounds of that thread queue three runs of one line and then a run of three
+lines, so that header 3 takes a third line, first with offsets above 15 and
+then with offsets below 16. No other run of the test list writes that line
+with a final offset below 16 after one above 15. The test runs in every
+build of the test list and is checked by the model like every other test.
 
-The figures below were measured by ``make coverage-uc`` on the RTL of this
-tree, with the short form. The whole list gives the same toggle figures and
-expression figures of 97.0% for ``kx_uc_tag`` and 91.8% for the block.
+The figures below were measured by ``make coverage-uc-report`` on the RTL of
+this tree, after ``make test-uc-toggle`` ran the short form. The whole list
+(``make coverage-uc-toggle-full``) gives the same toggle figures and
+expression figures of 97.0% for ``kx_uc_tag`` and 91.9% for the block.
 
 ==============  ========  ========  ========  ===========  ===========
 Unit            Toggle    Toggled   Excluded  Expression   Expression
                 points                        points       points hit
 ==============  ========  ========  ========  ===========  ===========
-kx_uc_tag       9,238     100%      100       296          96.3%
+kx_uc_tag       9,238     100%      100       296          96.6%
 kx_uc_lookup    4,932     100%      16        145          95.9%
 kx_uc_rsp       14,918    100%      0         19           100%
-kx_uc_fill      10,882    100%      4         160          100%
-kx_uc_install   5,174     100%      98        259          93.4%
+kx_uc_fill      10,898    100%      4         166          100%
+kx_uc_install   5,172     100%      98        262          93.5%
 kx_uc_inval     334       100%      0         28           100%
 kx_uc_ram       15,860    100%      0         0            none
 kx_uc_regs      490       100%      5,620     119          56.3%
 kx_uc_top       7,226     100%      18        0            none
-Block           69,054    100%      5,856     1,026        91.6%
+Block           69,068    100%      5,856     1,035        91.8%
 ==============  ========  ========  ========  ===========  ===========
 
 The toggle and expression figures hold at 2 sets. Set bits above the first
