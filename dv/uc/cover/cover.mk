@@ -11,7 +11,7 @@ UC_COV_TG_ARGS := UC_TB_SIZE=small UC_TB_TOGGLE=1
 
 # Short form of the toggle runs, chosen so that every unexcluded toggle point
 # of the full form is toggled once more. The full form runs the whole test
-# list, and its runs and their data files took about eight times the CPU time
+# list, and its runs and their report took about six times the CPU time
 # of these.
 UC_COV_TOGGLE_TESTS := reset_ignore__2 toggle_fill_full__1 epoch_wrap__1 mode_back_to_back__2 inv_sixteen__1 \
                        random_mode__1 random_mode__3 random__5
