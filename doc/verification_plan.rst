@@ -647,16 +647,13 @@ the first reset.
 
 ``make test`` runs a short form of 14 runs on this build, listed in
 ``dv/cover/cover.mk``, which toggles every point that the full form toggles
-outside the exclusions. Its runs took 50 CPU seconds, against 444 for the
-runs of the full form before the tests below were added, because a run on
-the toggle build is as slow as one at full size. ``make
-coverage-toggle-full`` runs the full form outside continuous integration:
-every run of ``test-small`` except ``rdr_undelivered``,
-``rsp_slot0_taken_slot1_hit`` and ``dir_exit_taken_loop``, which fail at 2
-sets in ``test-small`` as well. The first raises ``redirect_undelivered`` 22
-times against the 24 that it states, and in the other two the model does not
-reach the allocation and the confidence that the scripts set up. Both forms
-report through the same script.
+outside the exclusions. ``make coverage-toggle-full`` runs the full form
+outside continuous integration, which is every run of ``test-small`` (61
+runs), and both forms report through the same script. A run on the toggle
+build is as slow as one at full size, so the runs of the full form and the
+report on them took 713 CPU seconds on a built testbench, against 165
+for the short form (77 for its runs and 88 for the report), at a load of
+about 18.
 
 The toggle floor is every unexcluded toggle point of every unit, so every
 bit of every unexcluded net must rise and fall after reset. A unit with a
@@ -686,6 +683,12 @@ Next rows              The six outcome rows of each training   Copies of entry f
                        lane                                    the table writes
 =====================  ======================================  ===========================================
 
+Every compare behind the P2 response of kx_pred is made in P1, on the trips
+of the read row and of both rows that T2 writes in that cycle. The trip nets
+of those compares (``g_read_compare`` and ``g_row_compare``) belong to the
+count and trip group, and their registered results (``p2_read_*_reg`` and
+``p2_row_*_reg``) are 1-bit nets that stay measured.
+
 The tests below drive the control nets that the rest of the suite left
 still. They are in ``dv/tb/kx_tests_toggle.svh``, run in every top-level
 build, and take their expected values from the reference model like every
@@ -702,22 +705,24 @@ Test                      Nets it drives
 ``toggle_age``            An age above 3 in the last way, and its ageing down
 ========================  ==================================================================
 
-The figures below were measured by ``make coverage`` on the RTL of this
-tree, with the short form.
+The figures below were measured by ``make coverage-report`` on the RTL of
+this tree, after ``make test-toggle`` ran the short form. The full form of
+``make coverage-toggle-full`` gives the same toggle figures, and expression
+figures of 98.7% for kx_spec, 99.4% for kx_train and 98.6% for the block.
 
 ==========  ========  ========  ========  ===========  ===========
 Unit        Toggle    Toggled   Excluded  Expression   Expression
             points                        points       points hit
 ==========  ========  ========  ========  ===========  ===========
 kx_table    4,242     100%      2,432     31           100%
-kx_spec     14,252    100%      4,626     541          97.8%
-kx_pred     2,630     100%      6,776     403          98.5%
+kx_spec     14,256    100%      4,626     540          98.5%
+kx_pred     3,580     100%      6,432     484          98.8%
 kx_train    19,230    100%      30,020    469          99.1%
 kx_share    1,094     100%      64        38           100%
 kx_iso      356       100%      4         55           96.4%
 kx_regs     1,556     100%      1,646     122          100%
-kx_top      4,304     100%      2,820     22           68.2%
-block       47,664    100%      48,388    1,681        98.2%
+kx_top      4,304     100%      2,820     22           72.7%
+block       48,618    100%      48,044    1,761        98.5%
 ==========  ========  ========  ========  ===========  ===========
 
 The toggle and expression figures hold at the reduced size. Nets that only a
