@@ -11,8 +11,8 @@ COV_TG_ARGS := TB_SIZE=small TB_TOGGLE=1
 
 # Short form of the toggle runs, chosen so that every unexcluded toggle point
 # of the full form is toggled once more. A run on the toggle build is as slow
-# as one at full size, so the whole suite on it would add about seven CPU
-# minutes to the coverage runs.
+# as one at full size, so the whole suite on it would add about nine CPU
+# minutes to the coverage runs and report.
 COV_TOGGLE_TESTS := log_room__1 alloc_beside_invert__1 rand_init__2 rand_init__3 reset_first_cycle__1 \
                     orphan__1 regs__1 rewind_full__1 rsp_both_one_entry_taken__1 toggle_domains__1 \
                     toggle_limits__1 toggle_owner__1 toggle_overflow_pair__1 toggle_age__1
