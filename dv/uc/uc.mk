@@ -122,11 +122,13 @@ uc-unit-%:
 	-@$(MAKE) --no-print-directory -f dv/uc/unit/$*/unit.mk test > $(BUILD)/uc_unit/$*.log 2>&1
 
 # The top-level build carries coverage, so its runs are also the data of
-# make coverage. The workloads replay on it.
-test-uc-top:
+# make coverage. The workloads replay on it. Its results take the model
+# self-test line from the run of test-uc-model.
+test-uc-top: test-uc-model
 	@mkdir -p $(BUILD)
 	@rm -f $(UC_TB_RESULTS)
-	-@test -f $(UC_TB_MK) && $(MAKE) --no-print-directory -f $(UC_TB_MK) test UC_TB_COVER=1 > $(BUILD)/uc_tb.log 2>&1
+	-@test -f $(UC_TB_MK) && $(MAKE) --no-print-directory -f $(UC_TB_MK) test UC_TB_COVER=1 UC_TB_MODEL_TEST=0 \
+	    > $(BUILD)/uc_tb.log 2>&1
 	@test -s $(UC_TB_RESULTS) || \
 	  { mkdir -p $(dir $(UC_TB_RESULTS)); echo "FAIL uc_tb no results, see $(BUILD)/uc_tb.log" > $(UC_TB_RESULTS); }
 	$(call uc_collect,$(UC_TB_RESULTS),uc_tb)

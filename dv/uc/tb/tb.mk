@@ -116,8 +116,18 @@ UC_TB_TESTS_ALT := reset_traffic__1 reset_outputs__1 reset_ignore__1 random__1 r
                    random_bp__1 random_mode__1 random_small_set__1 random_err__1 random_storm__1 \
                    partition__1 partition_t1__1
 
-# The macro builds run the lists of their sizes
-UC_TB_TESTS_MACRO256 := $(UC_TB_TESTS_FULL)
+# The macro builds run the lists of their sizes. Beside the flop build,
+# test runs a named subset on the 32-set macro build (UC_TB_MACRO_LIST=short):
+# every directed test, every reset test and seed 1 of four random tests. The
+# other random seeds and the partition check repeat traffic whose install,
+# hit, kill and reset cases the subset already holds, and test-macro runs the
+# whole list on that build.
+UC_TB_TESTS_MACRO_SHORT := $(filter-out random__2 random__3 random__4 random__5 random__6 random__7 \
+                             random__8 random_bp__2 random_bp__3 random_mode__1 random_mode__2 random_mode__3 \
+                             random_small_set__2 random_small_set__3 random_err__1 random_err__2 \
+                             random_storm__2 partition__1 partition__2 partition_t1__1,$(UC_TB_TESTS_FULL))
+UC_TB_MACRO_LIST ?= full
+UC_TB_TESTS_MACRO256 := $(if $(filter short,$(UC_TB_MACRO_LIST)),$(UC_TB_TESTS_MACRO_SHORT),$(UC_TB_TESTS_FULL))
 UC_TB_TESTS_MACRO64  := $(UC_TB_TESTS_ALT)
 
 ifeq ($(UC_TB_MACRO)$(UC_TB_SIZE),1full)
@@ -143,7 +153,7 @@ UC_TB_RESULTS := $(addprefix $(UC_TB_RUN)/,$(addsuffix .result,$(UC_TB_TESTS)))
 # -Wno-fatal keeps width and style warnings of RTL under development from
 # stopping the simulation build, because those are enforced by the lint target.
 # The C++ is compiled by a make of this file's own, which takes job slots.
-UC_TB_COVER_SRCS := $(UC_TB_ROOT)/dv/uc/cover/kx_uc_cover.sv
+UC_TB_COVER_SRCS := $(UC_TB_ROOT)/dv/uc/cover/kx_uc_cover.sv $(UC_TB_ROOT)/dv/uc/tb/kx_uc_tb_cov.vlt
 UC_TB_TOGGLE_SRCS := $(UC_TB_ROOT)/dv/uc/cover/kx_uc_cov_toggle.vlt $(UC_TB_ROOT)/dv/uc/cover/kx_uc_cov_start.sv \
                      $(UC_TB_ROOT)/dv/uc/cover/kx_uc_cov_zero.cpp
 
@@ -165,16 +175,20 @@ UC_TB_MODEL_OBJ := $(UC_TB_BUILD)/model/kx_uc_model.o
 # leaves it out.
 UC_TB_MACRO_RUNS ?= 1
 UC_TB_MACRO_GOAL := $(if $(filter 1full0,$(UC_TB_MACRO_RUNS)$(UC_TB_SIZE)$(UC_TB_MACRO)),uc-tb-macro)
-UC_TB_MACRO_ARGS := UC_TB_MACRO=1 UC_TB_COVER=0 UC_TB_SIZE=full
+UC_TB_MACRO_ARGS := UC_TB_MACRO=1 UC_TB_COVER=0 UC_TB_SIZE=full UC_TB_MACRO_LIST=short
 
 .PHONY: test test-small test-alt test-layout test-macro test-macro64 uc-tb-build uc-tb-results \
         uc-tb-collect uc-tb-list uc-tb-macro uc-tb-rerun
 
 # The model self-test leaves one line of its own in the results.
+# UC_TB_MODEL_TEST=0 reads the results of a self-test that the caller ran
+# before, so that test-uc runs it once.
+UC_TB_MODEL_TEST ?= 1
+
 test:
 	@rm -rf $(UC_TB_RUN) $(UC_TB_COV_DATA)
 	@mkdir -p $(UC_TB_BUILD)
-	-@$(MAKE) --no-print-directory -f $(UC_TB_ROOT)/dv/uc/model/model.mk test > $(UC_TB_BUILD)/model.log 2>&1
+	$(if $(filter 1,$(UC_TB_MODEL_TEST)),-@$(MAKE) --no-print-directory -f $(UC_TB_ROOT)/dv/uc/model/model.mk test > $(UC_TB_BUILD)/model.log 2>&1)
 	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) $(UC_TB_PAR) uc-tb-build $(UC_TB_MACRO_GOAL) UC_TB_SIZE=$(UC_TB_SIZE)
 	-@$(MAKE) --no-print-directory -f $(UC_TB_MK) $(UC_TB_PAR) uc-tb-results UC_TB_SIZE=$(UC_TB_SIZE)
 	@if [ -s $(UC_TB_ROOT)/build/uc_model/results.txt ] && ! grep -q '^FAIL ' $(UC_TB_ROOT)/build/uc_model/results.txt; \
