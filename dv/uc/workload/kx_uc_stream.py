@@ -23,6 +23,16 @@ def insn_size(insn):
 
 
 def uop_count(insn):
+    count = UOP_COUNTS.get(insn)
+    if count is None:
+        count = UOP_COUNTS[insn] = decode_count(insn)
+    return count
+
+
+UOP_COUNTS = {}
+
+
+def decode_count(insn):
     if insn & 3 == 3:
         opcode = insn & 0x7F
         rd     = (insn >> 7) & 31
@@ -72,8 +82,10 @@ def fields(line):
         return None
     pc    = int(match.group(1), 16)
     insn  = int(match.group(2), 16)
-    words = match.group(3).split()
     stores = []
+    if "mem" not in match.group(3):
+        return pc, insn, stores
+    words = match.group(3).split()
     for i, word in enumerate(words):
         if word != "mem" or i + 1 >= len(words):
             continue
@@ -128,10 +140,12 @@ def blocks(trace, stats):
         size = insn_size(insn)
 
         # The bytes executed at a rewritten address must be the ones stored
-        for byte in range(size):
-            if pc + byte in written and written[pc + byte] != (insn >> (8 * byte)) & 0xFF:
-                sys.exit(f"instruction {i} at {pc:#x} ({insn:#x}) does not hold the bytes stored to it")
-        fresh = any(pc + byte in written for byte in range(size))
+        fresh = False
+        if written:
+            for byte in range(size):
+                if pc + byte in written and written[pc + byte] != (insn >> (8 * byte)) & 0xFF:
+                    sys.exit(f"instruction {i} at {pc:#x} ({insn:#x}) does not hold the bytes stored to it")
+            fresh = any(pc + byte in written for byte in range(size))
         block.append((pc, insn, fresh))
 
         lines = []
