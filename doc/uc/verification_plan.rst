@@ -206,11 +206,67 @@ Contents               Not cleared, unknown from power-up
 Under Verilator's two-state simulation an unknown value is a random one
 (``--x-assign unique``), so a design that used the read data later than the
 cycle after its read, or read a word it had not written, would return
-wrong micro-ops. ``make test-uc`` runs the whole top-level test list of
-section 3.2 on the 32-set macro build, against the same model and
-scoreboard, and reports each run with the suffix ``_macro256``. The 8-set
-macro build runs the test list of the 8-set size (section 4) outside
-continuous integration. The 2-set size has no macro.
+wrong micro-ops. The 32-set macro build runs against the same model and
+scoreboard as the flop build and reports each run with the suffix
+``_macro256``. ``make test-uc`` runs a named subset of the test list of
+section 3.2 on it, and ``make -f dv/uc/tb/tb.mk test-macro`` runs the whole
+list. The subset holds every directed test, every reset test and seed and
+seed 1 of ``random``, ``random_bp``, ``random_small_set`` and
+``random_storm``, 52 of the 72 runs. It leaves out seeds 2 to 8 of
+``random``, seeds 2 and 3 of ``random_bp`` and ``random_small_set``, seed 2
+of ``random_storm``, every seed of ``random_mode`` and ``random_err``, and
+``partition`` and ``partition_t1``. Those runs add seeds of random traffic
+whose install, hit, kill and reset cases the directed tests already make
+on the macro build, and the partition check tests the ownership of ways
+and fill buffer, which the macro build does not change. They took 73 of
+the 99 CPU seconds of the macro runs in ``make test-uc`` (section 9.1).
+
+The cases of the macro subset and the runs that make them are listed below.
+
+=======================================================  ============================================
+Case                                                     Runs of the subset
+=======================================================  ============================================
+Install, place step, 1 to 3 lines, queue empty           ``install_rate``, ``smoke``
+Install, queued runs back to back                        ``install_rate``
+Install, replace step of a run present, held or not      ``replace_held``
+Install, evict step of the pseudo-LRU run                ``plru_three_line``, ``both_threads_set``
+Install, evict step past a held pseudo-LRU run           ``evict_hot_run``
+Install, evict wait while every run is held              ``redirect_release``
+Install, step in the cycle after a hit of the freed run  ``evict_after_hit``
+Install, one thread owning 8 ways                        ``find4_halves``
+Install, writes waiting for the port, ``FILL_WAIT``      ``fill_wait_bound``
+Install, commit with a request in every cycle            ``commit_request``
+Install, fill buffer full while the installs wait        ``toggle_fill_full``
+Install, stale by invalidation in the queue or placed    ``inv_during_install``
+Install, stale by invalidation at the commit             ``inv_commit_cycle``
+Install, stale by flush or mode change                   ``flush_install``, ``mode_change_install``
+Install, stale by an old ticket                          ``drop_causes``, ``find2_stale_ticket``
+Install, stale by an epoch wrap in the queue             ``epoch_wrap_queued``
+Installs and hits across epochs past 255                 ``epoch_wrap``
+Hit, one-line hits and misses in every cycle             ``find5_timing``
+Hit, 3-line hits back to back                            ``find5_timing``
+Hit, parts trimmed at the exit, end offsets              ``find1_end_offset``, ``run_18_19``
+Hit, response queue full, backpressure                   ``rsp_full_3line``, ``random_bp`` seed 1
+Hit of a run that a replace or evict frees               ``replace_held``, ``evict_after_hit``
+Hit squashed by a redirect in every stage                ``redirect_stages``
+Hit of a run invalidated after acceptance                ``inv_multiline_hit``
+Hit with ``CTRL.EN`` clear, hit of an inactive thread    ``enable_off``
+Hit, held ways in one pair of sets                       ``random_small_set`` seed 1
+Kill, invalidation of both windows of a line             ``find3_cross_line``, ``inv_multiline_hit``,
+                                                         ``inv_sixteen``
+Kill, flush of one thread and of both                    ``flush_install``, ``kill_same_cycle``
+Kill, mode change to both threads active                 ``find4_halves``, ``mode_change_install``,
+                                                         ``mode_back_to_back`` seeds 1 and 2
+Kill, kills and a last beat in one cycle                 ``kill_same_cycle``
+Kill, kills and redirects at high rates                  ``random_storm`` seed 1
+Reset under traffic                                      ``reset_traffic`` seeds 1 and 2
+Reset, outputs with pending responses and installs       ``reset_outputs`` seeds 1 to 3
+Reset, inputs of the last reset cycle ignored            ``reset_ignore`` seeds 1 and 2
+Mixed traffic of every kind                              ``random`` seed 1
+=======================================================  ============================================
+
+The 8-set macro build runs the test list of the 8-set size (section 4)
+outside continuous integration. The 2-set size has no macro.
 
 3 Tests
 =======
@@ -453,8 +509,8 @@ test and seed to its results file, and a run listed in
 Target                                         Content
 =============================================  =========================================
 ``make -f dv/uc/tb/tb.mk test``                Model self-test and every test of section
-                                               3.2 at 32 sets, and the same tests on the
-                                               32-set macro build,
+                                               3.2 at 32 sets, and the subset of section
+                                               2.5 on the 32-set macro build,
                                                ``build/uc_tb/results.txt``
 ``make -f dv/uc/tb/tb.mk test-macro``          Model self-test and every test on the
                                                32-set macro build alone,
@@ -481,8 +537,9 @@ expectation.
 
 The last runs on the RTL of this tree gave the results below: ``make
 test-uc``, which runs ``make -f dv/uc/tb/tb.mk test`` on the coverage build
-and on the 32-set macro build (column Macros), and ``make -f
-dv/uc/tb/tb.mk test-small``.
+and the subset of section 2.5 on the 32-set macro build, ``make -f
+dv/uc/tb/tb.mk test-macro``, which runs every test on the macro build
+(column Macros), and ``make -f dv/uc/tb/tb.mk test-small``.
 Every run passed. ``dv/uc/known_failures.txt`` lists no failing run, only
 weaknesses without a failing test (section 6).
 
@@ -579,7 +636,8 @@ The limits of the testbench that are known are listed below.
   zero-delay simulation, so the setup and hold times of the macro inputs
   are not checked, and an unknown read value is one random value per run
   under Verilator. The 8-set macro build runs outside continuous
-  integration.
+  integration, and continuous integration runs the subset of section 2.5
+  on the 32-set macro build.
 * ``s_req_ready`` is checked low in and after reset, high through a stream
   of one-line hits and misses, and independent of the inputs inside a
   cycle. Its exact value in other cycles is the design's choice and is not
@@ -973,7 +1031,13 @@ Coverage is measured on the top-level testbench at 32 sets. The build is the
 one of ``dv/uc/tb/tb.mk`` with ``--coverage-line --coverage-user`` added and
 the cover module ``dv/uc/cover/kx_uc_cover.sv`` bound into ``kx_uc_top``,
 and it runs every test and seed of the test list of section 3.2 with random
-initial state and assertions on. It is the build of ``make test``, so the
+initial state and assertions on. ``dv/uc/tb/kx_uc_tb_cov.vlt`` turns line
+and branch coverage off in the testbench, the checkers and the simulator
+library, which the figures exclude anyway. The cover properties of the cover
+module and of the checkers keep their points, because ``coverage_off``
+does not remove user points. Without it the checker loops, unrolled over
+every set and way, carried line points that made the generated C++ 3.6
+times as large (88.6 MB against 24.5 MB). It is the build of ``make test``, so the
 test runs are the coverage runs and the suite runs once. Each run writes its own data file, and
 ``verilator_coverage`` merges them. The unit testbenches are not part of the
 measurement.
@@ -1099,6 +1163,41 @@ coverage-uc-report`` with ``CI_JOBS=2`` was measured on the tree before the
 toggle build and on this tree, side by side on this machine at a load of
 about 9. It rose from 673 to 864 seconds. The 191 seconds cover the toggle
 build, the short form and the merge of its data in the report.
+
+The CPU time of ``make -j2 test-uc CI_JOBS=2`` from an empty build folder
+and compiler cache is listed below, for the tree of commit 8834f32 (before)
+and for this tree with the line-coverage control file, the macro subset of
+section 2.5, one model self-test and the faster stream conversion (after).
+The two runs were made one after the other on this machine, at a load of
+about 18 for the first and 20 to 25 for the second, so every figure after
+carries more load. Verilator is the front end and C++ the compile and link
+of each build, in CPU seconds (user and system).
+
+=======================================  ================  ================
+Build or runs                            Before            After
+=======================================  ================  ================
+Coverage build, Verilator and C++        29.8 and 415.1    29.7 and 260.9
+32-set macro build                       26.9 and 216.3    28.8 and 224.8
+2-set toggle build                       7.8 and 139.7     9.1 and 143.4
+Unit builds, tag (32 and 2 sets)         24.9 and 175.8    22.5 and 178.1
+Unit builds, lookup                      2.8 and 91.4      3.0 and 110.3
+Unit builds, install                     2.8 and 104.0     2.5 and 93.0
+Coverage build, 72 runs                  78.4              116.6
+Macro build runs                         99.4 (72 runs)    25.1 (52 runs)
+Workloads, 7 runs                        51.9              72.5
+Toggle build, 11 runs                    21.3              19.5
+Unit runs, 68                            29.1              23.5
+Kernels, Spike, streams, model, scripts  146               147
+Whole target                             1,663 (27.7 min)  1,510 (25.2 min)
+=======================================  ================  ================
+
+The runs of the coverage build, the workloads among them, take about 25 %
+more CPU time with the control file than without it: ``random`` seed 1
+took 4.6 to 5.1 seconds against 2.9 to 3.9 on the build before, side by
+side. Its build saves more than those runs lose. The stream conversion of
+``dv/uc/workload/kx_uc_stream.py`` writes the same streams as before, byte
+for byte, in 88 instead of 115 CPU seconds for the six kernels, side by
+side. No build or run of the target takes more than 5 CPU minutes.
 
 9.2 Cover points
 ----------------
