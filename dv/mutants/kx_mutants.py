@@ -36,19 +36,25 @@ PROOF_FORMAT = r"eqy \S+\.eqy \S+\.sby"
 # ----------------------------------------------------------------------------
 # Build flavours
 # ----------------------------------------------------------------------------
-# Mutant copies are compiled at -O0, because a copy is built once and runs for
-# seconds, so compile time dominates. The C++ is compiled in four groups. A
-# fault that adds or drops a variable changes the model's headers and misses
-# the compiler cache in every file, and fewer, larger compiles cost less then.
-# A fault that leaves the headers alone recompiles only the groups that hold
-# its code.
-FAST_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# Every module is kept out of inlining and every C++ file is compiled on its
+# own, so a fault leaves the generated C++ of the other modules byte for byte
+# the same and the compiler cache supplies them. Localizing, gate and DFG
+# optimisation are off because a fault then adds or drops variables of a
+# module header, and a header change misses the cache in every file.
+# The 2-set build compiles its fast path at -O1, because its runs of up to
+# 20 s at -O0 cost more than the compile of the few files that change. The
+# one full-size row runs for 2 s, so that build stays at -O0.
+MUT_VFLAGS = "-fno-inline -fno-localize -fno-dfg -fno-gate --output-groups 0"
+FAST_OPT = {"tb_small": "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1",
+            "tb": "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+            "unit_small": "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+            "unit_full": "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"}
 SMALL_DEFINES = ("+define+KX_TB_SETS=2 +define+KX_TB_FTQ_DEPTH=8 "
                  "+define+KX_TB_LOG_DEPTH=16 +define+KX_TB_LOG_BANKS=8")
-TB_FLAGS = ("--cc --exe --main --timing --assert -j 1 --output-groups 4 -Wno-fatal "
-            "--x-initial unique --x-assign unique -Irtl -Idv/tb --top-module tb_top")
+TB_FLAGS = ("--cc --exe --main --timing --assert -j 1 -Wno-fatal "
+            "--x-initial unique --x-assign unique -Irtl -Idv/tb --top-module tb_top " + MUT_VFLAGS)
 UNIT_FLAGS = ("--cc --exe --main --timing --assert --x-initial unique --x-assign unique -Irtl "
-              "--top-module tb_kx_spec -Wno-fatal -j 1 --output-groups 4")
+              "--top-module tb_kx_spec -Wno-fatal -j 1 " + MUT_VFLAGS)
 
 
 def flavour(test):
@@ -179,12 +185,12 @@ def build(dest, kind, env, timeout, model):
             os.makedirs(os.path.join(dest, folder), exist_ok=True)
             shutil.copytree(model, os.path.join(dest, folder, "model"), dirs_exist_ok=True)
         command = "make -f dv/tb/tb.mk TB_SIZE=%s TB_JOBS=1 TB_VFLAGS=\"%s\" TB_OPT=\"%s\" tb-build" % (
-            "small" if small else "full", flags, FAST_OPT)
+            "small" if small else "full", flags, FAST_OPT[kind])
         binary = folder + "/obj/kx_tb"
     else:
         size = kind.split("_")[1]
         command = "make -f dv/unit/kx_spec/unit.mk UNIT_JOBS=1 SPEC_VFLAGS=\"%s\" SPEC_OPT_%s=\"%s\" %s" % (
-            UNIT_FLAGS, size, FAST_OPT, "build/unit_spec/%s/Vtb_kx_spec" % size)
+            UNIT_FLAGS, size, FAST_OPT[kind], "build/unit_spec/%s/Vtb_kx_spec" % size)
         binary = "build/unit_spec/%s/Vtb_kx_spec" % size
     code, seconds = run(command, dest, log, timeout, env)
     if code is None:
@@ -252,6 +258,11 @@ def run_proof(base, dest, proof, env, timeout):
 # ----------------------------------------------------------------------------
 # Campaign
 # ----------------------------------------------------------------------------
+def cpu_seconds():
+    times = os.times()
+    return times.user + times.system + times.children_user + times.children_system
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
@@ -359,9 +370,9 @@ def main():
     units = sorted(set(row["unit"] for row in rows))
     elapsed = time.time() - start
     summary = ("mutants: %d rows in %d units, %d in control logic, %d killed, %d proved equivalent, "
-               "%d waived, %d not killed, %.0f s at %d jobs with %s" %
+               "%d waived, %d not killed, %.0f s wall and %.0f s CPU at %d jobs with %s" %
                (len(rows), len(units), control, counts["KILLED"], counts["EQUIVALENT"], counts["WAIVED"],
-                counts["SURVIVED"] + counts["INVALID"], elapsed, args.jobs, cache))
+                counts["SURVIVED"] + counts["INVALID"], elapsed, cpu_seconds(), args.jobs, cache))
     verdicts = []
     if len(rows) != REQUIRED_ROWS:
         verdicts.append("FAIL mutants table has %d rows, %d are required" % (len(rows), REQUIRED_ROWS))

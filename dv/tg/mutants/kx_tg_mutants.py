@@ -39,9 +39,14 @@ COPIED = ("rtl/tg", "dv/tg", "dv/model")
 # Build flags
 # ----------------------------------------------------------------------------
 # A copy is built once and runs one short test, so its C++ is compiled at -O0
-# with one job, and the compile dominates. The other flags are those of the
-# plain test build of tb.mk.
+# with one job. Every module is kept out of inlining and every C++ file is
+# compiled on its own, so a fault leaves the generated C++ of the other
+# modules byte for byte the same and the compiler cache supplies them.
+# Localizing, gate and DFG optimisation are off because a fault then adds or
+# drops variables of a module header, and a header change misses the cache
+# in every file. The other flags are those of the plain test build of tb.mk.
 BUILD_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+BUILD_VFLAGS = "-fno-inline -fno-localize -fno-dfg -fno-gate --output-groups 0"
 
 
 def fail(message):
@@ -165,7 +170,8 @@ def build(dest, config, env, timeout, cache):
     folder = os.path.join(dest, "build", "tg_tb_" + config)
     binary = os.path.join(folder, config, "obj", "kx_tg_tb")
     command = ("make --no-print-directory -f %s TG_TB_BUILD=%s TB_JOBS=1 TG_TB_COVERAGE=0 "
-               "TG_TB_OPT='%s' OBJCACHE=%s %s" % (TB_MK, folder, BUILD_OPT, cache, binary))
+               "TG_TB_OPT='%s' TG_TB_XFLAGS='%s' OBJCACHE=%s %s" %
+               (TB_MK, folder, BUILD_OPT, BUILD_VFLAGS, cache, binary))
     quiet = dict(env)
     quiet.pop("MAKEFLAGS", None)
     quiet.pop("MFLAGS", None)

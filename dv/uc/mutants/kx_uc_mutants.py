@@ -34,15 +34,17 @@ TB_MK = "dv/uc/tb/tb.mk"
 # ----------------------------------------------------------------------------
 # Build flavours
 # ----------------------------------------------------------------------------
-# A copy is built once and runs one test for seconds, so it is compiled at
-# -O0, and the compile dominates. The C++ is compiled in four groups. A fault
-# that adds or drops a variable changes the model's headers and misses the
-# compiler cache in every file, and fewer, larger compiles cost less then. A
-# fault that leaves the headers alone recompiles only the groups that hold its
-# code.
-FAST_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-TB_FLAGS = ("--cc --exe --main --timing --assert -j 1 --output-groups 4 -Wno-fatal "
-            "--x-initial unique --x-assign unique -Irtl/uc -Idv/uc/tb --top-module tb_top")
+# Every module is kept out of inlining and every C++ file is compiled on its
+# own, so a fault leaves the generated C++ of the other modules byte for byte
+# the same and the compiler cache supplies them. Localizing, gate and DFG
+# optimisation are off because a fault then adds or drops variables of a
+# module header, and a header change misses the cache in every file. The
+# fast path is compiled at -O1, because the runs of random at -O0 cost more
+# than the compile of the few files that change.
+FAST_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+TB_FLAGS = ("--cc --exe --main --timing --assert -j 1 -Wno-fatal "
+            "--x-initial unique --x-assign unique -Irtl/uc -Idv/uc/tb --top-module tb_top "
+            "-fno-inline -fno-localize -fno-dfg -fno-gate --output-groups 0")
 SMALL_DEFINES = "+define+KX_UC_TB_SETS=2"
 
 
@@ -215,6 +217,11 @@ def cache_env(work):
     return env, "ccache"
 
 
+def cpu_seconds():
+    times = os.times()
+    return times.user + times.system + times.children_user + times.children_system
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
@@ -316,9 +323,9 @@ def main():
     units = sorted(set(row["unit"] for row in rows))
     elapsed = time.time() - start
     summary = ("%s: %d rows in %d of %d units, %d in control logic, %d killed, %d waived, "
-               "%d not killed, %.0f s at %d jobs with %s" %
+               "%d not killed, %.0f s wall and %.0f s CPU at %d jobs with %s" %
                (NAME, len(rows), len(units), len(UNITS), control, counts["KILLED"], counts["WAIVED"],
-                counts["SURVIVED"] + counts["INVALID"], elapsed, args.jobs, cache))
+                counts["SURVIVED"] + counts["INVALID"], elapsed, cpu_seconds(), args.jobs, cache))
     verdicts = []
     if args.only:
         verdicts.append("FAIL %s development run of rows %s only" % (NAME, args.only))
