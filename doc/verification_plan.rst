@@ -1072,11 +1072,26 @@ flavour named in the table and runs every named test there, which must pass.
 It then applies each row to a copy of its own, builds the testbench in that
 copy and runs the named test. The flavours are the top-level testbench at
 full size or at ``TB_SIZE=small`` and the kx_spec unit testbench. Mutant
-builds compile the Verilator output at ``-O0``, ungrouped so that ccache
-serves the files a fault leaves unchanged, and take the model library from
-the unmodified copy. ``MUT_JOBS`` copies (4 by default) are built and run at
-a time, and under a parent make each build or run also waits for a job slot
-of that make.
+builds take the model library from the unmodified copy. ``MUT_JOBS`` copies
+(4 by default) are built and run at a time, and under a parent make each
+build or run also waits for a job slot of that make.
+
+Nearly all of the cost of a campaign is the C++ compile of the copies, so
+the mutant builds are made for the compiler cache. Verilator keeps every
+module out of inlining (``-fno-inline``) and runs without localizing, gate
+and DFG optimisation (``-fno-localize -fno-gate -fno-dfg``), so that a fault
+changes the C++ of its own module and of the few modules whose statement
+order it moves, and leaves every module header as it is. A changed header
+would reach every file through the precompiled header. Each C++ file is
+compiled on its own (``--output-groups 0``) through ccache, with the cache in
+``build/mutants/ccache``, and the unmodified copy fills the cache, so a
+faulty copy compiles only the files that differ from it. The 2-set build
+compiles its fast path at ``-O1``, because its runs take up to 20 s at
+``-O0``, and the full-size build, whose one row runs for 2 s, at ``-O0``.
+These flags hold for the mutant copies alone. Because the modules are not
+inlined, the random initial values of a mutant build differ from those of a
+test build of the same size, so a row can fail in another cycle than in a
+test build with the same fault.
 
 A fault is killed only when its test fails by its own check, which is a
 model mismatch, a bound assertion or the cycle watchdog. A build error, a

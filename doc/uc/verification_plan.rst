@@ -1178,13 +1178,28 @@ lines were held. A line that is not compiled in simulation was passed over,
 and so was a control line once the control half was full. The draw took no
 line of ``kx_uc_rsp``, ``kx_uc_inval`` or ``kx_uc_ram``.
 
-Each copy is built at ``-O0`` and runs its one named test with the seed
-given. A mutant is killed by a FAIL line of the testbench, the cycle
+Each copy runs its one named test with the seed given. A mutant is killed by a FAIL line of the testbench, the cycle
 watchdog included, or by a simulator error such as a failed assertion of a
 bound checker. A build error, a crash without either and a wall-clock
 time-out are no kill. The named test must pass on the unchanged tree, or the
 row counts as not killed. At most two rows may be waived, each with its
 reason in the table.
+
+Nearly all of the cost of a campaign is the C++ compile of the copies, so
+the mutant builds are made for the compiler cache. Verilator keeps every
+module out of inlining (``-fno-inline``) and runs without localizing, gate
+and DFG optimisation (``-fno-localize -fno-gate -fno-dfg``), so that a fault
+changes the C++ of its own module and of the few modules whose statement
+order it moves, and leaves every module header as it is. A changed header
+would reach every file through the precompiled header. Each C++ file is
+compiled on its own (``--output-groups 0``) through ccache, with the cache in
+``build/uc_mutants/ccache``, and the unchanged copy of each size fills the
+cache, so a faulty copy compiles only the files that differ from it. The
+fast path is compiled at ``-O1`` and the rest at ``-O0``, because a run of
+``random`` at ``-O0`` costs more than the compile of the few files that
+change. These flags hold for the mutant copies alone. Because the modules
+are not inlined, the random initial values of a mutant build differ from
+those of a test build of the same size.
 
 Every row was killed in the last ``make mutants-uc``, by seed 1 of its
 test. The line is the one of the draw, and the sets give the size of the

@@ -9,6 +9,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -36,25 +37,27 @@ PROOF_FORMAT = r"eqy \S+\.eqy \S+\.sby"
 # ----------------------------------------------------------------------------
 # Build flavours
 # ----------------------------------------------------------------------------
+# A flavour with at least SPLIT_ROWS rows is built for the compiler cache.
 # Every module is kept out of inlining and every C++ file is compiled on its
 # own, so a fault leaves the generated C++ of the other modules byte for byte
-# the same and the compiler cache supplies them. Localizing, gate and DFG
-# optimisation are off because a fault then adds or drops variables of a
-# module header, and a header change misses the cache in every file.
-# The 2-set build compiles its fast path at -O1, because its runs of up to
-# 20 s at -O0 cost more than the compile of the few files that change. The
-# one full-size row runs for 2 s, so that build stays at -O0.
-MUT_VFLAGS = "-fno-inline -fno-localize -fno-dfg -fno-gate --output-groups 0"
-FAST_OPT = {"tb_small": "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1",
-            "tb": "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
-            "unit_small": "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
-            "unit_full": "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"}
+# the same and the cache supplies them. Localizing, gate and DFG optimisation
+# are off because a fault then adds or drops variables of a module header,
+# and a header change misses the cache in every file. Such a build compiles
+# its fast path at -O1, because the runs of random take up to 20 s at -O0.
+# A flavour of one or two rows gains nothing from the cache, so its copies
+# keep the inlined build in four groups at -O0, which compiles in less than
+# half the time of the split one.
+SPLIT_ROWS = 3
+SPLIT_VFLAGS = "-fno-inline -fno-localize -fno-dfg -fno-gate --output-groups 0"
+SPLIT_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+GROUP_VFLAGS = "--output-groups 4"
+GROUP_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 SMALL_DEFINES = ("+define+KX_TB_SETS=2 +define+KX_TB_FTQ_DEPTH=8 "
                  "+define+KX_TB_LOG_DEPTH=16 +define+KX_TB_LOG_BANKS=8")
 TB_FLAGS = ("--cc --exe --main --timing --assert -j 1 -Wno-fatal "
-            "--x-initial unique --x-assign unique -Irtl -Idv/tb --top-module tb_top " + MUT_VFLAGS)
+            "--x-initial unique --x-assign unique -Irtl -Idv/tb --top-module tb_top")
 UNIT_FLAGS = ("--cc --exe --main --timing --assert --x-initial unique --x-assign unique -Irtl "
-              "--top-module tb_kx_spec -Wno-fatal -j 1 " + MUT_VFLAGS)
+              "--top-module tb_kx_spec -Wno-fatal -j 1")
 
 
 def flavour(test):
@@ -129,15 +132,37 @@ def apply_fault(dest, row):
         handle.write("\n".join(text))
 
 
-def run(command, cwd, log, timeout, env):
+# A step runs in a session of its own. Its CPU time, with that of every
+# process it waited for, is added to the account of its kind, and a time-out
+# ends the whole session.
+CPU = {"build": 0.0, "run": 0.0, "proof": 0.0}
+CPU_STEPS = []
+CPU_LOCK = threading.Lock()
+
+
+def run(command, cwd, log, timeout, env, account):
     start = time.time()
-    with open(log, "w") as handle:
+    expired = []
+
+    def stop(group):
+        expired.append(True)
         try:
-            code = subprocess.call(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                   shell=True, timeout=timeout, env=env, start_new_session=True)
-        except subprocess.TimeoutExpired:
-            code = None
-    return code, time.time() - start
+            os.killpg(group, signal.SIGKILL)
+        except OSError:
+            pass
+
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   shell=True, env=env, start_new_session=True)
+        timer = threading.Timer(timeout, stop, (process.pid,))
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+    with CPU_LOCK:
+        CPU[account] += usage.ru_utime + usage.ru_stime
+        CPU_STEPS.append("%8.1f %-6s %s" % (usage.ru_utime + usage.ru_stime, account, log))
+    return (None if expired else process.returncode), time.time() - start
 
 
 # ----------------------------------------------------------------------------
@@ -174,25 +199,26 @@ class Slots:
 # ----------------------------------------------------------------------------
 # Build and run of one copy
 # ----------------------------------------------------------------------------
-def build(dest, kind, env, timeout, model):
+def build(dest, kind, env, timeout, model, split):
     log = os.path.join(dest, "build_%s.log" % kind)
+    extra, opt = (SPLIT_VFLAGS, SPLIT_OPT) if split else (GROUP_VFLAGS, GROUP_OPT)
     if kind.startswith("tb"):
         small = kind == "tb_small"
-        flags = TB_FLAGS + (" " + SMALL_DEFINES if small else "")
+        flags = TB_FLAGS + " " + extra + (" " + SMALL_DEFINES if small else "")
         folder = "build/tb_small" if small else "build/tb"
         # The model library is the same in every copy and is taken from the base
         if model and os.path.exists(model):
             os.makedirs(os.path.join(dest, folder), exist_ok=True)
             shutil.copytree(model, os.path.join(dest, folder, "model"), dirs_exist_ok=True)
         command = "make -f dv/tb/tb.mk TB_SIZE=%s TB_JOBS=1 TB_VFLAGS=\"%s\" TB_OPT=\"%s\" tb-build" % (
-            "small" if small else "full", flags, FAST_OPT[kind])
+            "small" if small else "full", flags, opt)
         binary = folder + "/obj/kx_tb"
     else:
         size = kind.split("_")[1]
         command = "make -f dv/unit/kx_spec/unit.mk UNIT_JOBS=1 SPEC_VFLAGS=\"%s\" SPEC_OPT_%s=\"%s\" %s" % (
-            UNIT_FLAGS, size, FAST_OPT[kind], "build/unit_spec/%s/Vtb_kx_spec" % size)
+            UNIT_FLAGS + " " + extra, size, opt, "build/unit_spec/%s/Vtb_kx_spec" % size)
         binary = "build/unit_spec/%s/Vtb_kx_spec" % size
-    code, seconds = run(command, dest, log, timeout, env)
+    code, seconds = run(command, dest, log, timeout, env, "build")
     if code is None:
         return None, seconds, "build time-out after %d s" % timeout
     if code != 0:
@@ -207,7 +233,7 @@ def run_test(dest, binary, test, env, timeout):
     log = os.path.join(dest, "test_%s_%s.log" % (name, seed))
     code, seconds = run("%s +test=%s +seed=%s %s +verilator+seed+%s +verilator+rand+reset+2 "
                         "+verilator+error+limit+100" % (binary, name, seed, plus, seed),
-                        dest, log, timeout, env)
+                        dest, log, timeout, env, "run")
     with open(log, errors="replace") as handle:
         text = handle.read()
     if code is None:
@@ -245,7 +271,7 @@ def run_proof(base, dest, proof, env, timeout):
              ("sby", "sby -f %s -d %s" % (words[2], os.path.join(folder, "sby")), base)]
     for name, command, cwd in steps:
         log = os.path.join(folder, name + ".log")
-        code, seconds = run(command, cwd, log, timeout, env)
+        code, seconds = run(command, cwd, log, timeout, env, "proof")
         with open(log, errors="replace") as handle:
             text = handle.read()
         if code is None:
@@ -301,11 +327,14 @@ def main():
     # Baseline on the unchanged tree, one build per flavour. A mutant counts as
     # killed only by a test that passes here.
     kinds = sorted(set(flavour(row["test"]) for row in rows))
+    sizes = dict((kind, sum(1 for row in rows if flavour(row["test"]) == kind)) for kind in kinds)
+    split = dict((kind, sizes[kind] >= SPLIT_ROWS) for kind in kinds)
     base = os.path.join(work, "base")
     copy_tree(root, base)
     binaries = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        built = dict((kind, pool.submit(slots.call, build, base, kind, env, args.build_timeout, None)) for kind in kinds)
+        built = dict((kind, pool.submit(slots.call, build, base, kind, env, args.build_timeout, None,
+                                        split[kind])) for kind in kinds)
         for kind in kinds:
             binary, seconds, problem = built[kind].result()
             binaries[kind] = binary
@@ -333,7 +362,8 @@ def main():
         copy_tree(root, dest)
         apply_fault(dest, row)
         kind = flavour(row["test"])
-        binary, build_time, problem = build(dest, kind, env, args.build_timeout, models.get(kind))
+        binary, build_time, problem = build(dest, kind, env, args.build_timeout, models.get(kind),
+                                                    split[kind])
         if problem:
             return row, "build", build_time, 0.0, problem
         result, run_time, why = run_test(dest, binary, row["test"], env, args.run_timeout)
@@ -370,9 +400,9 @@ def main():
     units = sorted(set(row["unit"] for row in rows))
     elapsed = time.time() - start
     summary = ("mutants: %d rows in %d units, %d in control logic, %d killed, %d proved equivalent, "
-               "%d waived, %d not killed, %.0f s wall and %.0f s CPU at %d jobs with %s" %
+               "%d waived, %d not killed, %.0f s wall and %.0f s CPU (%.0f s builds, %.0f s runs) at %d jobs with %s" %
                (len(rows), len(units), control, counts["KILLED"], counts["EQUIVALENT"], counts["WAIVED"],
-                counts["SURVIVED"] + counts["INVALID"], elapsed, cpu_seconds(), args.jobs, cache))
+                counts["SURVIVED"] + counts["INVALID"], elapsed, cpu_seconds(), CPU["build"], CPU["run"], args.jobs, cache))
     verdicts = []
     if len(rows) != REQUIRED_ROWS:
         verdicts.append("FAIL mutants table has %d rows, %d are required" % (len(rows), REQUIRED_ROWS))
@@ -392,6 +422,8 @@ def main():
     lines.extend(verdicts)
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")
+    with open(os.path.join(work, "cpu_steps.txt"), "w") as handle:
+        handle.write("\n".join(CPU_STEPS) + "\n")
     print(summary)
     print("\n".join(verdicts))
     sys.exit(0 if verdicts[0].startswith("PASS") else 1)

@@ -9,6 +9,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -39,14 +40,17 @@ COPIED = ("rtl/tg", "dv/tg", "dv/model")
 # Build flags
 # ----------------------------------------------------------------------------
 # A copy is built once and runs one short test, so its C++ is compiled at -O0
-# with one job. Every module is kept out of inlining and every C++ file is
+# with one job. A build with at least SPLIT_ROWS rows is made for the
+# compiler cache. Every module is kept out of inlining and every C++ file is
 # compiled on its own, so a fault leaves the generated C++ of the other
-# modules byte for byte the same and the compiler cache supplies them.
-# Localizing, gate and DFG optimisation are off because a fault then adds or
-# drops variables of a module header, and a header change misses the cache
-# in every file. The other flags are those of the plain test build of tb.mk.
+# modules byte for byte the same and the cache supplies them. Localizing,
+# gate and DFG optimisation are off because a fault then adds or drops
+# variables of a module header, and a header change misses the cache in every
+# file. The macro build of one row gains nothing from the cache and keeps the
+# flags of the plain test build of tb.mk.
 BUILD_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-BUILD_VFLAGS = "-fno-inline -fno-localize -fno-dfg -fno-gate --output-groups 0"
+SPLIT_ROWS = 3
+SPLIT_VFLAGS = "-fno-inline -fno-localize -fno-dfg -fno-gate --output-groups 0"
 
 
 def fail(message):
@@ -118,15 +122,37 @@ def apply_fault(dest, row):
         handle.write("\n".join(text))
 
 
-def run(command, cwd, log, timeout, env):
+# A step runs in a session of its own. Its CPU time, with that of every
+# process it waited for, is added to the account of its kind, and a time-out
+# ends the whole session.
+CPU = {"build": 0.0, "run": 0.0, "proof": 0.0}
+CPU_STEPS = []
+CPU_LOCK = threading.Lock()
+
+
+def run(command, cwd, log, timeout, env, account):
     start = time.time()
-    with open(log, "w") as handle:
+    expired = []
+
+    def stop(group):
+        expired.append(True)
         try:
-            code = subprocess.call(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                   shell=True, timeout=timeout, env=env, start_new_session=True)
-        except subprocess.TimeoutExpired:
-            code = None
-    return code, time.time() - start
+            os.killpg(group, signal.SIGKILL)
+        except OSError:
+            pass
+
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   shell=True, env=env, start_new_session=True)
+        timer = threading.Timer(timeout, stop, (process.pid,))
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+    with CPU_LOCK:
+        CPU[account] += usage.ru_utime + usage.ru_stime
+        CPU_STEPS.append("%8.1f %-6s %s" % (usage.ru_utime + usage.ru_stime, account, log))
+    return (None if expired else process.returncode), time.time() - start
 
 
 # ----------------------------------------------------------------------------
@@ -165,17 +191,17 @@ class Slots:
 # The copy's make runs without the parent's jobserver, because the slot of
 # this step already pays for its single compile job. Each build has a folder
 # of its own, so the two baseline builds never write one model object.
-def build(dest, config, env, timeout, cache):
+def build(dest, config, env, timeout, cache, split):
     log = os.path.join(dest, "build_%s.log" % config)
     folder = os.path.join(dest, "build", "tg_tb_" + config)
     binary = os.path.join(folder, config, "obj", "kx_tg_tb")
     command = ("make --no-print-directory -f %s TG_TB_BUILD=%s TB_JOBS=1 TG_TB_COVERAGE=0 "
                "TG_TB_OPT='%s' TG_TB_XFLAGS='%s' OBJCACHE=%s %s" %
-               (TB_MK, folder, BUILD_OPT, BUILD_VFLAGS, cache, binary))
+               (TB_MK, folder, BUILD_OPT, SPLIT_VFLAGS if split else "", cache, binary))
     quiet = dict(env)
     quiet.pop("MAKEFLAGS", None)
     quiet.pop("MFLAGS", None)
-    code, seconds = run(command, dest, log, timeout, quiet)
+    code, seconds = run(command, dest, log, timeout, quiet, "build")
     if code is None:
         return None, seconds, "build time-out after %d s" % timeout
     if code != 0 or not os.path.exists(binary):
@@ -193,7 +219,7 @@ def run_test(dest, binary, test, env, timeout):
     os.makedirs(folder, exist_ok=True)
     log = folder + ".log"
     code, seconds = run("%s +test=%s +name=%s +seed=%s +verilator+seed+%s +verilator+rand+reset+2" %
-                        (binary, name, name, seed, seed), folder, log, timeout, env)
+                        (binary, name, name, seed, seed), folder, log, timeout, env, "run")
     with open(log, errors="replace") as handle:
         text = handle.read()
     if code is None:
@@ -274,13 +300,15 @@ def main():
     # pool as the mutants. A mutant counts as killed only by a test that passes
     # here.
     configs = sorted(set(test_words(row["test"])[0] for row in rows))
+    counts_of = dict((config, sum(1 for row in rows if test_words(row["test"])[0] == config)) for config in configs)
+    split = dict((config, counts_of[config] >= SPLIT_ROWS) for config in configs)
     tests = sorted(set(row["test"] for row in rows))
     base = os.path.join(work, "base")
     copy_tree(root, base)
     baseline = {}
 
     def base_config(config):
-        binary, seconds, problem = build(base, config, env, args.build_timeout, cache)
+        binary, seconds, problem = build(base, config, env, args.build_timeout, cache, split[config])
         report("BASE     build %-8s %4.0f s  %s" % (config, seconds, problem or "built"))
         for test in tests:
             if test_words(test)[0] != config:
@@ -297,7 +325,8 @@ def main():
         copy_tree(root, dest)
         apply_fault(dest, row)
         config = test_words(row["test"])[0]
-        binary, build_time, problem = build(dest, config, env, args.build_timeout, cache)
+        binary, build_time, problem = build(dest, config, env, args.build_timeout, cache,
+                                                    split[config])
         if problem:
             return row, "build", build_time, 0.0, problem
         result, run_time, why = run_test(dest, binary, row["test"], env, args.run_timeout)
@@ -339,10 +368,10 @@ def main():
     units = sorted(set(row["unit"] for row in rows))
     elapsed = time.time() - start
     summary = ("%s: %d rows in %d of %d units, %d in control logic, %d killed, %d waived, "
-               "%d not killed, %d broken, %.0f s wall and %.0f s CPU at %d jobs with %s" %
+               "%d not killed, %d broken, %.0f s wall and %.0f s CPU (%.0f s builds, %.0f s runs) at %d jobs with %s" %
                (NAME, len(rows), len(units), len(UNITS), control, counts["KILLED"], counts["WAIVED"],
                 counts["SURVIVED"] + counts["INVALID"], counts["BROKEN"], elapsed, cpu_seconds(),
-                args.jobs, cache_name))
+                CPU["build"], CPU["run"], args.jobs, cache_name))
     verdicts = []
     if args.only:
         verdicts.append("FAIL %s development run of rows %s only" % (NAME, args.only))
@@ -363,6 +392,8 @@ def main():
     lines.extend(verdicts)
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")
+    with open(os.path.join(work, "cpu_steps.txt"), "w") as handle:
+        handle.write("\n".join(CPU_STEPS) + "\n")
     print(summary)
     print("\n".join(verdicts))
     sys.exit(0 if verdicts[0].startswith("PASS") else 1)

@@ -9,6 +9,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -34,17 +35,23 @@ TB_MK = "dv/uc/tb/tb.mk"
 # ----------------------------------------------------------------------------
 # Build flavours
 # ----------------------------------------------------------------------------
+# A size with at least SPLIT_ROWS rows is built for the compiler cache.
 # Every module is kept out of inlining and every C++ file is compiled on its
 # own, so a fault leaves the generated C++ of the other modules byte for byte
-# the same and the compiler cache supplies them. Localizing, gate and DFG
-# optimisation are off because a fault then adds or drops variables of a
-# module header, and a header change misses the cache in every file. The
-# fast path is compiled at -O1, because the runs of random at -O0 cost more
-# than the compile of the few files that change.
-FAST_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# the same and the cache supplies them. Localizing, gate and DFG optimisation
+# are off because a fault then adds or drops variables of a module header,
+# and a header change misses the cache in every file. Such a build compiles
+# its fast path at -O1, because a run of random at -O0 costs more than the
+# compile of the few files that change. A size of one or two rows gains
+# nothing from the cache, so its copies keep the inlined build in four
+# groups at -O0, which compiles in less than half the time of the split one.
+SPLIT_ROWS = 3
+SPLIT_VFLAGS = "-fno-inline -fno-localize -fno-dfg -fno-gate --output-groups 0"
+SPLIT_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+GROUP_VFLAGS = "--output-groups 4"
+GROUP_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 TB_FLAGS = ("--cc --exe --main --timing --assert -j 1 -Wno-fatal "
-            "--x-initial unique --x-assign unique -Irtl/uc -Idv/uc/tb --top-module tb_top "
-            "-fno-inline -fno-localize -fno-dfg -fno-gate --output-groups 0")
+            "--x-initial unique --x-assign unique -Irtl/uc -Idv/uc/tb --top-module tb_top")
 SMALL_DEFINES = "+define+KX_UC_TB_SETS=2"
 
 
@@ -116,15 +123,37 @@ def apply_fault(dest, row):
         handle.write("\n".join(text))
 
 
-def run(command, cwd, log, timeout, env):
+# A step runs in a session of its own. Its CPU time, with that of every
+# process it waited for, is added to the account of its kind, and a time-out
+# ends the whole session.
+CPU = {"build": 0.0, "run": 0.0, "proof": 0.0}
+CPU_STEPS = []
+CPU_LOCK = threading.Lock()
+
+
+def run(command, cwd, log, timeout, env, account):
     start = time.time()
-    with open(log, "w") as handle:
+    expired = []
+
+    def stop(group):
+        expired.append(True)
         try:
-            code = subprocess.call(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                   shell=True, timeout=timeout, env=env, start_new_session=True)
-        except subprocess.TimeoutExpired:
-            code = None
-    return code, time.time() - start
+            os.killpg(group, signal.SIGKILL)
+        except OSError:
+            pass
+
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   shell=True, env=env, start_new_session=True)
+        timer = threading.Timer(timeout, stop, (process.pid,))
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+    with CPU_LOCK:
+        CPU[account] += usage.ru_utime + usage.ru_stime
+        CPU_STEPS.append("%8.1f %-6s %s" % (usage.ru_utime + usage.ru_stime, account, log))
+    return (None if expired else process.returncode), time.time() - start
 
 
 # ----------------------------------------------------------------------------
@@ -161,13 +190,14 @@ class Slots:
 # ----------------------------------------------------------------------------
 # Build and run of one copy
 # ----------------------------------------------------------------------------
-def build(dest, size, env, timeout):
+def build(dest, size, env, timeout, split):
     log = os.path.join(dest, "build_%s.log" % size)
     folder = os.path.join(dest, "build", "uc_tb", size)
-    flags = TB_FLAGS + (" " + SMALL_DEFINES if size == "small" else "")
+    extra, opt = (SPLIT_VFLAGS, SPLIT_OPT) if split else (GROUP_VFLAGS, GROUP_OPT)
+    flags = TB_FLAGS + " " + extra + (" " + SMALL_DEFINES if size == "small" else "")
     command = ("make --no-print-directory -f %s UC_TB_BUILD=%s UC_TB_JOBS=1 UC_TB_VFLAGS=\"%s\" "
-               "UC_TB_OPT=\"%s\" uc-tb-build" % (TB_MK, folder, flags, FAST_OPT))
-    code, seconds = run(command, dest, log, timeout, env)
+               "UC_TB_OPT=\"%s\" uc-tb-build" % (TB_MK, folder, flags, opt))
+    code, seconds = run(command, dest, log, timeout, env, "build")
     if code is None:
         return None, seconds, "build time-out after %d s" % timeout
     binary = os.path.join(folder, "obj", "kx_uc_tb")
@@ -185,7 +215,7 @@ def run_test(dest, binary, test, env, timeout):
     log = os.path.join(dest, "test_%s_%s_%s.log" % (name, seed, flavour(test)))
     code, seconds = run("%s +test=%s +seed=%s +verilator+seed+%s +verilator+rand+reset+2 "
                         "+verilator+error+limit+100" % (binary, name, seed, seed),
-                        dest, log, timeout, env)
+                        dest, log, timeout, env, "run")
     with open(log, errors="replace") as handle:
         text = handle.read()
     if code is None:
@@ -265,13 +295,15 @@ def main():
     # Baseline on the unchanged tree, one build per size, in the same pool as
     # the mutants. A mutant counts as killed only by a test that passes here.
     sizes = sorted(set(flavour(row["test"]) for row in rows))
+    counts_of = dict((size, sum(1 for row in rows if flavour(row["test"]) == size)) for size in sizes)
+    split = dict((size, counts_of[size] >= SPLIT_ROWS) for size in sizes)
     tests = sorted(set(row["test"] for row in rows))
     base = os.path.join(work, "base")
     copy_tree(root, base)
     baseline = {}
 
     def base_size(size):
-        binary, seconds, problem = build(base, size, env, args.build_timeout)
+        binary, seconds, problem = build(base, size, env, args.build_timeout, split[size])
         report("BASE     build %-6s %4.0f s  %s" % (size, seconds, problem or "built"))
         for test in tests:
             if flavour(test) != size:
@@ -287,7 +319,8 @@ def main():
         dest = os.path.join(work, "m%s" % row["id"])
         copy_tree(root, dest)
         apply_fault(dest, row)
-        binary, build_time, problem = build(dest, flavour(row["test"]), env, args.build_timeout)
+        binary, build_time, problem = build(dest, flavour(row["test"]), env, args.build_timeout,
+                                                    split[flavour(row["test"])])
         if problem:
             return row, "build", build_time, 0.0, problem
         result, run_time, why = run_test(dest, binary, row["test"], env, args.run_timeout)
@@ -323,9 +356,9 @@ def main():
     units = sorted(set(row["unit"] for row in rows))
     elapsed = time.time() - start
     summary = ("%s: %d rows in %d of %d units, %d in control logic, %d killed, %d waived, "
-               "%d not killed, %.0f s wall and %.0f s CPU at %d jobs with %s" %
+               "%d not killed, %.0f s wall and %.0f s CPU (%.0f s builds, %.0f s runs) at %d jobs with %s" %
                (NAME, len(rows), len(units), len(UNITS), control, counts["KILLED"], counts["WAIVED"],
-                counts["SURVIVED"] + counts["INVALID"], elapsed, cpu_seconds(), args.jobs, cache))
+                counts["SURVIVED"] + counts["INVALID"], elapsed, cpu_seconds(), CPU["build"], CPU["run"], args.jobs, cache))
     verdicts = []
     if args.only:
         verdicts.append("FAIL %s development run of rows %s only" % (NAME, args.only))
@@ -344,6 +377,8 @@ def main():
     lines.extend(verdicts)
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")
+    with open(os.path.join(work, "cpu_steps.txt"), "w") as handle:
+        handle.write("\n".join(CPU_STEPS) + "\n")
     print(summary)
     print("\n".join(verdicts))
     sys.exit(0 if verdicts[0].startswith("PASS") else 1)
