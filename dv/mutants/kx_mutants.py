@@ -46,7 +46,8 @@ PROOF_FORMAT = r"eqy \S+\.eqy \S+\.sby"
 # its fast path at -O1, because the runs of random take up to 20 s at -O0.
 # A flavour of one or two rows gains nothing from the cache, so its copies
 # keep the inlined build in four groups at -O0, which compiles in less than
-# half the time of the split one.
+# half the time of the split one. The kx_spec unit builds, which no row
+# names at present, always take the grouped build.
 SPLIT_ROWS = 3
 SPLIT_VFLAGS = "-fno-inline -fno-localize -fno-dfg -fno-gate --output-groups 0"
 SPLIT_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
@@ -202,6 +203,7 @@ class Slots:
 def build(dest, kind, env, timeout, model, split):
     log = os.path.join(dest, "build_%s.log" % kind)
     extra, opt = (SPLIT_VFLAGS, SPLIT_OPT) if split else (GROUP_VFLAGS, GROUP_OPT)
+    wrapper = "VERILATOR=\"python3 %s --verilate\"" % os.path.abspath(__file__) if split else ""
     if kind.startswith("tb"):
         small = kind == "tb_small"
         flags = TB_FLAGS + " " + extra + (" " + SMALL_DEFINES if small else "")
@@ -210,13 +212,13 @@ def build(dest, kind, env, timeout, model, split):
         if model and os.path.exists(model):
             os.makedirs(os.path.join(dest, folder), exist_ok=True)
             shutil.copytree(model, os.path.join(dest, folder, "model"), dirs_exist_ok=True)
-        command = "make -f dv/tb/tb.mk TB_SIZE=%s TB_JOBS=1 TB_VFLAGS=\"%s\" TB_OPT=\"%s\" tb-build" % (
-            "small" if small else "full", flags, opt)
+        command = "make -f dv/tb/tb.mk TB_SIZE=%s TB_JOBS=1 TB_VFLAGS=\"%s\" TB_OPT=\"%s\" %s tb-build" % (
+            "small" if small else "full", flags, opt, wrapper)
         binary = folder + "/obj/kx_tb"
     else:
         size = kind.split("_")[1]
         command = "make -f dv/unit/kx_spec/unit.mk UNIT_JOBS=1 SPEC_VFLAGS=\"%s\" SPEC_OPT_%s=\"%s\" %s" % (
-            UNIT_FLAGS + " " + extra, size, opt, "build/unit_spec/%s/Vtb_kx_spec" % size)
+            UNIT_FLAGS + " " + GROUP_VFLAGS, size, GROUP_OPT, "build/unit_spec/%s/Vtb_kx_spec" % size)
         binary = "build/unit_spec/%s/Vtb_kx_spec" % size
     code, seconds = run(command, dest, log, timeout, env, "build")
     if code is None:
@@ -279,6 +281,63 @@ def run_proof(base, dest, proof, env, timeout):
         if code != 0 or "DONE (PASS, rc=0)" not in text:
             return False, "%s did not prove it (exit code %s), see %s" % (name, code, log)
     return True, "proved equivalent by %s and %s" % (words[1], words[2])
+
+
+# ----------------------------------------------------------------------------
+# Verilator step of a split build
+# ----------------------------------------------------------------------------
+# Run as "--verilate <verilator arguments>", the runner stands in for
+# verilator in the testbench make file. After Verilator it gathers the C++
+# files of each module into one file of its own, the fast and the slow code
+# apart, and the constructors of every module into one, as --output-groups
+# does by size. The groups follow the module names, so a fault leaves the
+# groups of the other modules as they are, and each compile loads the
+# precompiled header, which takes about a second, once per module.
+def group_key(name, kind):
+    if kind == "SLOW" and not re.search(r"__\d+__Slow$", name):
+        return "mutgroup_ctor__Slow"
+    if kind == "SLOW":
+        return re.sub(r"__\d+__Slow$", "", name) + "__mutgroup__Slow"
+    return re.sub(r"__\d+$", "", name) + "__mutgroup"
+
+
+def regroup(folder, prefix):
+    path = os.path.join(folder, prefix + "_classes.mk")
+    with open(path) as handle:
+        text = handle.read()
+    for kind in ("FAST", "SLOW"):
+        match = re.search(r"VM_CLASSES_%s \+= \\\n((?:  \S+ \\\n)*)" % kind, text)
+        if not match:
+            raise SystemExit("FAIL mutants no VM_CLASSES_%s list in %s" % (kind, path))
+        groups = {}
+        for name in re.findall(r"  (\S+) \\", match.group(1)):
+            groups.setdefault(group_key(name, kind), []).append(name)
+        listed = []
+        for key, members in groups.items():
+            if len(members) == 1:
+                listed.append(members[0])
+                continue
+            group = prefix + "_" + key if key.startswith("mutgroup_ctor") else key
+            with open(os.path.join(folder, group + ".cpp"), "w") as handle:
+                handle.write("// Verilated -*- C++ -*-\n")
+                handle.write("".join('#include "%s.cpp"\n' % member for member in members))
+            listed.append(group)
+        text = text[:match.start(1)] + "".join("  %s \\\n" % name for name in listed) + text[match.end(1):]
+    with open(path, "w") as handle:
+        handle.write(text)
+
+
+def verilate(arguments):
+    code = subprocess.call(["verilator"] + arguments)
+    if code != 0:
+        return code
+    folder = arguments[arguments.index("--Mdir") + 1]
+    if "--prefix" in arguments:
+        prefix = arguments[arguments.index("--prefix") + 1]
+    else:
+        prefix = "V" + arguments[arguments.index("--top-module") + 1]
+    regroup(folder, prefix)
+    return 0
 
 
 # ----------------------------------------------------------------------------
@@ -430,6 +489,8 @@ def main():
 
 
 if __name__ == "__main__":
+    if sys.argv[1:2] == ["--verilate"]:
+        sys.exit(verilate(sys.argv[2:]))
     try:
         main()
     except SystemExit:

@@ -195,8 +195,9 @@ def build(dest, size, env, timeout, split):
     folder = os.path.join(dest, "build", "uc_tb", size)
     extra, opt = (SPLIT_VFLAGS, SPLIT_OPT) if split else (GROUP_VFLAGS, GROUP_OPT)
     flags = TB_FLAGS + " " + extra + (" " + SMALL_DEFINES if size == "small" else "")
+    wrapper = "VERILATOR=\"python3 %s --verilate\"" % os.path.abspath(__file__) if split else ""
     command = ("make --no-print-directory -f %s UC_TB_BUILD=%s UC_TB_JOBS=1 UC_TB_VFLAGS=\"%s\" "
-               "UC_TB_OPT=\"%s\" uc-tb-build" % (TB_MK, folder, flags, opt))
+               "UC_TB_OPT=\"%s\" %s uc-tb-build" % (TB_MK, folder, flags, opt, wrapper))
     code, seconds = run(command, dest, log, timeout, env, "build")
     if code is None:
         return None, seconds, "build time-out after %d s" % timeout
@@ -230,6 +231,63 @@ def run_test(dest, binary, test, env, timeout):
     if passed and code == 0:
         return "pass", seconds, "test passed"
     return "other", seconds, "exit code %s without a verdict" % code
+
+
+# ----------------------------------------------------------------------------
+# Verilator step of a split build
+# ----------------------------------------------------------------------------
+# Run as "--verilate <verilator arguments>", the runner stands in for
+# verilator in the testbench make file. After Verilator it gathers the C++
+# files of each module into one file of its own, the fast and the slow code
+# apart, and the constructors of every module into one, as --output-groups
+# does by size. The groups follow the module names, so a fault leaves the
+# groups of the other modules as they are, and each compile loads the
+# precompiled header, which takes about a second, once per module.
+def group_key(name, kind):
+    if kind == "SLOW" and not re.search(r"__\d+__Slow$", name):
+        return "mutgroup_ctor__Slow"
+    if kind == "SLOW":
+        return re.sub(r"__\d+__Slow$", "", name) + "__mutgroup__Slow"
+    return re.sub(r"__\d+$", "", name) + "__mutgroup"
+
+
+def regroup(folder, prefix):
+    path = os.path.join(folder, prefix + "_classes.mk")
+    with open(path) as handle:
+        text = handle.read()
+    for kind in ("FAST", "SLOW"):
+        match = re.search(r"VM_CLASSES_%s \+= \\\n((?:  \S+ \\\n)*)" % kind, text)
+        if not match:
+            raise SystemExit("FAIL %s no VM_CLASSES_%s list in %s" % (NAME, kind, path))
+        groups = {}
+        for name in re.findall(r"  (\S+) \\", match.group(1)):
+            groups.setdefault(group_key(name, kind), []).append(name)
+        listed = []
+        for key, members in groups.items():
+            if len(members) == 1:
+                listed.append(members[0])
+                continue
+            group = prefix + "_" + key if key.startswith("mutgroup_ctor") else key
+            with open(os.path.join(folder, group + ".cpp"), "w") as handle:
+                handle.write("// Verilated -*- C++ -*-\n")
+                handle.write("".join('#include "%s.cpp"\n' % member for member in members))
+            listed.append(group)
+        text = text[:match.start(1)] + "".join("  %s \\\n" % name for name in listed) + text[match.end(1):]
+    with open(path, "w") as handle:
+        handle.write(text)
+
+
+def verilate(arguments):
+    code = subprocess.call(["verilator"] + arguments)
+    if code != 0:
+        return code
+    folder = arguments[arguments.index("--Mdir") + 1]
+    if "--prefix" in arguments:
+        prefix = arguments[arguments.index("--prefix") + 1]
+    else:
+        prefix = "V" + arguments[arguments.index("--top-module") + 1]
+    regroup(folder, prefix)
+    return 0
 
 
 # ----------------------------------------------------------------------------
@@ -385,6 +443,8 @@ def main():
 
 
 if __name__ == "__main__":
+    if sys.argv[1:2] == ["--verilate"]:
+        sys.exit(verilate(sys.argv[2:]))
     try:
         main()
     except SystemExit:
