@@ -1076,22 +1076,34 @@ builds take the model library from the unmodified copy. ``MUT_JOBS`` copies
 (4 by default) are built and run at a time, and under a parent make each
 build or run also waits for a job slot of that make.
 
-Nearly all of the cost of a campaign is the C++ compile of the copies, so
-the mutant builds are made for the compiler cache. Verilator keeps every
-module out of inlining (``-fno-inline``) and runs without localizing, gate
-and DFG optimisation (``-fno-localize -fno-gate -fno-dfg``), so that a fault
-changes the C++ of its own module and of the few modules whose statement
-order it moves, and leaves every module header as it is. A changed header
-would reach every file through the precompiled header. Each C++ file is
-compiled on its own (``--output-groups 0``) through ccache, with the cache in
-``build/mutants/ccache``, and the unmodified copy fills the cache, so a
-faulty copy compiles only the files that differ from it. The 2-set build
-compiles its fast path at ``-O1``, because its runs take up to 20 s at
-``-O0``, and the full-size build, whose one row runs for 2 s, at ``-O0``.
-These flags hold for the mutant copies alone. Because the modules are not
-inlined, the random initial values of a mutant build differ from those of a
-test build of the same size, so a row can fail in another cycle than in a
-test build with the same fault.
+Nearly all of the cost of a campaign is the Verilator run and the C++
+compile of each copy, so the builds of a flavour with three or more rows are
+made for the compiler cache. Verilator keeps every module out of inlining
+(``-fno-inline``) and runs without localizing, gate and DFG optimisation
+(``-fno-localize -fno-gate -fno-dfg``), so that a fault changes the C++ of
+its own module and of the few modules whose statement order it moves, and
+most faults leave every module header as it is. The runner then gathers the
+C++ of each module into one file, the fast and the slow code apart, and
+compiles each file on its own through ccache, with the cache in
+``build/mutants/ccache``. The unmodified copy fills the cache, so a faulty
+copy compiles only the modules that differ from it. A fault that adds or
+removes a variable changes a header, which every file reads through the
+precompiled header, and its copy is compiled whole (row 8 does so). These
+builds compile their fast path at ``-O1``, because the runs of ``random``
+take up to 20 s at ``-O0``. The one full-size row and the kx_spec unit
+testbench gain nothing from the cache, so their copies keep the inlined
+build in four groups at ``-O0``. These flags hold for the mutant copies
+alone. Because the modules are not inlined, the random initial values of a
+2-set mutant build differ from those of a test build, so such a row can fail
+in another cycle or with another error count than the same fault in a test
+build.
+
+With ``MUT_JOBS=2`` and an empty cache, ``make mutants-lp`` took 1,494 CPU
+seconds (user and system) on this shared machine. The builds took 1,342 s, the runs
+56 s and the equivalence proof of row 3 93 s. The unmodified 2-set copy
+took 233 s, the unmodified full-size copy 169 s, row 8, whose fault removes
+variables from the kx_pred header, 229 s, and every other 2-set row between
+18 and 58 s, about 13 s of it in Verilator.
 
 A fault is killed only when its test fails by its own check, which is a
 model mismatch, a bound assertion or the cycle watchdog. A build error, a

@@ -1140,16 +1140,18 @@ was full. The draw took no line of ``kx_tg_bank``, ``kx_tg_hash`` or
 ``kx_tg_top``.
 
 Each copy is built without coverage at ``-O0`` with one job and runs its
-one named test. Verilator keeps every module out of inlining
+one named test. The copies of the small build, which holds 29 rows, are
+made for the compiler cache. Verilator keeps every module out of inlining
 (``-fno-inline``) and runs without localizing, gate and DFG optimisation
 (``-fno-localize -fno-gate -fno-dfg``), so that a fault changes the C++ of
 its own module and of the few modules whose statement order it moves, and
-leaves every module header as it is. Each C++ file is compiled on its own
-(``--output-groups 0``) through ccache, and the unchanged copy of each build
-fills the cache, so a faulty copy compiles only the files that differ from
-it. These flags hold for the mutant copies alone. Because the modules are
-not inlined, the random initial values of a mutant build differ from those
-of a test build of the same size. Every row runs on the small build except row 2, whose line
+most faults leave every module header as it is. Each C++ file is compiled on
+its own (``--output-groups 0``) through ccache, and the unchanged copy fills
+the cache, so a faulty copy compiles only the files that differ from it. The
+macro build of row 2 gains nothing from the cache and keeps the flags of the
+test build of ``dv/tg/tb/tb.mk`` at ``-O0``. These flags hold for the mutant copies alone. Because the
+modules are not inlined, the random initial values of a small mutant build
+differ from those of a test build. Every row runs on the small build except row 2, whose line
 of ``kx_tg_ram`` is compiled only in the macro build at full size. Each row
 names the first test that killed it when the tests of its build ran in
 the order of their run time in the small build of the unchanged tree. A mutant is killed by

@@ -1185,21 +1185,25 @@ time-out are no kill. The named test must pass on the unchanged tree, or the
 row counts as not killed. At most two rows may be waived, each with its
 reason in the table.
 
-Nearly all of the cost of a campaign is the C++ compile of the copies, so
-the mutant builds are made for the compiler cache. Verilator keeps every
-module out of inlining (``-fno-inline``) and runs without localizing, gate
-and DFG optimisation (``-fno-localize -fno-gate -fno-dfg``), so that a fault
-changes the C++ of its own module and of the few modules whose statement
-order it moves, and leaves every module header as it is. A changed header
-would reach every file through the precompiled header. Each C++ file is
-compiled on its own (``--output-groups 0``) through ccache, with the cache in
-``build/uc_mutants/ccache``, and the unchanged copy of each size fills the
-cache, so a faulty copy compiles only the files that differ from it. The
-fast path is compiled at ``-O1`` and the rest at ``-O0``, because a run of
-``random`` at ``-O0`` costs more than the compile of the few files that
-change. These flags hold for the mutant copies alone. Because the modules
-are not inlined, the random initial values of a mutant build differ from
-those of a test build of the same size.
+Nearly all of the cost of a campaign is the Verilator run and the C++
+compile of each copy, so the builds of a size with three or more rows (the
+2-set build) are made for the compiler cache. Verilator keeps every module
+out of inlining (``-fno-inline``) and runs without localizing, gate and DFG
+optimisation (``-fno-localize -fno-gate -fno-dfg``), so that a fault changes
+the C++ of its own module and of the few modules whose statement order it
+moves, and most faults leave every module header as it is. The runner then
+gathers the C++ of each module into one file, the fast and the slow code
+apart, and compiles each file on its own through ccache, with the cache in
+``build/uc_mutants/ccache``. The unchanged copy fills the cache, so a faulty
+copy compiles only the modules that differ from it. A fault that changes a
+header is compiled whole, because every file reads the headers through the
+precompiled header. These builds compile their fast path at ``-O1``,
+because a run of ``random`` at ``-O0`` costs more than the compile of the
+few modules that change. The two full-size rows gain nothing from the cache,
+so their copies keep the inlined build in four groups at ``-O0``. These
+flags hold for the mutant copies alone. Because the modules are not inlined,
+the random initial values of a 2-set mutant build differ from those of a
+test build.
 
 Every row was killed in the last ``make mutants-uc``, by seed 1 of its
 test. The line is the one of the draw, and the sets give the size of the
@@ -1284,17 +1288,22 @@ once on that line, or the table fails. The runner reads only the tree and
 needs no git history, and an edit that moves a row's line must update the
 row.
 
-The wall times below were measured with 2 jobs for coverage and 3 for the
-mutants, on a shared machine.
+The times below were measured on a shared machine. The mutant campaign ran
+with an empty compiler cache, and its CPU time is user and system time.
 
-===============  ====  =========
-Target           Jobs  Wall time
-===============  ====  =========
-``coverage-uc``  2     191 s
-``mutants-uc``   3     534 s
-===============  ====  =========
+===============  ====  =========  ============
+Target           Jobs  Wall time  CPU time
+===============  ====  =========  ============
+``coverage-uc``  2     191 s      not measured
+``mutants-uc``   2     1,391 s    1,298 s
+===============  ====  =========  ============
 
-The continuous integration runs both with 8 jobs, which was not measured.
+Of the 1,298 CPU seconds of ``mutants-uc``, the builds took 1,191 s and the
+runs 104 s. The unchanged copies took 161 s (2 sets) and 129 s (full size),
+and the full-size rows 48 and 51 s. Rows 1, 13 and 27 change a module header
+and took 135 to 153 s each, and every other 2-set row took 12 to 26 s,
+about 5 s of it in Verilator. The continuous integration runs these targets
+with one job per core, which was not measured.
 
 9.5 Limits
 ----------
