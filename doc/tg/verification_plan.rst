@@ -1140,18 +1140,7 @@ was full. The draw took no line of ``kx_tg_bank``, ``kx_tg_hash`` or
 ``kx_tg_top``.
 
 Each copy is built without coverage at ``-O0`` with one job and runs its
-one named test. The copies of the small build, which holds 29 rows, are
-made for the compiler cache. Verilator keeps every module out of inlining
-(``-fno-inline``) and runs without localizing, gate and DFG optimisation
-(``-fno-localize -fno-gate -fno-dfg``), so that a fault changes the C++ of
-its own module and of the few modules whose statement order it moves, and
-most faults leave every module header as it is. Each C++ file is compiled on
-its own (``--output-groups 0``) through ccache, and the unchanged copy fills
-the cache, so a faulty copy compiles only the files that differ from it. The
-macro build of row 2 gains nothing from the cache and keeps the flags of the
-test build of ``dv/tg/tb/tb.mk`` at ``-O0``. These flags hold for the mutant copies alone. Because the
-modules are not inlined, the random initial values of a small mutant build
-differ from those of a test build. Every row runs on the small build except row 2, whose line
+one named test. Every row runs on the small build except row 2, whose line
 of ``kx_tg_ram`` is compiled only in the macro build at full size. Each row
 names the first test that killed it when the tests of its build ran in
 the order of their run time in the small build of the unchanged tree. A mutant is killed by
@@ -1246,7 +1235,8 @@ fe4bd3d, without coverage
 coverage builds
 ``make coverage-tg-report``           31 s        34 s
 ``make mutants-tg``            warm   515 s       291 s
-``make mutants-tg``            cold   1,393 s     844 s
+``make mutants-tg`` of commit  cold   1,375 s     1,259 s
+8834f32
 =============================  =====  ==========  ========
 
 The coverage builds and the four tests of section 4.7 add 481 CPU seconds
@@ -1256,6 +1246,14 @@ headers and a fault can change one of them (row 7 changes the header of
 the root module). Two of the builds are also full size, the unchanged and
 the faulty macro build of row 2. A warm cache holds only when neither
 ``rtl/tg`` nor the testbench has changed since the last campaign.
+
+Copies built for the compiler cache, with every module kept out of inlining
+(``-fno-inline``), localizing, gate and DFG optimisation off and each C++
+file compiled on its own, were measured on the same tree and cost more. With
+a cold cache that campaign took 2,062 CPU seconds. Most rows then compiled
+in 13 to 27 s, but the unchanged small copy took 225 s and six rows (10, 11,
+12, 15, 17 and 20) change a module header and took 182 to 202 s each, so
+the campaign keeps the build above.
 
 10.8 Limits
 -----------

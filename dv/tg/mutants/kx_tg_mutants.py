@@ -40,17 +40,12 @@ COPIED = ("rtl/tg", "dv/tg", "dv/model")
 # Build flags
 # ----------------------------------------------------------------------------
 # A copy is built once and runs one short test, so its C++ is compiled at -O0
-# with one job. A build with at least SPLIT_ROWS rows is made for the
-# compiler cache. Every module is kept out of inlining and every C++ file is
-# compiled on its own, so a fault leaves the generated C++ of the other
-# modules byte for byte the same and the cache supplies them. Localizing,
-# gate and DFG optimisation are off because a fault then adds or drops
-# variables of a module header, and a header change misses the cache in every
-# file. The macro build of one row gains nothing from the cache and keeps the
-# flags of the plain test build of tb.mk.
+# with one job, and the compile dominates. The other flags are those of the
+# plain test build of tb.mk. Copies built with every module kept out of
+# inlining, each C++ file through the compiler cache, cost half as much again
+# here, because 6 of the 29 small rows change a module header and compile
+# every file again.
 BUILD_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-SPLIT_ROWS = 3
-SPLIT_VFLAGS = "-fno-inline -fno-localize -fno-dfg -fno-gate --output-groups 0"
 
 
 def fail(message):
@@ -191,13 +186,12 @@ class Slots:
 # The copy's make runs without the parent's jobserver, because the slot of
 # this step already pays for its single compile job. Each build has a folder
 # of its own, so the two baseline builds never write one model object.
-def build(dest, config, env, timeout, cache, split):
+def build(dest, config, env, timeout, cache):
     log = os.path.join(dest, "build_%s.log" % config)
     folder = os.path.join(dest, "build", "tg_tb_" + config)
     binary = os.path.join(folder, config, "obj", "kx_tg_tb")
     command = ("make --no-print-directory -f %s TG_TB_BUILD=%s TB_JOBS=1 TG_TB_COVERAGE=0 "
-               "TG_TB_OPT='%s' TG_TB_XFLAGS='%s' OBJCACHE=%s %s" %
-               (TB_MK, folder, BUILD_OPT, SPLIT_VFLAGS if split else "", cache, binary))
+               "TG_TB_OPT='%s' OBJCACHE=%s %s" % (TB_MK, folder, BUILD_OPT, cache, binary))
     quiet = dict(env)
     quiet.pop("MAKEFLAGS", None)
     quiet.pop("MFLAGS", None)
@@ -300,15 +294,13 @@ def main():
     # pool as the mutants. A mutant counts as killed only by a test that passes
     # here.
     configs = sorted(set(test_words(row["test"])[0] for row in rows))
-    counts_of = dict((config, sum(1 for row in rows if test_words(row["test"])[0] == config)) for config in configs)
-    split = dict((config, counts_of[config] >= SPLIT_ROWS) for config in configs)
     tests = sorted(set(row["test"] for row in rows))
     base = os.path.join(work, "base")
     copy_tree(root, base)
     baseline = {}
 
     def base_config(config):
-        binary, seconds, problem = build(base, config, env, args.build_timeout, cache, split[config])
+        binary, seconds, problem = build(base, config, env, args.build_timeout, cache)
         report("BASE     build %-8s %4.0f s  %s" % (config, seconds, problem or "built"))
         for test in tests:
             if test_words(test)[0] != config:
@@ -325,8 +317,7 @@ def main():
         copy_tree(root, dest)
         apply_fault(dest, row)
         config = test_words(row["test"])[0]
-        binary, build_time, problem = build(dest, config, env, args.build_timeout, cache,
-                                                    split[config])
+        binary, build_time, problem = build(dest, config, env, args.build_timeout, cache)
         if problem:
             return row, "build", build_time, 0.0, problem
         result, run_time, why = run_test(dest, binary, row["test"], env, args.run_timeout)
