@@ -1235,7 +1235,8 @@ fe4bd3d, without coverage
 coverage builds
 ``make coverage-tg-report``           31 s        34 s
 ``make mutants-tg``            warm   515 s       291 s
-``make mutants-tg``            cold   1,393 s     844 s
+``make mutants-tg`` of commit  cold   1,375 s     1,259 s
+8834f32
 =============================  =====  ==========  ========
 
 The coverage builds and the four tests of section 4.7 add 481 CPU seconds
@@ -1245,6 +1246,14 @@ headers and a fault can change one of them (row 7 changes the header of
 the root module). Two of the builds are also full size, the unchanged and
 the faulty macro build of row 2. A warm cache holds only when neither
 ``rtl/tg`` nor the testbench has changed since the last campaign.
+
+Copies built for the compiler cache, with every module kept out of inlining
+(``-fno-inline``), localizing, gate and DFG optimisation off and each C++
+file compiled on its own, were measured on the same tree and cost more. With
+a cold cache that campaign took 2,062 CPU seconds. Most rows then compiled
+in 13 to 27 s, but the unchanged small copy took 225 s and six rows (10, 11,
+12, 15, 17 and 20) change a module header and took 182 to 202 s each, so
+the campaign keeps the build above.
 
 10.8 Limits
 -----------

@@ -9,6 +9,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -40,7 +41,10 @@ COPIED = ("rtl/tg", "dv/tg", "dv/model")
 # ----------------------------------------------------------------------------
 # A copy is built once and runs one short test, so its C++ is compiled at -O0
 # with one job, and the compile dominates. The other flags are those of the
-# plain test build of tb.mk.
+# plain test build of tb.mk. Copies built with every module kept out of
+# inlining, each C++ file through the compiler cache, cost half as much again
+# here, because 6 of the 29 small rows change a module header and compile
+# every file again.
 BUILD_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 
@@ -113,15 +117,37 @@ def apply_fault(dest, row):
         handle.write("\n".join(text))
 
 
-def run(command, cwd, log, timeout, env):
+# A step runs in a session of its own. Its CPU time, with that of every
+# process it waited for, is added to the account of its kind, and a time-out
+# ends the whole session.
+CPU = {"build": 0.0, "run": 0.0, "proof": 0.0}
+CPU_STEPS = []
+CPU_LOCK = threading.Lock()
+
+
+def run(command, cwd, log, timeout, env, account):
     start = time.time()
-    with open(log, "w") as handle:
+    expired = []
+
+    def stop(group):
+        expired.append(True)
         try:
-            code = subprocess.call(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                   shell=True, timeout=timeout, env=env, start_new_session=True)
-        except subprocess.TimeoutExpired:
-            code = None
-    return code, time.time() - start
+            os.killpg(group, signal.SIGKILL)
+        except OSError:
+            pass
+
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   shell=True, env=env, start_new_session=True)
+        timer = threading.Timer(timeout, stop, (process.pid,))
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+    with CPU_LOCK:
+        CPU[account] += usage.ru_utime + usage.ru_stime
+        CPU_STEPS.append("%8.1f %-6s %s" % (usage.ru_utime + usage.ru_stime, account, log))
+    return (None if expired else process.returncode), time.time() - start
 
 
 # ----------------------------------------------------------------------------
@@ -169,7 +195,7 @@ def build(dest, config, env, timeout, cache):
     quiet = dict(env)
     quiet.pop("MAKEFLAGS", None)
     quiet.pop("MFLAGS", None)
-    code, seconds = run(command, dest, log, timeout, quiet)
+    code, seconds = run(command, dest, log, timeout, quiet, "build")
     if code is None:
         return None, seconds, "build time-out after %d s" % timeout
     if code != 0 or not os.path.exists(binary):
@@ -187,7 +213,7 @@ def run_test(dest, binary, test, env, timeout):
     os.makedirs(folder, exist_ok=True)
     log = folder + ".log"
     code, seconds = run("%s +test=%s +name=%s +seed=%s +verilator+seed+%s +verilator+rand+reset+2" %
-                        (binary, name, name, seed, seed), folder, log, timeout, env)
+                        (binary, name, name, seed, seed), folder, log, timeout, env, "run")
     with open(log, errors="replace") as handle:
         text = handle.read()
     if code is None:
@@ -333,10 +359,10 @@ def main():
     units = sorted(set(row["unit"] for row in rows))
     elapsed = time.time() - start
     summary = ("%s: %d rows in %d of %d units, %d in control logic, %d killed, %d waived, "
-               "%d not killed, %d broken, %.0f s wall and %.0f s CPU at %d jobs with %s" %
+               "%d not killed, %d broken, %.0f s wall and %.0f s CPU (%.0f s builds, %.0f s runs) at %d jobs with %s" %
                (NAME, len(rows), len(units), len(UNITS), control, counts["KILLED"], counts["WAIVED"],
                 counts["SURVIVED"] + counts["INVALID"], counts["BROKEN"], elapsed, cpu_seconds(),
-                args.jobs, cache_name))
+                CPU["build"], CPU["run"], args.jobs, cache_name))
     verdicts = []
     if args.only:
         verdicts.append("FAIL %s development run of rows %s only" % (NAME, args.only))
@@ -357,6 +383,8 @@ def main():
     lines.extend(verdicts)
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")
+    with open(os.path.join(work, "cpu_steps.txt"), "w") as handle:
+        handle.write("\n".join(CPU_STEPS) + "\n")
     print(summary)
     print("\n".join(verdicts))
     sys.exit(0 if verdicts[0].startswith("PASS") else 1)

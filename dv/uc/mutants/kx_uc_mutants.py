@@ -9,6 +9,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -34,14 +35,22 @@ TB_MK = "dv/uc/tb/tb.mk"
 # ----------------------------------------------------------------------------
 # Build flavours
 # ----------------------------------------------------------------------------
-# A copy is built once and runs one test for seconds, so it is compiled at
-# -O0, and the compile dominates. The C++ is compiled in four groups. A fault
-# that adds or drops a variable changes the model's headers and misses the
-# compiler cache in every file, and fewer, larger compiles cost less then. A
-# fault that leaves the headers alone recompiles only the groups that hold its
-# code.
-FAST_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-TB_FLAGS = ("--cc --exe --main --timing --assert -j 1 --output-groups 4 -Wno-fatal "
+# A size with at least SPLIT_ROWS rows is built for the compiler cache.
+# Every module is kept out of inlining and every C++ file is compiled on its
+# own, so a fault leaves the generated C++ of the other modules byte for byte
+# the same and the cache supplies them. Localizing, gate and DFG optimisation
+# are off because a fault then adds or drops variables of a module header,
+# and a header change misses the cache in every file. Such a build compiles
+# its fast path at -O1, because a run of random at -O0 costs more than the
+# compile of the few files that change. A size of one or two rows gains
+# nothing from the cache, so its copies keep the inlined build in four
+# groups at -O0, which compiles in less than half the time of the split one.
+SPLIT_ROWS = 3
+SPLIT_VFLAGS = "-fno-inline -fno-localize -fno-dfg -fno-gate --output-groups 0"
+SPLIT_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+GROUP_VFLAGS = "--output-groups 4"
+GROUP_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+TB_FLAGS = ("--cc --exe --main --timing --assert -j 1 -Wno-fatal "
             "--x-initial unique --x-assign unique -Irtl/uc -Idv/uc/tb --top-module tb_top")
 SMALL_DEFINES = "+define+KX_UC_TB_SETS=2"
 
@@ -114,15 +123,37 @@ def apply_fault(dest, row):
         handle.write("\n".join(text))
 
 
-def run(command, cwd, log, timeout, env):
+# A step runs in a session of its own. Its CPU time, with that of every
+# process it waited for, is added to the account of its kind, and a time-out
+# ends the whole session.
+CPU = {"build": 0.0, "run": 0.0, "proof": 0.0}
+CPU_STEPS = []
+CPU_LOCK = threading.Lock()
+
+
+def run(command, cwd, log, timeout, env, account):
     start = time.time()
-    with open(log, "w") as handle:
+    expired = []
+
+    def stop(group):
+        expired.append(True)
         try:
-            code = subprocess.call(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                   shell=True, timeout=timeout, env=env, start_new_session=True)
-        except subprocess.TimeoutExpired:
-            code = None
-    return code, time.time() - start
+            os.killpg(group, signal.SIGKILL)
+        except OSError:
+            pass
+
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   shell=True, env=env, start_new_session=True)
+        timer = threading.Timer(timeout, stop, (process.pid,))
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+    with CPU_LOCK:
+        CPU[account] += usage.ru_utime + usage.ru_stime
+        CPU_STEPS.append("%8.1f %-6s %s" % (usage.ru_utime + usage.ru_stime, account, log))
+    return (None if expired else process.returncode), time.time() - start
 
 
 # ----------------------------------------------------------------------------
@@ -159,13 +190,15 @@ class Slots:
 # ----------------------------------------------------------------------------
 # Build and run of one copy
 # ----------------------------------------------------------------------------
-def build(dest, size, env, timeout):
+def build(dest, size, env, timeout, split):
     log = os.path.join(dest, "build_%s.log" % size)
     folder = os.path.join(dest, "build", "uc_tb", size)
-    flags = TB_FLAGS + (" " + SMALL_DEFINES if size == "small" else "")
+    extra, opt = (SPLIT_VFLAGS, SPLIT_OPT) if split else (GROUP_VFLAGS, GROUP_OPT)
+    flags = TB_FLAGS + " " + extra + (" " + SMALL_DEFINES if size == "small" else "")
+    wrapper = "VERILATOR=\"python3 %s --verilate\"" % os.path.abspath(__file__) if split else ""
     command = ("make --no-print-directory -f %s UC_TB_BUILD=%s UC_TB_JOBS=1 UC_TB_VFLAGS=\"%s\" "
-               "UC_TB_OPT=\"%s\" uc-tb-build" % (TB_MK, folder, flags, FAST_OPT))
-    code, seconds = run(command, dest, log, timeout, env)
+               "UC_TB_OPT=\"%s\" %s uc-tb-build" % (TB_MK, folder, flags, opt, wrapper))
+    code, seconds = run(command, dest, log, timeout, env, "build")
     if code is None:
         return None, seconds, "build time-out after %d s" % timeout
     binary = os.path.join(folder, "obj", "kx_uc_tb")
@@ -183,7 +216,7 @@ def run_test(dest, binary, test, env, timeout):
     log = os.path.join(dest, "test_%s_%s_%s.log" % (name, seed, flavour(test)))
     code, seconds = run("%s +test=%s +seed=%s +verilator+seed+%s +verilator+rand+reset+2 "
                         "+verilator+error+limit+100" % (binary, name, seed, seed),
-                        dest, log, timeout, env)
+                        dest, log, timeout, env, "run")
     with open(log, errors="replace") as handle:
         text = handle.read()
     if code is None:
@@ -201,6 +234,63 @@ def run_test(dest, binary, test, env, timeout):
 
 
 # ----------------------------------------------------------------------------
+# Verilator step of a split build
+# ----------------------------------------------------------------------------
+# Run as "--verilate <verilator arguments>", the runner stands in for
+# verilator in the testbench make file. After Verilator it gathers the C++
+# files of each module into one file of its own, the fast and the slow code
+# apart, and the constructors of every module into one, as --output-groups
+# does by size. The groups follow the module names, so a fault leaves the
+# groups of the other modules as they are, and each compile loads the
+# precompiled header, which takes about a second, once per module.
+def group_key(name, kind):
+    if kind == "SLOW" and not re.search(r"__\d+__Slow$", name):
+        return "mutgroup_ctor__Slow"
+    if kind == "SLOW":
+        return re.sub(r"__\d+__Slow$", "", name) + "__mutgroup__Slow"
+    return re.sub(r"__\d+$", "", name) + "__mutgroup"
+
+
+def regroup(folder, prefix):
+    path = os.path.join(folder, prefix + "_classes.mk")
+    with open(path) as handle:
+        text = handle.read()
+    for kind in ("FAST", "SLOW"):
+        match = re.search(r"VM_CLASSES_%s \+= \\\n((?:  \S+ \\\n)*)" % kind, text)
+        if not match:
+            raise SystemExit("FAIL %s no VM_CLASSES_%s list in %s" % (NAME, kind, path))
+        groups = {}
+        for name in re.findall(r"  (\S+) \\", match.group(1)):
+            groups.setdefault(group_key(name, kind), []).append(name)
+        listed = []
+        for key, members in groups.items():
+            if len(members) == 1:
+                listed.append(members[0])
+                continue
+            group = prefix + "_" + key if key.startswith("mutgroup_ctor") else key
+            with open(os.path.join(folder, group + ".cpp"), "w") as handle:
+                handle.write("// Verilated -*- C++ -*-\n")
+                handle.write("".join('#include "%s.cpp"\n' % member for member in members))
+            listed.append(group)
+        text = text[:match.start(1)] + "".join("  %s \\\n" % name for name in listed) + text[match.end(1):]
+    with open(path, "w") as handle:
+        handle.write(text)
+
+
+def verilate(arguments):
+    code = subprocess.call(["verilator"] + arguments)
+    if code != 0:
+        return code
+    folder = arguments[arguments.index("--Mdir") + 1]
+    if "--prefix" in arguments:
+        prefix = arguments[arguments.index("--prefix") + 1]
+    else:
+        prefix = "V" + arguments[arguments.index("--top-module") + 1]
+    regroup(folder, prefix)
+    return 0
+
+
+# ----------------------------------------------------------------------------
 # Campaign
 # ----------------------------------------------------------------------------
 def cache_env(work):
@@ -213,6 +303,11 @@ def cache_env(work):
     env["CCACHE_NOHASHDIR"] = "1"
     env["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
     return env, "ccache"
+
+
+def cpu_seconds():
+    times = os.times()
+    return times.user + times.system + times.children_user + times.children_system
 
 
 def main():
@@ -258,13 +353,15 @@ def main():
     # Baseline on the unchanged tree, one build per size, in the same pool as
     # the mutants. A mutant counts as killed only by a test that passes here.
     sizes = sorted(set(flavour(row["test"]) for row in rows))
+    counts_of = dict((size, sum(1 for row in rows if flavour(row["test"]) == size)) for size in sizes)
+    split = dict((size, counts_of[size] >= SPLIT_ROWS) for size in sizes)
     tests = sorted(set(row["test"] for row in rows))
     base = os.path.join(work, "base")
     copy_tree(root, base)
     baseline = {}
 
     def base_size(size):
-        binary, seconds, problem = build(base, size, env, args.build_timeout)
+        binary, seconds, problem = build(base, size, env, args.build_timeout, split[size])
         report("BASE     build %-6s %4.0f s  %s" % (size, seconds, problem or "built"))
         for test in tests:
             if flavour(test) != size:
@@ -280,7 +377,8 @@ def main():
         dest = os.path.join(work, "m%s" % row["id"])
         copy_tree(root, dest)
         apply_fault(dest, row)
-        binary, build_time, problem = build(dest, flavour(row["test"]), env, args.build_timeout)
+        binary, build_time, problem = build(dest, flavour(row["test"]), env, args.build_timeout,
+                                                    split[flavour(row["test"])])
         if problem:
             return row, "build", build_time, 0.0, problem
         result, run_time, why = run_test(dest, binary, row["test"], env, args.run_timeout)
@@ -316,9 +414,9 @@ def main():
     units = sorted(set(row["unit"] for row in rows))
     elapsed = time.time() - start
     summary = ("%s: %d rows in %d of %d units, %d in control logic, %d killed, %d waived, "
-               "%d not killed, %.0f s at %d jobs with %s" %
+               "%d not killed, %.0f s wall and %.0f s CPU (%.0f s builds, %.0f s runs) at %d jobs with %s" %
                (NAME, len(rows), len(units), len(UNITS), control, counts["KILLED"], counts["WAIVED"],
-                counts["SURVIVED"] + counts["INVALID"], elapsed, args.jobs, cache))
+                counts["SURVIVED"] + counts["INVALID"], elapsed, cpu_seconds(), CPU["build"], CPU["run"], args.jobs, cache))
     verdicts = []
     if args.only:
         verdicts.append("FAIL %s development run of rows %s only" % (NAME, args.only))
@@ -337,12 +435,16 @@ def main():
     lines.extend(verdicts)
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")
+    with open(os.path.join(work, "cpu_steps.txt"), "w") as handle:
+        handle.write("\n".join(CPU_STEPS) + "\n")
     print(summary)
     print("\n".join(verdicts))
     sys.exit(0 if verdicts[0].startswith("PASS") else 1)
 
 
 if __name__ == "__main__":
+    if sys.argv[1:2] == ["--verilate"]:
+        sys.exit(verilate(sys.argv[2:]))
     try:
         main()
     except SystemExit:
