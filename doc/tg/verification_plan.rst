@@ -176,9 +176,11 @@ small      ``FTQ_DEPTH=4 IDX_W=3 BASE_W=4 HIST_W=5 LEN1=2         Directed list
                                                                   random runs
 =========  =====================================================  ============
 
-Every build uses ``--assert``, ``--x-initial unique --x-assign unique`` and
-``--timing`` (the tests are sequential tasks that wait on the clock), two
-build jobs, ccache when present and ``-O1``. The replay source of the
+Every build uses ``--assert``, ``--x-initial unique --x-assign unique``,
+``--timing`` (the tests are sequential tasks that wait on the clock) and
+``-fno-dfg-peephole``, two build jobs, ccache when present and ``-O1``. The
+peephole pass took more than half of the Verilator time of a full-size
+build before the C++ compile. The replay source of the
 workload flow is compiled into the default build when it is present, and
 only that build has the workload test mode.
 
@@ -187,7 +189,13 @@ only that build has the workload test mode.
 These builds add the options below and the cover module
 ``dv/tg/cover/kx_tg_cover.sv``, which is bound into ``kx_tg_top``. Their
 constructors, which register the coverage points, are compiled at ``-O0``
-(``OPT_SLOW``), and the rest stays at ``-O1``.
+(``OPT_SLOW``), and the rest stays at ``-O1``. They are also built with
+``--output-split-cfuncs 2000 --output-groups 2``, which splits the C++ into
+functions of at most 2,000 statements and compiles it as two large files
+of each kind rather than about a hundred small ones. Every file includes a
+precompiled header of about 100 MB, whose load cost more than the compile
+of most small files. The unit testbenches of kx_tg_hist and kx_tg_update
+use the same two options.
 
 =========  ===================================================================
 Build      Coverage options

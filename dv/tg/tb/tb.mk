@@ -77,13 +77,20 @@ TG_TB_VFLAGS := --binary --timing --assert $(TG_TB_BUILD_JOBS) -Wno-fatal -Wno-W
 # Coverage flags per build. The constructors that register the coverage
 # points are compiled at -O0, because they run once and are the largest part
 # of an instrumented build.
+#
+# The C++ is split into functions of at most 2,000 statements and compiled
+# as a few large files rather than one file per class part. Every file
+# includes a precompiled header of about 100 MB, whose load cost more than
+# the compile of most small files, and the huge scheduling functions compiled
+# slowly at -O1.
 TG_TB_COV_OPT     := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+TG_TB_COV_SPLIT   := --output-split-cfuncs 2000 --output-groups 2
 TG_TB_COV_default := --coverage-line --coverage-user
 TG_TB_COV_macro   := --coverage-line --coverage-user
 TG_TB_COV_small   := --coverage-line --coverage-user --coverage-toggle --coverage-expr
 
 ifeq ($(TG_TB_COVERAGE),1)
-tg_tb_flags = $(TG_TB_VFLAGS) -MAKEFLAGS "$(TG_TB_COV_OPT) OBJCACHE=$(OBJCACHE)" \
+tg_tb_flags = $(TG_TB_VFLAGS) $(TG_TB_COV_SPLIT) -MAKEFLAGS "$(TG_TB_COV_OPT) OBJCACHE=$(OBJCACHE)" \
               $(TG_TB_COV_$(1)) $(TG_TB_COV_SRCS)
 TG_TB_COV_DEPS := $(TG_TB_ROOT)/$(TG_TB_COV_SRCS)
 else

@@ -30,6 +30,7 @@ HIST_SMALL   := -GFTQ_DEPTH=8 -GIDX_W=5 -GHIST_W=6 -GLEN1=3 -GLEN2=7 -GLEN3=12 -
 # -Wall by the lint target.
 HIST_VFLAGS  := --binary --assert --x-initial unique --x-assign unique -Irtl/tg \
                 --top-module tb_kx_tg_hist -Wno-fatal $(HIST_PAR_V) \
+                --output-split-cfuncs 2000 --output-groups 2 \
                 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # ----------------------------------------------------------------------------

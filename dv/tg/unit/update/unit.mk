@@ -20,6 +20,7 @@ UPDATE_TIMEOUT ?= 300
 # random, with a seed of its own per run.
 UPDATE_VFLAGS  := --binary --timing --assert --x-initial unique --x-assign unique -Irtl/tg \
                   --top-module tb_kx_tg_update -Wno-fatal -Wno-lint -Wno-style \
+                  --output-split-cfuncs 2000 --output-groups 2 \
                   $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j 2)
 
 # ----------------------------------------------------------------------------
