@@ -1244,7 +1244,17 @@ coverage builds
 ``make coverage-tg-report``           31 s        34 s
 ``make mutants-tg``            warm   515 s       291 s
 ``make mutants-tg``            cold   1,393 s     844 s
+``make -j2 test-tg`` of        cold   2,190 s     3,089 s
+commit 8834f32
+``make -j2 test-tg`` with the  cold   1,602 s     1,898 s
+split options of section 3
 =============================  =====  ==========  ========
+
+The split options of section 3 cut the C++ of the default build from 514
+to 315 CPU seconds, of the macro build from 537 to 319 and of the small
+build from 234 to 159, and the default runs took 168 s against 222 before.
+The unit builds were nearly unchanged (253 s against 233). The Verilator
+front end takes 44 s of each full-size build and 12 s of the small one.
 
 The coverage builds and the four tests of section 4.7 add 481 CPU seconds
 to ``make test-tg``. With a cold cache a copy compiles nearly all of its
