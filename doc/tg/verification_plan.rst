@@ -1250,10 +1250,10 @@ commit 8834f32
 split options of section 3
 =============================  =====  ==========  ========
 
-The split options of section 3 cut the C++ of the default build from 514
-to 315 CPU seconds, of the macro build from 537 to 319 and of the small
-build from 234 to 159, and the default runs took 168 s against 222 before.
-The unit builds were nearly unchanged (253 s against 233). The Verilator
+The split options of section 3 cut the default build, Verilator and C++
+together, from 514 to 315 CPU seconds, the macro build from 537 to 319 and
+the small build from 234 to 159, and the default runs took 168 s against
+222 before. The three unit builds took 233 s against 253. The Verilator
 front end takes 44 s of each full-size build and 12 s of the small one.
 
 The coverage builds and the four tests of section 4.7 add 481 CPU seconds
