@@ -176,9 +176,11 @@ small      ``FTQ_DEPTH=4 IDX_W=3 BASE_W=4 HIST_W=5 LEN1=2         Directed list
                                                                   random runs
 =========  =====================================================  ============
 
-Every build uses ``--assert``, ``--x-initial unique --x-assign unique`` and
-``--timing`` (the tests are sequential tasks that wait on the clock), two
-build jobs, ccache when present and ``-O1``. The replay source of the
+Every build uses ``--assert``, ``--x-initial unique --x-assign unique``,
+``--timing`` (the tests are sequential tasks that wait on the clock) and
+``-fno-dfg-peephole``, two build jobs, ccache when present and ``-O1``. The
+peephole pass took more than half of the Verilator time of a full-size
+build before the C++ compile. The replay source of the
 workload flow is compiled into the default build when it is present, and
 only that build has the workload test mode.
 
@@ -187,7 +189,13 @@ only that build has the workload test mode.
 These builds add the options below and the cover module
 ``dv/tg/cover/kx_tg_cover.sv``, which is bound into ``kx_tg_top``. Their
 constructors, which register the coverage points, are compiled at ``-O0``
-(``OPT_SLOW``), and the rest stays at ``-O1``.
+(``OPT_SLOW``), and the rest stays at ``-O1``. They are also built with
+``--output-split-cfuncs 2000 --output-groups 2``, which splits the C++ into
+functions of at most 2,000 statements and compiles it as two large files
+of each kind rather than about a hundred small ones. Every file includes a
+precompiled header of about 100 MB, whose load cost more than the compile
+of most small files. The unit testbenches of kx_tg_hist and kx_tg_update
+use the same two options.
 
 =========  ===================================================================
 Build      Coverage options
@@ -953,8 +961,9 @@ default  random seeds 1 to 3, random_redirect seeds 1 and 2, random_backpressure
          reset_traffic, alloc_both_banks and stall_beside_repair (21 runs)
 =======  ==========================================================================
 
-These runs are not yet part of ``make test``, which builds the testbench
-from the two checker file lists alone.
+Every testbench build of ``make test`` now holds ``kx_tg_fv_props`` beside
+the two checker file lists, so the whole test list also runs these
+concurrent forms.
 
 9 History proof of kx_tg_hist
 =============================
@@ -1237,7 +1246,17 @@ coverage builds
 ``make mutants-tg``            warm   515 s       291 s
 ``make mutants-tg`` of commit  cold   1,375 s     1,259 s
 8834f32
+``make -j2 test-tg`` of        cold   2,190 s     3,089 s
+commit 8834f32
+``make -j2 test-tg`` with the  cold   1,602 s     1,898 s
+split options of section 3
 =============================  =====  ==========  ========
+
+The split options of section 3 cut the default build, Verilator and C++
+together, from 514 to 315 CPU seconds, the macro build from 537 to 319 and
+the small build from 234 to 159, and the default runs took 168 s against
+222 before. The three unit builds took 233 s against 253. The Verilator
+front end takes 44 s of each full-size build and 12 s of the small one.
 
 The coverage builds and the four tests of section 4.7 add 481 CPU seconds
 to ``make test-tg``. With a cold cache a copy compiles nearly all of its
