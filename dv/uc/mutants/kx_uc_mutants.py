@@ -54,6 +54,12 @@ TB_FLAGS = ("--cc --exe --main --timing --assert -j 1 -Wno-fatal "
             "--x-initial unique --x-assign unique -Irtl/uc -Idv/uc/tb --top-module tb_top")
 SMALL_DEFINES = "+define+KX_UC_TB_SETS=2"
 
+# The schema build of a size is made once and runs every row of that size,
+# so it takes the inlined build in four groups with its fast path at -O1.
+SCHEMA_VFLAGS = "--output-groups 4"
+SCHEMA_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+SCHEMA_TRIES = 4
+
 
 def flavour(test):
     return "small" if "small" in test.split() else "full"
@@ -123,6 +129,246 @@ def apply_fault(dest, row):
         handle.write("\n".join(text))
 
 
+# ----------------------------------------------------------------------------
+# Mutant schema
+# ----------------------------------------------------------------------------
+# One copy of each size holds every row of that size. A row's fault is
+# widened to a whole expression and replaced by a choice between its new and
+# its old form on the run-time select kx_mut_sel of its module, which the
+# plusarg +kx_mut=N sets. The new form is written on the row's own line, so
+# every line keeps its number and a build error names the row that caused it.
+SELECT = "kx_mut_sel"
+SELECT_DECL = (" integer %s; initial if (!$value$plusargs(\"kx_mut=%%d\", %s)) %s = 0;" %
+               (SELECT, SELECT, SELECT))
+TOKEN = re.compile(r"""
+    (?P<space>\s+) | (?P<comment>//[^\n]*|/\*.*?\*/) | (?P<string>"(?:\\.|[^"\\])*") |
+    (?P<number>\d*\s*'[sS]?[bBoOdDhH]\s*[0-9a-fA-FxXzZ_?]+|\d[\d_]*(?:\.\d+)?) |
+    (?P<name>[A-Za-z_$`][\w$]*) |
+    (?P<op><<<|>>>|===|!==|==|!=|<=|>=|&&|\|\||<<|>>|\+:|-:|~&|~\||~\^|\^~|\*\*|.)
+    """, re.S | re.X)
+OPEN = {"(": ")", "[": "]", "{": "}"}
+CLOSE = {")": "(", "]": "[", "}": "{"}
+LEFT_STOP = {"(", "[", "{", ",", "=", "?", ":", ";", "+:", "-:", "begin", "end", "else"}
+RIGHT_STOP = {")", "]", "}", ",", ";", "?", ":", "+:", "-:"}
+STATEMENT_START = {";", "begin", "end", "else", ":", ")"}
+
+
+def tokens_of(text):
+    found = []
+    for match in TOKEN.finditer(text):
+        if match.lastgroup not in ("space", "comment"):
+            found.append((match.group(0), match.start(), match.end()))
+    return found
+
+
+def partner(words, index):
+    step, table = (1, OPEN) if words[index] in OPEN else (-1, CLOSE)
+    depth = 0
+    while 0 <= index < len(words):
+        if words[index] in table:
+            depth += 1
+        elif words[index] in OPEN or words[index] in CLOSE:
+            depth -= 1
+            if depth == 0:
+                return index
+        index += step
+    return None
+
+
+def assigning(words, index):
+    # A <= is an assignment when an lvalue alone stands between it and the
+    # start of its statement, and a comparison otherwise.
+    index -= 1
+    seen = False
+    while index >= 0:
+        word = words[index]
+        if word in ("]", "}"):
+            index = partner(words, index)
+            if index is None:
+                return False
+        elif not (re.fullmatch(r"[A-Za-z_][\w$]*", word) or word == "."):
+            return seen and word in STATEMENT_START
+        seen = True
+        index -= 1
+    return False
+
+
+def balanced(words):
+    depth = []
+    for word in words:
+        if word in OPEN:
+            depth.append(word)
+        elif word in CLOSE:
+            if not depth or depth.pop() != CLOSE[word]:
+                return False
+    return not depth
+
+
+def widen(old, new, left, old_right):
+    shift = len(new) - len(old)
+    for _ in range(200):
+        while left > 0 and not (old[left - 1] in LEFT_STOP or
+                                (old[left - 1] == "<=" and assigning(old, left - 1))):
+            if old[left - 1] in CLOSE:
+                left = partner(old, left - 1)
+                if left is None:
+                    return None
+            else:
+                left -= 1
+        while old_right < len(old) and old[old_right] not in RIGHT_STOP:
+            if old[old_right] in OPEN:
+                end = partner(old, old_right)
+                if end is None:
+                    return None
+                old_right = end + 1
+            else:
+                old_right += 1
+        old_span, new_span = old[left:old_right], new[left:old_right + shift]
+        if balanced(old_span) and balanced(new_span) and old_span and new_span:
+            if any(word in (";", "=") for word in old_span + new_span):
+                return None
+            return left, old_right
+        opened = sum(1 for word in old_span + new_span if word in OPEN)
+        closed = sum(1 for word in old_span + new_span if word in CLOSE)
+        if closed > opened or not old_span or not new_span:
+            if left == 0:
+                return None
+            left -= 1
+        else:
+            if old_right >= len(old):
+                return None
+            old_right += 1
+    return None
+
+
+def schema_edit(text, row):
+    # The span of one row, as (start, end, replacement) on the original text
+    lines = text.split("\n")
+    offset = sum(len(line) + 1 for line in lines[:row["at"] - 1]) + lines[row["at"] - 1].index(row["old"])
+    mutated = text[:offset] + row["new"] + text[offset + len(row["old"]):]
+    old_tokens, new_tokens = tokens_of(text), tokens_of(mutated)
+    old, new = [word for word, _, _ in old_tokens], [word for word, _, _ in new_tokens]
+    prefix = 0
+    while prefix < min(len(old), len(new)) and old[prefix] == new[prefix]:
+        prefix += 1
+    suffix = 0
+    while suffix < min(len(old), len(new)) - prefix and old[-1 - suffix] == new[-1 - suffix]:
+        suffix += 1
+    if prefix == len(old) == len(new):
+        return None, "old and new text are the same tokens"
+    span = widen(old, new, prefix, len(old) - suffix)
+    if span is None:
+        return None, "fault is not inside a whole expression"
+    left, right = span
+    shift = len(new) - len(old)
+    start, end = old_tokens[left][1], old_tokens[right - 1][2]
+    new_text = " ".join(new[left:right + shift])
+    replacement = "((%s == %s) ? (%s) : (%s))" % (SELECT, row["id"], new_text, text[start:end])
+    resolved = text[:start] + new_text + text[end:]
+    if [word for word, _, _ in tokens_of(resolved)] != new:
+        return None, "schema form does not give the copy's text"
+    module = None
+    for word, position, _ in old_tokens:
+        if position >= start:
+            break
+        if word == "module":
+            module = position
+    if module is None:
+        return None, "no module holds the line"
+    row["span"] = (text.count("\n", 0, start) + 1, text.count("\n", 0, end) + 1)
+    return (start, end, replacement, module), None
+
+
+def schema_file(text, rows):
+    # Every row of one file, with a select after each module header that
+    # holds a row. An edit that overlaps another is refused.
+    edits, problems, headers = [], {}, set()
+    for row in rows:
+        edit, problem = schema_edit(text, row)
+        if problem:
+            problems[row["id"]] = problem
+            continue
+        if any(edit[0] < other[1] and other[0] < edit[1] for other, _ in edits):
+            problems[row["id"]] = "span overlaps that of another row"
+            continue
+        edits.append((edit, row))
+    words = tokens_of(text)
+    inserts = []
+    for (start, end, replacement, module), row in edits:
+        if module in headers:
+            continue
+        headers.add(module)
+        index = next(number for number, token in enumerate(words) if token[1] == module)
+        depth = 0
+        for word, _, stop in words[index:]:
+            depth += word in OPEN
+            depth -= word in CLOSE
+            if word == ";" and depth == 0:
+                inserts.append((stop, stop, SELECT_DECL))
+                break
+    changes = sorted([(start, end, replacement) for (start, end, replacement, _), _ in edits] + inserts,
+                     reverse=True)
+    for start, end, replacement in changes:
+        text = text[:start] + replacement + text[end:]
+    return text, [row for _, row in edits], problems
+
+
+def schema_copy(root, dest, rows):
+    copy_tree(root, dest)
+    held, refused = [], {}
+    for name in sorted(set(row["file"] for row in rows)):
+        path = os.path.join(dest, name)
+        with open(path) as handle:
+            text = handle.read()
+        text, done, problems = schema_file(text, [row for row in rows if row["file"] == name])
+        with open(path, "w") as handle:
+            handle.write(text)
+        held.extend(done)
+        refused.update(problems)
+    return held, refused
+
+
+def blame(dest, size, held):
+    # Rows whose span holds the line of a Verilator error
+    log = os.path.join(dest, "build", "uc_tb", size, "build.log")
+    if not os.path.exists(log):
+        return {}
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    blamed = {}
+    for name, line, message in re.findall(r"^%Error: (\S+?):(\d+):(?:\d+:)? (.*)$", text, re.M):
+        name = os.path.relpath(os.path.join(dest, name), dest) if not os.path.isabs(name) \
+            else os.path.relpath(name, dest)
+        for row in held:
+            if row["file"] == name and row["span"][0] <= int(line) <= row["span"][1]:
+                blamed.setdefault(row["id"], message[:100])
+    return blamed
+
+
+# A row whose span holds a build error is left out and the copy is made and
+# built again without it, so one row cannot take the schema of the others
+# with it. An error on no row's span ends the schema of that size.
+def schema_build(root, dest, size, rows, env, timeout):
+    refused = {}
+    seconds = 0.0
+    problem = "no row in the schema"
+    for _ in range(SCHEMA_TRIES):
+        held, problems = schema_copy(root, dest, [row for row in rows if row["id"] not in refused])
+        refused.update(problems)
+        if not held:
+            return None, [], refused, seconds, "no row in the schema"
+        binary, spent, problem = build(dest, size, env, timeout, False, schema=True)
+        seconds += spent
+        if binary:
+            return binary, held, refused, seconds, None
+        blamed = {} if "time-out" in problem else blame(dest, size, held)
+        if not blamed:
+            return None, held, refused, seconds, problem
+        for key, message in blamed.items():
+            refused[key] = "schema build error: %s" % message
+    return None, [], refused, seconds, "%s after %d tries" % (problem, SCHEMA_TRIES)
+
+
 # A step runs in a session of its own. Its CPU time, with that of every
 # process it waited for, is added to the account of its kind, and a time-out
 # ends the whole session.
@@ -190,10 +436,12 @@ class Slots:
 # ----------------------------------------------------------------------------
 # Build and run of one copy
 # ----------------------------------------------------------------------------
-def build(dest, size, env, timeout, split):
+def build(dest, size, env, timeout, split, schema=False):
     log = os.path.join(dest, "build_%s.log" % size)
     folder = os.path.join(dest, "build", "uc_tb", size)
     extra, opt = (SPLIT_VFLAGS, SPLIT_OPT) if split else (GROUP_VFLAGS, GROUP_OPT)
+    if schema:
+        extra, opt = SCHEMA_VFLAGS, SCHEMA_OPT
     flags = TB_FLAGS + " " + extra + (" " + SMALL_DEFINES if size == "small" else "")
     wrapper = "VERILATOR=\"python3 %s --verilate\"" % os.path.abspath(__file__) if split else ""
     command = ("make --no-print-directory -f %s UC_TB_BUILD=%s UC_TB_JOBS=1 UC_TB_VFLAGS=\"%s\" "
@@ -210,12 +458,14 @@ def build(dest, size, env, timeout, split):
 # A kill is a FAIL line of the testbench, its cycle watchdog included, or a
 # simulator error such as a failed assertion. A crash without either and a
 # wall-clock time-out are no kill.
-def run_test(dest, binary, test, env, timeout):
+def run_test(dest, binary, test, env, timeout, select=None):
     words = test.split()
     name, seed = words[1], words[2]
-    log = os.path.join(dest, "test_%s_%s_%s.log" % (name, seed, flavour(test)))
+    tag = "" if select is None else "_kx_mut%d" % select
+    log = os.path.join(dest, "test_%s_%s_%s%s.log" % (name, seed, flavour(test), tag))
+    plusarg = "" if select is None else " +kx_mut=%d" % select
     code, seconds = run("%s +test=%s +seed=%s +verilator+seed+%s +verilator+rand+reset+2 "
-                        "+verilator+error+limit+100" % (binary, name, seed, seed),
+                        "+verilator+error+limit+100%s" % (binary, name, seed, seed, plusarg),
                         dest, log, timeout, env, "run")
     with open(log, errors="replace") as handle:
         text = handle.read()
@@ -350,18 +600,24 @@ def main():
             lines.append(text)
             print(text, flush=True)
 
-    # Baseline on the unchanged tree, one build per size, in the same pool as
-    # the mutants. A mutant counts as killed only by a test that passes here.
+    # Each size is built once as a schema of its rows. Its runs with
+    # +kx_mut=0 are the reference runs, and a mutant counts as killed only by
+    # a test that passes there. A row that the schema cannot hold, or whose
+    # schema run is no kill, is applied to a copy of its own and built as
+    # before. A size whose schema does not build, or fails a reference run,
+    # goes back to the unchanged tree for its reference runs and to copies
+    # for every row.
     sizes = sorted(set(flavour(row["test"]) for row in rows))
-    counts_of = dict((size, sum(1 for row in rows if flavour(row["test"]) == size)) for size in sizes)
-    split = dict((size, counts_of[size] >= SPLIT_ROWS) for size in sizes)
+    members = dict((size, [row for row in rows if flavour(row["test"]) == size]) for size in sizes)
     tests = sorted(set(row["test"] for row in rows))
+    by_id = dict((row["id"], row) for row in rows)
     base = os.path.join(work, "base")
-    copy_tree(root, base)
-    baseline = {}
+    baseline, reference = {}, {}
+    schema_outcome, copy_outcome = {}, {}
+    base_sizes, copied, schema_dirs = set(), set(), {}
 
-    def base_size(size):
-        binary, seconds, problem = build(base, size, env, args.build_timeout, split[size])
+    def base_size(size, split):
+        binary, seconds, problem = build(base, size, env, args.build_timeout, split)
         report("BASE     build %-6s %4.0f s  %s" % (size, seconds, problem or "built"))
         for test in tests:
             if flavour(test) != size:
@@ -373,29 +629,109 @@ def main():
             baseline[test] = result
             report("BASE     %-30s %-7s run %4.0f s  %s" % (test, result, seconds, why))
 
-    def mutant(row):
+    def schema_size(size):
+        dest = os.path.join(work, "schema_%s" % size)
+        binary, held, refused, seconds, problem = schema_build(root, dest, size, members[size], env,
+                                                               args.build_timeout)
+        report("SCHEMA   build %-6s %4.0f s  %s, %d of %d rows held" %
+               (size, seconds, problem or "built", len(held) if binary else 0, len(members[size])))
+        for key in sorted(refused, key=int):
+            report("SCHEMA   m%-3s on a copy of its own: %s" % (key, refused[key]))
+        return dest, binary, [row["id"] for row in held] if binary else []
+
+    def schema_reference(dest, binary, test):
+        result, seconds, why = run_test(dest, binary, test, env, args.run_timeout, 0)
+        report("SCHEMA   %-30s %-7s run %4.0f s  %s" % (test, result, seconds, why))
+        return result
+
+    def schema_row(dest, binary, row):
+        result, seconds, why = run_test(dest, binary, row["test"], env, args.run_timeout, int(row["id"]))
+        return result, seconds, why
+
+    def mutant(row, split):
         dest = os.path.join(work, "m%s" % row["id"])
         copy_tree(root, dest)
         apply_fault(dest, row)
-        binary, build_time, problem = build(dest, flavour(row["test"]), env, args.build_timeout,
-                                                    split[flavour(row["test"])])
+        binary, build_time, problem = build(dest, flavour(row["test"]), env, args.build_timeout, split)
         if problem:
-            return row, "build", build_time, 0.0, problem
+            return "build", build_time, 0.0, problem
         result, run_time, why = run_test(dest, binary, row["test"], env, args.run_timeout)
         if not os.environ.get("MUT_KEEP"):
             shutil.rmtree(os.path.join(dest, "build"), ignore_errors=True)
-        return row, result, build_time, run_time, why
+        return result, build_time, run_time, why
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        bases = [pool.submit(slots.call, base_size, size) for size in sizes]
-        futures = [pool.submit(slots.call, mutant, row) for row in rows]
-        outcomes = [future.result() for future in concurrent.futures.as_completed(futures)]
-        for future in bases:
-            future.result()
+        pending = {}
+
+        def submit(kind, key, step, *step_args):
+            pending[pool.submit(slots.call, step, *step_args)] = (kind, key)
+
+        def to_copy(row):
+            if row["id"] not in copied:
+                copied.add(row["id"])
+                size = flavour(row["test"])
+                submit("copy", row["id"], mutant, row, size in base_sizes and len(members[size]) >= SPLIT_ROWS)
+
+        def to_base(size):
+            if size not in base_sizes:
+                if not base_sizes:
+                    copy_tree(root, base)
+                base_sizes.add(size)
+                submit("base", size, base_size, size, len(members[size]) >= SPLIT_ROWS)
+                for row in members[size]:
+                    to_copy(row)
+
+        for size in sizes:
+            submit("schema", size, schema_size, size)
+        while pending:
+            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, key = pending.pop(future)
+                value = future.result()
+                if kind == "schema":
+                    dest, binary, held = value
+                    schema_dirs[key] = dest
+                    if not binary:
+                        to_base(key)
+                        continue
+                    for test in tests:
+                        if flavour(test) == key:
+                            submit("reference", test, schema_reference, dest, binary, test)
+                    for row in members[key]:
+                        if row["id"] in held:
+                            submit("schema_row", row["id"], schema_row, dest, binary, row)
+                        else:
+                            to_copy(row)
+                elif kind == "reference":
+                    reference[key] = value
+                    if value != "pass":
+                        report("SCHEMA   reference run of %s is no pass, %s rows go to copies" %
+                               (key, flavour(key)))
+                        to_base(flavour(key))
+                elif kind == "schema_row":
+                    schema_outcome[key] = value
+                    if value[0] != "fail":
+                        to_copy(by_id[key])
+                elif kind == "copy":
+                    copy_outcome[key] = value
+
+    if not os.environ.get("MUT_KEEP"):
+        for dest in schema_dirs.values():
+            shutil.rmtree(os.path.join(dest, "build"), ignore_errors=True)
 
     counts = {"KILLED": 0, "WAIVED": 0, "SURVIVED": 0, "INVALID": 0}
-    for row, result, build_time, run_time, why in sorted(outcomes, key=lambda item: int(item[0]["id"])):
-        if baseline.get(row["test"]) != "pass":
+    on_schema = 0
+    for row in sorted(rows, key=lambda item: int(item["id"])):
+        size = flavour(row["test"])
+        if row["id"] in copy_outcome:
+            result, build_time, run_time, why = copy_outcome[row["id"]]
+            path = "copy    build %4.0f s run %4.0f s" % (build_time, run_time)
+        else:
+            result, run_time, why = schema_outcome[row["id"]]
+            path = "schema  run %4.0f s" % run_time
+            on_schema += 1
+        passed = (baseline if size in base_sizes else reference).get(row["test"])
+        if passed != "pass":
             verdict = "INVALID"
             why = "named test does not pass on the product"
         elif result == "fail":
@@ -406,17 +742,18 @@ def main():
         else:
             verdict = "SURVIVED"
         counts[verdict] += 1
-        report("%-8s m%-3s %-13s %s:%d %-28s build %4.0f s run %4.0f s  %s" %
-               (verdict, row["id"], row["unit"], row["file"], row["at"], row["test"],
-                build_time, run_time, why))
+        report("%-8s m%-3s %-13s %s:%d %-28s %s  %s" %
+               (verdict, row["id"], row["unit"], row["file"], row["at"], row["test"], path, why))
 
     control = sum(1 for row in rows if row["control"] == "yes")
     units = sorted(set(row["unit"] for row in rows))
     elapsed = time.time() - start
     summary = ("%s: %d rows in %d of %d units, %d in control logic, %d killed, %d waived, "
-               "%d not killed, %.0f s wall and %.0f s CPU (%.0f s builds, %.0f s runs) at %d jobs with %s" %
+               "%d not killed, %d on the schema and %d on copies, "
+               "%.0f s wall and %.0f s CPU (%.0f s builds, %.0f s runs) at %d jobs with %s" %
                (NAME, len(rows), len(units), len(UNITS), control, counts["KILLED"], counts["WAIVED"],
-                counts["SURVIVED"] + counts["INVALID"], elapsed, cpu_seconds(), CPU["build"], CPU["run"], args.jobs, cache))
+                counts["SURVIVED"] + counts["INVALID"], on_schema, len(rows) - on_schema,
+                elapsed, cpu_seconds(), CPU["build"], CPU["run"], args.jobs, cache))
     verdicts = []
     if args.only:
         verdicts.append("FAIL %s development run of rows %s only" % (NAME, args.only))
