@@ -1309,32 +1309,52 @@ lines were held. A line that is not compiled in simulation was passed over,
 and so was a control line once the control half was full. The draw took no
 line of ``kx_uc_rsp``, ``kx_uc_inval`` or ``kx_uc_ram``.
 
-Each copy runs its one named test with the seed given. A mutant is killed by a FAIL line of the testbench, the cycle
-watchdog included, or by a simulator error such as a failed assertion of a
-bound checker. A build error, a crash without either and a wall-clock
-time-out are no kill. The named test must pass on the unchanged tree, or the
-row counts as not killed. At most two rows may be waived, each with its
-reason in the table.
+Each row runs its one named test with the seed given. A mutant is killed by
+a FAIL line of the testbench, the cycle watchdog included, or by a simulator
+error such as a failed assertion of a bound checker. A build error, a crash
+without either and a wall-clock time-out are no kill. The named test must
+pass on the unmutated build of its size, or the row counts as not killed. At
+most two rows may be waived, each with its reason in the table.
 
-Nearly all of the cost of a campaign is the Verilator run and the C++
-compile of each copy, so the builds of a size with three or more rows (the
-2-set build) are made for the compiler cache. Verilator keeps every module
-out of inlining (``-fno-inline``) and runs without localizing, gate and DFG
-optimisation (``-fno-localize -fno-gate -fno-dfg``), so that a fault changes
-the C++ of its own module and of the few modules whose statement order it
-moves, and most faults leave every module header as it is. The runner then
-gathers the C++ of each module into one file, the fast and the slow code
-apart, and compiles each file on its own through ccache, with the cache in
-``build/uc_mutants/ccache``. The unchanged copy fills the cache, so a faulty
-copy compiles only the modules that differ from it. A fault that changes a
-header is compiled whole, because every file reads the headers through the
-precompiled header. These builds compile their fast path at ``-O1``,
-because a run of ``random`` at ``-O0`` costs more than the compile of the
-few modules that change. The two full-size rows gain nothing from the cache,
-so their copies keep the inlined build in four groups at ``-O0``. These
-flags hold for the mutant copies alone. Because the modules are not inlined,
-the random initial values of a 2-set mutant build differ from those of a
-test build.
+Each size is built once, as a mutant schema that holds every row of that
+size. The runner copies the tree to ``build/uc_mutants/schema_<size>`` and
+edits the copy alone. It widens the tokens where a row's old and new text
+differ to a whole expression, bounded by a bracket, a comma, an assignment,
+a ``?`` or ``:``, a part-select ``+:`` or the end of the statement, and
+replaces the expression by ``((kx_mut_sel == N) ? (new) : (old))``. The two
+operands keep the widths of the old and new text. A module that holds a row
+gains an integer ``kx_mut_sel`` after its header, set from the plusarg
+``+kx_mut=N`` and 0 without it. The new form is written on the row's own
+line, so every line keeps its number. Rows are applied in turn, so a span
+that holds the choice of an earlier row keeps that choice in both operands.
+Before a row is taken, the runner checks that its new form, in place of the
+choice, gives exactly the tokens of the per-row copy.
+
+A generate condition cannot read a run-time select. When Verilator reports
+one (row 25), the runner keeps the ``if`` as it is and gives every
+right-hand side of the ``if`` and ``else`` branches, which hold assigns
+alone, the choice of the branch that the new condition would pick. The
+block names then follow the old condition.
+
+The schema build runs every named test of its size with ``+kx_mut=0``, the
+reference runs, and then each row's test with ``+kx_mut=N``. The runs carry
+the same ``+verilator+rand+reset+2`` and seeds as the test builds. The
+builds are inlined in four groups with the fast path at ``-O1``, because
+they are made once and run every row of their size.
+
+A row falls back to a copy of the tree with its fault alone, built as
+before, when the schema cannot hold it, when its span holds a build error,
+or when its schema run is no kill. A build error on no row's span, or a
+reference run that does not pass, ends the schema of that size. The
+unchanged tree is then built for the reference runs of that size and every
+row of the size runs on its own copy. A size whose copies are three or more
+is built for the compiler cache. Verilator keeps every module out of
+inlining and runs without localizing, gate and DFG optimisation, the runner
+gathers the C++ of each module into one file, and each file is compiled on
+its own through ccache, with the cache in ``build/uc_mutants/ccache``.
+Other copies keep the inlined build in four groups at ``-O0``. The summary
+line gives the number of rows run on the schema and on copies, and
+``build/uc_mutants/cpu_steps.txt`` the CPU time of every build and run.
 
 Every row was killed in the last ``make mutants-uc``, by seed 1 of its
 test. The line is the one of the draw, and the sets give the size of the
@@ -1426,15 +1446,15 @@ with an empty compiler cache, and its CPU time is user and system time.
 Target           Jobs  Wall time  CPU time
 ===============  ====  =========  ============
 ``coverage-uc``  2     191 s      not measured
-``mutants-uc``   2     1,391 s    1,298 s
+``mutants-uc``   2     210 s      303 s
 ===============  ====  =========  ============
 
-Of the 1,298 CPU seconds of ``mutants-uc``, the builds took 1,191 s and the
-runs 104 s. The unchanged copies took 161 s (2 sets) and 129 s (full size),
-and the full-size rows 48 and 51 s. Rows 1, 13 and 27 change a module header
-and took 135 to 153 s each, and every other 2-set row took 12 to 26 s,
-about 5 s of it in Verilator. The continuous integration runs these targets
-with one job per core, which was not measured.
+Of the 303 CPU seconds of ``mutants-uc``, the schema builds took 110 s
+(2 sets) and 175 s (full size), and the 44 runs 15 s. Every row ran on the
+schema, and Verilator's report on the generate condition of row 25 cost one
+more Verilator step of about 1 s. With a copy for each row the campaign
+took 1,298 s, 1,191 s of it in builds. The continuous integration runs these
+targets with one job per core, which was not measured.
 
 9.5 Limits
 ----------

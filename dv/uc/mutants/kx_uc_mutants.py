@@ -241,6 +241,52 @@ def widen(old, new, left, old_right):
     return None
 
 
+def assigns(words, index):
+    # The assigns of a named generate block from its begin, as (start, end)
+    # token spans of each right-hand side, and the index after its end
+    if words[index:index + 2] != ["begin", ":"]:
+        return None, None
+    index += 3
+    found = []
+    while index < len(words) and words[index] == "assign":
+        equal = index + 1
+        while equal < len(words) and words[equal] != "=":
+            equal += 1
+        stop = equal + 1
+        while stop < len(words) and words[stop] != ";":
+            stop += 1
+        if stop >= len(words) or not balanced(words[equal + 1:stop]):
+            return None, None
+        found.append((words[index + 1:equal], equal + 1, stop))
+        index = stop + 1
+    if index >= len(words) or words[index] != "end" or not found:
+        return None, None
+    return found, index + 1
+
+
+def generate_edits(text, tokens, row, old, new, left, right):
+    # A generate condition cannot see the select, so an if and else of
+    # assigns alone is held instead by giving each right-hand side the
+    # branch that the new condition picks, in both branches.
+    shift = len(new) - len(old)
+    if left < 2 or old[left - 2:left] != ["if", "("] or right >= len(old) or old[right] != ")":
+        return None
+    first, after = assigns(old, right + 1)
+    if not first or old[after:after + 1] != ["else"]:
+        return None
+    second, _ = assigns(old, after + 1)
+    if not second or [lhs for lhs, _, _ in first] != [lhs for lhs, _, _ in second]:
+        return None
+    condition = " ".join(new[left:right + shift])
+    edits = []
+    for branch in (first, second):
+        for (_, start, stop), (_, head, head_stop), (_, tail, tail_stop) in zip(branch, first, second):
+            chosen = "((%s) ? (%s) : (%s))" % (condition, " ".join(old[head:head_stop]), " ".join(old[tail:tail_stop]))
+            begin, end = tokens[start][1], tokens[stop - 1][2]
+            edits.append((begin, end, "((%s == %s) ? %s : (%s))" % (SELECT, row["id"], chosen, text[begin:end])))
+    return edits
+
+
 def schema_edit(text, row):
     # The span of one row, as (start, end, replacement) on the original text
     lines = text.split("\n")
@@ -263,10 +309,16 @@ def schema_edit(text, row):
     shift = len(new) - len(old)
     start, end = old_tokens[left][1], old_tokens[right - 1][2]
     new_text = " ".join(new[left:right + shift])
-    replacement = "((%s == %s) ? (%s) : (%s))" % (SELECT, row["id"], new_text, text[start:end])
     resolved = text[:start] + new_text + text[end:]
     if [word for word, _, _ in tokens_of(resolved)] != new:
         return None, "schema form does not give the copy's text"
+    if row.get("generate"):
+        edits = generate_edits(text, old_tokens, row, old, new, left, right)
+        if not edits:
+            return None, "generate condition without an if and else of assigns alone"
+        start, end = edits[0][0], edits[-1][1]
+    else:
+        edits = [(start, end, "((%s == %s) ? (%s) : (%s))" % (SELECT, row["id"], new_text, text[start:end]))]
     module = None
     for word, position, _ in old_tokens:
         if position >= start:
@@ -276,41 +328,41 @@ def schema_edit(text, row):
     if module is None:
         return None, "no module holds the line"
     row["span"] = (text.count("\n", 0, start) + 1, text.count("\n", 0, end) + 1)
-    return (start, end, replacement, module), None
+    return (start, end, edits, module), None
 
 
 def schema_file(text, rows):
-    # Every row of one file, with a select after each module header that
-    # holds a row. An edit that overlaps another is refused.
-    edits, problems, headers = [], {}, set()
-    for row in rows:
+    # The rows of one file are applied one after another, a generate
+    # condition last, each to the text that holds the rows before it, so a
+    # span that holds another row's choice keeps it. A select follows each
+    # module header that holds a row.
+    held, problems = [], {}
+    for row in sorted(rows, key=lambda item: (bool(item.get("generate")), item["at"])):
+        if text.split("\n")[row["at"] - 1].count(row["old"]) != 1:
+            problems[row["id"]] = "old text not found once on its line of the schema"
+            continue
         edit, problem = schema_edit(text, row)
         if problem:
             problems[row["id"]] = problem
             continue
-        if any(edit[0] < other[1] and other[0] < edit[1] for other, _ in edits):
-            problems[row["id"]] = "span overlaps that of another row"
-            continue
-        edits.append((edit, row))
+        for start, end, replacement in sorted(edit[2], reverse=True):
+            text = text[:start] + replacement + text[end:]
+        held.append(row)
     words = tokens_of(text)
-    inserts = []
-    for (start, end, replacement, module), row in edits:
-        if module in headers:
-            continue
+    headers = set()
+    for row in held:
+        line_start = sum(len(line) + 1 for line in text.split("\n")[:row["at"] - 1])
+        module = max(number for number, token in enumerate(words) if token[0] == "module" and token[1] < line_start)
         headers.add(module)
-        index = next(number for number, token in enumerate(words) if token[1] == module)
+    for module in sorted(headers, reverse=True):
         depth = 0
-        for word, _, stop in words[index:]:
+        for word, _, stop in words[module:]:
             depth += word in OPEN
             depth -= word in CLOSE
             if word == ";" and depth == 0:
-                inserts.append((stop, stop, SELECT_DECL))
+                text = text[:stop] + SELECT_DECL + text[stop:]
                 break
-    changes = sorted([(start, end, replacement) for (start, end, replacement, _), _ in edits] + inserts,
-                     reverse=True)
-    for start, end, replacement in changes:
-        text = text[:start] + replacement + text[end:]
-    return text, [row for _, row in edits], problems
+    return text, held, problems
 
 
 def schema_copy(root, dest, rows):
@@ -365,7 +417,11 @@ def schema_build(root, dest, size, rows, env, timeout):
         if not blamed:
             return None, held, refused, seconds, problem
         for key, message in blamed.items():
-            refused[key] = "schema build error: %s" % message
+            row = next(row for row in rows if row["id"] == key)
+            if "Expecting expression to be constant" in message and not row.get("generate"):
+                row["generate"] = True
+            else:
+                refused[key] = "schema build error: %s" % message
     return None, [], refused, seconds, "%s after %d tries" % (problem, SCHEMA_TRIES)
 
 
