@@ -53,6 +53,13 @@ SPLIT_VFLAGS = "-fno-inline -fno-localize -fno-dfg -fno-gate --output-groups 0"
 SPLIT_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 GROUP_VFLAGS = "--output-groups 4"
 GROUP_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# A schema build serves every row of its flavour, so its fast path is
+# compiled at -O1 as in the test builds, because the runs of random are
+# eight times slower at -O0.
+SCHEMA_VFLAGS = "--output-groups 4"
+SCHEMA_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+BUILD_MODES = {"split": (SPLIT_VFLAGS, SPLIT_OPT), "group": (GROUP_VFLAGS, GROUP_OPT),
+               "schema": (SCHEMA_VFLAGS, SCHEMA_OPT)}
 SMALL_DEFINES = ("+define+KX_TB_SETS=2 +define+KX_TB_FTQ_DEPTH=8 "
                  "+define+KX_TB_LOG_DEPTH=16 +define+KX_TB_LOG_BANKS=8")
 TB_FLAGS = ("--cc --exe --main --timing --assert -j 1 -Wno-fatal "
@@ -133,6 +140,270 @@ def apply_fault(dest, row):
         handle.write("\n".join(text))
 
 
+# ----------------------------------------------------------------------------
+# Mutant schema
+# ----------------------------------------------------------------------------
+# A flavour's rows are placed in one copy of the RTL, each fault behind a
+# select that the run sets by +kx_mut=N, so the flavour is built once. The
+# token span where a row's old and new lines differ is widened to a whole
+# operand, bounded by an assignment, a comma, a ternary arm, a part-select
+# width or an enclosing bracket, and becomes ((kx_mut_sel == N) ? (new) :
+# (old)) with the text of both lines. A fault in the target of a continuous
+# assignment instead drives a shadow net in each form, and a mux of the two
+# drives the target. A row that fits neither form is left to its own copy.
+TOKEN = re.compile(r"\s*(`\w+|\d*'[sS]?[bBoOdDhH][0-9a-fA-FxXzZ_?]+|\d+|[A-Za-z_$][\w$]*|"
+                   r"\+:|-:|<<<|>>>|===|!==|==|!=|<=|>=|&&|\|\||<<|>>|~&|~\||~\^|\^~|\*\*|\S)")
+OPEN = {"(": ")", "[": "]", "{": "}"}
+CLOSE = {")": "(", "]": "[", "}": "{"}
+KEYWORDS = {"assign", "wire", "reg", "if", "else", "begin", "end", "case", "always", "for"}
+SELECT = ("  integer kx_mut_sel;\n"
+          "  initial if (!$value$plusargs(\"kx_mut=%d\", kx_mut_sel)) kx_mut_sel = 0;\n")
+
+
+def tokens(text):
+    words, places, position = [], [], 0
+    text = text.rstrip()
+    while position < len(text):
+        match = TOKEN.match(text, position)
+        if not match:
+            return None, None
+        words.append(match.group(1))
+        places.append((match.start(1), match.end(1)))
+        position = match.end()
+    return words, places
+
+
+def assign_point(line):
+    depth = 0
+    for index, token in enumerate(line):
+        if token in OPEN:
+            depth += 1
+        elif token in CLOSE:
+            depth -= 1
+        elif depth == 0 and token in ("=", "<="):
+            return index
+    return None
+
+
+def is_boundary(line, index, ternary):
+    token = line[index]
+    if token in (",", ";", "+:", "-:", "=") or token in KEYWORDS:
+        return True
+    if token == "<=" and index == assign_point(line):
+        return True
+    return ternary and token in ("?", ":")
+
+
+def outer_tokens(span):
+    depth, level = 0, []
+    for token in span:
+        if token in CLOSE:
+            depth -= 1
+            if depth < 0:
+                return None
+        if depth == 0:
+            level.append(token)
+        if token in OPEN:
+            depth += 1
+    return level if depth == 0 else None
+
+
+def widen(line, start, stop, ternary):
+    depth = 0
+    while start > 0:
+        token = line[start - 1]
+        if token in CLOSE:
+            depth += 1
+        elif token in OPEN:
+            if depth == 0:
+                break
+            depth -= 1
+        elif depth == 0 and is_boundary(line, start - 1, ternary):
+            break
+        start -= 1
+    if start == 0:
+        return None
+    depth = 0
+    while stop < len(line):
+        token = line[stop]
+        if token in OPEN:
+            depth += 1
+        elif token in CLOSE:
+            if depth == 0:
+                break
+            depth -= 1
+        elif depth == 0 and is_boundary(line, stop, ternary):
+            break
+        stop += 1
+    if stop == len(line):
+        return None
+    return start, stop
+
+
+def guard_span(old, new):
+    start = 0
+    while start < min(len(old), len(new)) and old[start] == new[start]:
+        start += 1
+    tail = 0
+    while tail < min(len(old), len(new)) - start and old[-1 - tail] == new[-1 - tail]:
+        tail += 1
+    ternary = True
+    for _ in range(8):
+        spans = [widen(line, start, len(line) - tail, ternary) for line in (old, new)]
+        if None in spans:
+            return None
+        # Both lines share the context, so each takes the wider span
+        start = min(span[0] for span in spans)
+        tail = min(len(line) - span[1] for line, span in zip((old, new), spans))
+        levels = [outer_tokens(line[start:len(line) - tail]) for line in (old, new)]
+        if None in levels or not all(levels):
+            return None
+        if ternary and any(token in ("?", ":") for level in levels for token in level):
+            ternary = False
+            continue
+        if any(token == "," for level in levels for token in level):
+            # A changed list is guarded with its braces, unless it is the body
+            # of a replication
+            if old[start - 1] != "{" or old[len(old) - tail] != "}":
+                return None
+            if start >= 2 and re.match(r"[\w`)]", old[start - 2]):
+                return None
+            start, tail = start - 1, tail - 1
+            continue
+        return start, len(old) - tail, len(new) - tail
+    return None
+
+
+def statement_end(text, first):
+    depth = 0
+    for number in range(first, min(first + 200, len(text))):
+        words, _ = tokens(re.sub(r"//.*", "", text[number]))
+        if words is None:
+            return None
+        for token in words:
+            if token in OPEN:
+                depth += 1
+            elif token in CLOSE:
+                depth -= 1
+            elif token == ";" and depth == 0:
+                return number
+    return None
+
+
+def port_is_input(text, line, port, folder):
+    for index in range(line, max(line - 60, -1), -1):
+        match = re.match(r"\s*(\w+)\s*(#|\w+\s*\()", text[index])
+        if match and os.path.exists(os.path.join(folder, match.group(1) + ".v")):
+            with open(os.path.join(folder, match.group(1) + ".v")) as handle:
+                return re.search(r"^\s*input\b[^;,]*\b%s\b" % re.escape(port), handle.read(), re.M) is not None
+    return False
+
+
+def guard_target(text, index, old_line, new_line, number, touched, folder):
+    """Shadow nets for a fault in the target of a continuous assignment."""
+    words, _ = tokens(old_line)
+    if len(words) < 3 or words[0] != "assign":
+        return "the changed target is not that of a continuous assignment"
+    name = words[1]
+    declared = [line for line, code in enumerate(text)
+                if re.match(r"\s*wire\s*(\[[^\]]*\])?\s*%s\s*;" % re.escape(name), code)]
+    driven = [line for line, code in enumerate(text) if re.match(r"\s*assign\s+%s\b" % re.escape(name), code)]
+    used = [line for line, code in enumerate(text)
+            if re.search(r"\b%s\b" % re.escape(name), re.sub(r"//.*", "", code))]
+    if len(declared) != 1 or driven != [index] or declared[0] > index:
+        return "%s is not a wire declared once and driven by this assignment alone" % name
+    for line in used:
+        port = re.search(r"\.(\w+)\s*\(\s*%s\b" % re.escape(name), text[line])
+        if line not in (declared[0], index) and port and not port_is_input(text, line, port.group(1), folder):
+            return "%s is connected to a port that is not an input" % name
+    end = statement_end(text, index)
+    if end is None:
+        return "end of the assignment not found"
+    if any(line in touched for line in range(index, end + 1)) or declared[0] in touched:
+        return "line already holds another row"
+    pattern = re.compile(r"(\bassign\s+)%s\b" % re.escape(name))
+    body = text[index + 1:end + 1]
+    shadow = {}
+    for form, line in (("old", old_line), ("new", new_line)):
+        shadow[form] = "kx_mut%d_%s" % (number, form)
+        shadow[form + "_text"] = "\n".join([pattern.sub(r"\g<1>" + shadow[form], line, count=1)] + body)
+    width = re.match(r"\s*wire\s*(\[[^\]]*\])?", text[declared[0]]).group(1) or ""
+    text[declared[0]] += ("\n  wire %s %s;\n  wire %s %s;\n  assign %s = (kx_mut_sel == %d) ? %s : %s;" %
+                          (width, shadow["old"], width, shadow["new"], name, number, shadow["new"], shadow["old"]))
+    text[index] = shadow["old_text"] + "\n" + shadow["new_text"]
+    for line in range(index + 1, end + 1):
+        text[line] = ""
+    touched.update(range(index, end + 1))
+    touched.add(declared[0])
+    return None
+
+
+def guard_row(text, row, touched, folder):
+    """Guard one row in the file text (a list of lines). Returns a problem or None."""
+    index = int(row["line"]) - 1
+    number = int(row["id"])
+    if index in touched:
+        return "line already holds another row"
+    old_line = text[index]
+    if "//" in old_line:
+        old_line = old_line[:old_line.index("//")]
+    if old_line.count(row["old"]) != 1:
+        return "old text is in a comment"
+    new_line = old_line.replace(row["old"], row["new"])
+    old, old_places = tokens(old_line)
+    new, new_places = tokens(new_line)
+    if old is None or new is None:
+        return "line not tokenized"
+    span = guard_span(old, new)
+    if span is None:
+        return "no operand holds the change"
+    start, old_stop, new_stop = span
+    point = assign_point(old)
+    if point is not None and start <= point and old[0] == "assign":
+        return guard_target(text, index, old_line, new_line, number, touched, folder)
+    if point is not None and start <= point:
+        return "the change reaches the target of a procedural assignment"
+    first, last = old_places[start][0], old_places[old_stop - 1][1]
+    old_text = old_line[first:last]
+    new_text = new_line[new_places[start][0]:new_places[new_stop - 1][1]]
+    text[index] = (text[index][:first] + "((kx_mut_sel == %d) ? (%s) : (%s))" % (number, new_text, old_text) +
+                   text[index][last:])
+    touched.add(index)
+    return None
+
+
+def add_select(text):
+    for index, code in enumerate(text):
+        if re.match(r"\s*module\b", code):
+            for header in range(index, len(text)):
+                if re.match(r"\s*\);\s*(//.*)?$", text[header]):
+                    text[header] += "\n" + SELECT.rstrip("\n")
+                    return True
+            return False
+    return False
+
+
+def make_schema(dest, rows):
+    """Guard every row in the copy at dest. Returns the problem of each row left out."""
+    problems, files = {}, {}
+    for row in rows:
+        if row["file"] not in files:
+            with open(os.path.join(dest, row["file"])) as handle:
+                files[row["file"]] = (handle.read().split("\n"), set())
+        text, touched = files[row["file"]]
+        try:
+            problems[row["id"]] = guard_row(text, row, touched, os.path.join(dest, "rtl"))
+        except (ValueError, IndexError, TypeError) as error:
+            problems[row["id"]] = "schema transform error %r" % error
+    for name, (text, touched) in files.items():
+        if touched and not add_select(text):
+            for row in rows:
+                if row["file"] == name and not problems[row["id"]]:
+                    problems[row["id"]] = "module header not found"
+        with open(os.path.join(dest, name), "w") as handle:
+            handle.write("\n".join(text))
+    return problems
+
 # A step runs in a session of its own. Its CPU time, with that of every
 # process it waited for, is added to the account of its kind, and a time-out
 # ends the whole session.
@@ -200,10 +471,10 @@ class Slots:
 # ----------------------------------------------------------------------------
 # Build and run of one copy
 # ----------------------------------------------------------------------------
-def build(dest, kind, env, timeout, model, split):
+def build(dest, kind, env, timeout, model, mode):
     log = os.path.join(dest, "build_%s.log" % kind)
-    extra, opt = (SPLIT_VFLAGS, SPLIT_OPT) if split else (GROUP_VFLAGS, GROUP_OPT)
-    wrapper = "VERILATOR=\"python3 %s --verilate\"" % os.path.abspath(__file__) if split else ""
+    extra, opt = BUILD_MODES[mode]
+    wrapper = "VERILATOR=\"python3 %s --verilate\"" % os.path.abspath(__file__) if mode == "split" else ""
     if kind.startswith("tb"):
         small = kind == "tb_small"
         flags = TB_FLAGS + " " + extra + (" " + SMALL_DEFINES if small else "")
@@ -218,7 +489,8 @@ def build(dest, kind, env, timeout, model, split):
     else:
         size = kind.split("_")[1]
         command = "make -f dv/unit/kx_spec/unit.mk UNIT_JOBS=1 SPEC_VFLAGS=\"%s\" SPEC_OPT_%s=\"%s\" %s" % (
-            UNIT_FLAGS + " " + GROUP_VFLAGS, size, GROUP_OPT, "build/unit_spec/%s/Vtb_kx_spec" % size)
+            UNIT_FLAGS + " " + (SCHEMA_VFLAGS if mode == "schema" else GROUP_VFLAGS), size,
+            SCHEMA_OPT if mode == "schema" else GROUP_OPT, "build/unit_spec/%s/Vtb_kx_spec" % size)
         binary = "build/unit_spec/%s/Vtb_kx_spec" % size
     code, seconds = run(command, dest, log, timeout, env, "build")
     if code is None:
@@ -228,11 +500,14 @@ def build(dest, kind, env, timeout, model, split):
     return binary, seconds, None
 
 
-def run_test(dest, binary, test, env, timeout):
+def run_test(dest, binary, test, env, timeout, select=None):
     words = test.split()
     name, seed = words[1], words[2]
     plus = "+mode_changes" if "mc" in words[3:] else ""
     log = os.path.join(dest, "test_%s_%s.log" % (name, seed))
+    if select is not None:
+        plus += " +kx_mut=%d" % select
+        log = os.path.join(dest, "test_%s_%s_m%d.log" % (name, seed, select))
     code, seconds = run("%s +test=%s +seed=%s %s +verilator+seed+%s +verilator+rand+reset+2 "
                         "+verilator+error+limit+100" % (binary, name, seed, plus, seed),
                         dest, log, timeout, env, "run")
@@ -356,6 +631,7 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=900)
     parser.add_argument("--run-timeout", type=int, default=600)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--no-schema", dest="schema", action="store_false")
     args = parser.parse_args()
 
     start = time.time()
@@ -383,31 +659,61 @@ def main():
             lines.append(text)
             print(text, flush=True)
 
-    # Baseline on the unchanged tree, one build per flavour. A mutant counts as
-    # killed only by a test that passes here.
+    # Schema copies, one per flavour, and the rows that each of them holds
     kinds = sorted(set(flavour(row["test"]) for row in rows))
-    sizes = dict((kind, sum(1 for row in rows if flavour(row["test"]) == kind)) for kind in kinds)
-    split = dict((kind, sizes[kind] >= SPLIT_ROWS) for kind in kinds)
+    members = dict((kind, [row for row in rows if flavour(row["test"]) == kind]) for kind in kinds)
     base = os.path.join(work, "base")
     copy_tree(root, base)
-    binaries = {}
+    guarded = dict((kind, []) for kind in kinds)
+    for kind in kinds if args.schema else []:
+        folder = os.path.join(work, "schema_" + kind)
+        copy_tree(root, folder)
+        problems = make_schema(folder, members[kind])
+        for row in members[kind]:
+            if problems[row["id"]]:
+                report("SCHEMA   m%-3s %s:%s on its own copy, %s" % (row["id"], row["file"], row["line"],
+                                                                problems[row["id"]]))
+            else:
+                guarded[kind].append(row)
+
+    # Reference builds. A flavour is built once from its schema copy, and a
+    # mutant counts as killed only by a test that passes there with kx_mut=0.
+    # A flavour without a schema build is built from the product as the
+    # reference of its own copies.
+    reference = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        built = dict((kind, pool.submit(slots.call, build, base, kind, env, args.build_timeout, None,
-                                        split[kind])) for kind in kinds)
-        for kind in kinds:
+        built = dict((kind, pool.submit(slots.call, build, os.path.join(work, "schema_" + kind), kind, env,
+                                        args.build_timeout, None, "schema"))
+                     for kind in kinds if guarded[kind])
+        for kind in sorted(built):
             binary, seconds, problem = built[kind].result()
-            binaries[kind] = binary
+            report("SCHEMA   build %-9s %4.0f s  %s" % (kind, seconds, problem or
+                                                     "built with %d rows" % len(guarded[kind])))
+            if binary:
+                reference[kind] = (os.path.join(work, "schema_" + kind), binary, "schema")
+            else:
+                guarded[kind] = []
+    missing = [kind for kind in kinds if kind not in reference]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        modes = dict((kind, "split" if len(members[kind]) >= SPLIT_ROWS else "group") for kind in missing)
+        built = dict((kind, pool.submit(slots.call, build, base, kind, env, args.build_timeout, None,
+                                        modes[kind])) for kind in missing)
+        for kind in missing:
+            binary, seconds, problem = built[kind].result()
             report("BASE     build %-9s %4.0f s  %s" % (kind, seconds, problem or "built"))
-    models = dict((kind, os.path.join(base, "build", kind, "model")) for kind in kinds if kind.startswith("tb"))
+            reference[kind] = (base, binary, modes[kind])
+    models = dict((kind, os.path.join(reference[kind][0], "build", kind, "model"))
+                  for kind in kinds if kind.startswith("tb"))
 
     tests = sorted(set(row["test"] for row in rows))
     baseline = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         runs = {}
         for test in tests:
-            if binaries[flavour(test)]:
-                runs[test] = pool.submit(slots.call, run_test, base, binaries[flavour(test)], test, env,
-                                          args.run_timeout)
+            folder, binary, mode = reference[flavour(test)]
+            if binary:
+                runs[test] = pool.submit(slots.call, run_test, folder, binary, test, env, args.run_timeout,
+                                         0 if mode == "schema" else None)
         for test in tests:
             if test in runs:
                 result, seconds, why = runs[test].result()
@@ -421,23 +727,50 @@ def main():
         copy_tree(root, dest)
         apply_fault(dest, row)
         kind = flavour(row["test"])
-        binary, build_time, problem = build(dest, kind, env, args.build_timeout, models.get(kind),
-                                                    split[kind])
+        mode = "group" if reference[kind][2] == "schema" else reference[kind][2]
+        binary, build_time, problem = build(dest, kind, env, args.build_timeout, models.get(kind), mode)
         if problem:
-            return row, "build", build_time, 0.0, problem
+            return row, "build", "copy", build_time, 0.0, problem
         result, run_time, why = run_test(dest, binary, row["test"], env, args.run_timeout)
         if result == "pass" and row["proof"]:
             proved, why = run_proof(base, dest, row["proof"], env, args.run_timeout)
             result = "proved" if proved else "pass"
         if result != "pass" or not os.environ.get("MUT_KEEP"):
             shutil.rmtree(os.path.join(dest, "build"), ignore_errors=True)
-        return row, result, build_time, run_time, why
+        return row, result, "copy", build_time, run_time, why
+
+    # A schema run that kills, or passes on a proved or waived row, stands.
+    # Any other outcome, a time-out included, sends the row to its own copy.
+    # The proof of a row compares the product with a copy that holds the
+    # fault, which is not built.
+    def schema_mutant(row):
+        kind = flavour(row["test"])
+        folder, binary, _ = reference[kind]
+        result, run_time, why = run_test(folder, binary, row["test"], env, args.run_timeout, int(row["id"]))
+        if result == "fail":
+            return row, result, "schema", 0.0, run_time, why
+        if result == "pass" and row["proof"]:
+            dest = os.path.join(work, "m%s" % row["id"])
+            copy_tree(root, dest)
+            apply_fault(dest, row)
+            proved, why = run_proof(base, dest, row["proof"], env, args.run_timeout)
+            return row, "proved" if proved else "pass", "schema", 0.0, run_time, why
+        if result == "pass" and row["waiver"].strip():
+            return row, result, "schema", 0.0, run_time, why
+        report("SCHEMA   m%-3s %s:%s on its own copy, schema run gave %s (%s)" %
+               (row["id"], row["file"], row["line"], result, why))
+        return mutant(row)
+
+    on_schema = set(row["id"] for kind in kinds for row in guarded[kind])
 
     counts = {"KILLED": 0, "EQUIVALENT": 0, "WAIVED": 0, "SURVIVED": 0, "INVALID": 0}
+    paths = {"schema": 0, "copy": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(slots.call, mutant, row) for row in rows]
+        futures = [pool.submit(slots.call, schema_mutant if row["id"] in on_schema else mutant, row)
+                   for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            row, result, build_time, run_time, why = future.result()
+            row, result, path, build_time, run_time, why = future.result()
+            paths[path] += 1
             if baseline.get(row["test"]) != "pass":
                 verdict = "INVALID"
                 why = "named test does not pass on the product"
@@ -451,17 +784,19 @@ def main():
             else:
                 verdict = "SURVIVED"
             counts[verdict] += 1
-            report("%-10s m%-3s %-8s %s:%s %-24s build %4.0f s run %4.0f s  %s" %
-                   (verdict, row["id"], row["unit"], row["file"], row["line"], row["test"],
+            report("%-10s m%-3s %-8s %s:%s %-24s %-6s build %4.0f s run %4.0f s  %s" %
+                   (verdict, row["id"], row["unit"], row["file"], row["line"], row["test"], path,
                     build_time, run_time, why))
 
     control = sum(1 for row in rows if row["control"] == "yes")
     units = sorted(set(row["unit"] for row in rows))
     elapsed = time.time() - start
     summary = ("mutants: %d rows in %d units, %d in control logic, %d killed, %d proved equivalent, "
-               "%d waived, %d not killed, %.0f s wall and %.0f s CPU (%.0f s builds, %.0f s runs) at %d jobs with %s" %
+               "%d waived, %d not killed, %d rows on the schema and %d on their own copies, "
+               "%.0f s wall and %.0f s CPU (%.0f s builds, %.0f s runs, %.0f s proofs) at %d jobs with %s" %
                (len(rows), len(units), control, counts["KILLED"], counts["EQUIVALENT"], counts["WAIVED"],
-                counts["SURVIVED"] + counts["INVALID"], elapsed, cpu_seconds(), CPU["build"], CPU["run"], args.jobs, cache))
+                counts["SURVIVED"] + counts["INVALID"], paths["schema"], paths["copy"], elapsed, cpu_seconds(),
+                CPU["build"], CPU["run"], CPU["proof"], args.jobs, cache))
     verdicts = []
     if len(rows) != REQUIRED_ROWS:
         verdicts.append("FAIL mutants table has %d rows, %d are required" % (len(rows), REQUIRED_ROWS))
