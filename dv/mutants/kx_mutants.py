@@ -53,9 +53,10 @@ SPLIT_VFLAGS = "-fno-inline -fno-localize -fno-dfg -fno-gate --output-groups 0"
 SPLIT_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 GROUP_VFLAGS = "--output-groups 4"
 GROUP_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-# A schema build serves every row of its flavour, so its fast path is
+# A schema build of three or more rows serves many runs, so its fast path is
 # compiled at -O1 as in the test builds, because the runs of random are
-# eight times slower at -O0.
+# eight times slower at -O0. A schema build of fewer rows takes the grouped
+# build at -O0, which costs less than its runs gain at -O1.
 SCHEMA_VFLAGS = "--output-groups 4"
 SCHEMA_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 BUILD_MODES = {"split": (SPLIT_VFLAGS, SPLIT_OPT), "group": (GROUP_VFLAGS, GROUP_OPT),
@@ -683,7 +684,8 @@ def main():
     reference = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         built = dict((kind, pool.submit(slots.call, build, os.path.join(work, "schema_" + kind), kind, env,
-                                        args.build_timeout, None, "schema"))
+                                        args.build_timeout, None,
+                                        "schema" if len(guarded[kind]) >= SPLIT_ROWS else "group"))
                      for kind in kinds if guarded[kind])
         for kind in sorted(built):
             binary, seconds, problem = built[kind].result()
