@@ -1094,7 +1094,7 @@ against 67 s for both steps on bitwuzla.
 file, the line number, the old and new text, whether the line is control
 logic, the test that kills the fault and, where the fault cannot be killed,
 a waiver reason or an equivalence proof. The faults are applied to copies under
-``build/mutants``, and the product tree is never modified.
+``build/mutants``.
 
 The 30 lines were drawn once with ``shuf`` from the logic lines of the seven
 units (kx_table, kx_spec with its log and rewind, kx_pred, kx_train with its
@@ -1110,43 +1110,65 @@ the draw, the rows have followed their text to the files and lines it moved
 to, among them the files that kx_train was split into, and each row gives
 the file and line of its text in the current tree.
 
-``dv/mutants/kx_mutants.py`` first builds an unmodified copy once per build
-flavour named in the table and runs every named test there, which must pass.
-It then applies each row to a copy of its own, builds the testbench in that
-copy and runs the named test. The flavours are the top-level testbench at
-full size or at ``TB_SIZE=small`` and the kx_spec unit testbench. Mutant
-builds take the model library from the unmodified copy. ``MUT_JOBS`` copies
-(4 by default) are built and run at a time, and under a parent make each
-build or run also waits for a job slot of that make.
+``dv/mutants/kx_mutants.py`` builds the testbench once per build flavour
+named in the table, from a schema copy that holds every row of that
+flavour. The flavours are the top-level testbench at full size or at
+``TB_SIZE=small`` and the kx_spec unit testbench. In the schema copy each
+row's fault sits behind a select, the integer ``kx_mut_sel`` that every
+module holding a row declares after its header and sets from the plusarg
+``+kx_mut=N`` (0 when the plusarg is absent). The runner compares the row's
+old and new line token by token, widens the differing span to a whole
+operand and replaces it by ``((kx_mut_sel == N) ? (new) : (old))`` with the
+text of both lines. An operand ends at an assignment, a comma, a ternary
+arm, a part-select width or an enclosing bracket. A change inside a ternary
+takes the whole ternary, and a changed list the whole concatenation. When
+the change lies in the target of a continuous assignment (row 21), the
+statement is written twice, once into a shadow net per form, and a mux on
+the select drives the target. The product tree is never modified, and the
+schema copies are placed under ``build/mutants/schema_<flavour>``.
 
-Nearly all of the cost of a campaign is the Verilator run and the C++
-compile of each copy, so the builds of a flavour with three or more rows are
-made for the compiler cache. Verilator keeps every module out of inlining
+Every named test first runs on the schema build with ``+kx_mut=0``, which is
+the product, and must pass. Each row then runs its own test with
+``+kx_mut=N``. A schema run that fails kills the row, and a schema run that
+passes stands for a row that is waived or that names a proof. The proof of
+row 3 compares the product with a copy that holds the fault, which is not
+built. The schema runs use the same ``+verilator+rand+reset+2`` setting and
+seeds as the copies did, and the first error of every row was the same as
+that of its own copy.
+
+A row falls back to a copy of its own, built and run as before, when its
+fault fits neither schema form or meets another row's line, when its schema
+run passes without a waiver or a proof, or when the run times out or ends
+without a verdict. When a flavour's schema build fails, the runner builds an
+unmodified copy of that flavour as the reference and gives every row of the
+flavour a copy of its own. The summary line gives the number of rows run on
+the schema and on their own copies, and ``MUT_SCHEMA=0`` sends every row to
+its own copy, as a check of the schema builds. A schema build of three or
+more rows compiles its fast path at ``-O1``, because the runs of ``random``
+are eight times slower at ``-O0``, and the full-size schema build of one row
+takes four inlined groups at ``-O0``. ``MUT_JOBS`` builds and runs (4 by
+default) go at a time, and under a parent make each also waits for a job
+slot of that make.
+
+Copies of their own are made for the compiler cache when their flavour has
+three or more rows. Verilator keeps every module out of inlining
 (``-fno-inline``) and runs without localizing, gate and DFG optimisation
 (``-fno-localize -fno-gate -fno-dfg``), so that a fault changes the C++ of
-its own module and of the few modules whose statement order it moves, and
-most faults leave every module header as it is. The runner then gathers the
-C++ of each module into one file, the fast and the slow code apart, and
-compiles each file on its own through ccache, with the cache in
-``build/mutants/ccache``. The unmodified copy fills the cache, so a faulty
-copy compiles only the modules that differ from it. A fault that adds or
-removes a variable changes a header, which every file reads through the
-precompiled header, and its copy is compiled whole (row 8 does so). These
-builds compile their fast path at ``-O1``, because the runs of ``random``
-take up to 20 s at ``-O0``. The one full-size row and the kx_spec unit
-testbench gain nothing from the cache, so their copies keep the inlined
-build in four groups at ``-O0``. These flags hold for the mutant copies
-alone. Because the modules are not inlined, the random initial values of a
-2-set mutant build differ from those of a test build, so such a row can fail
-in another cycle or with another error count than the same fault in a test
-build.
+its own module and of the few modules whose statement order it moves. The
+runner gathers the C++ of each module into one file, the fast and the slow
+code apart, and compiles each file on its own through ccache, with the cache
+in ``build/mutants/ccache``, and the unmodified copy fills the cache. The
+random initial values of a schema or mutant build differ from those of a
+test build, because the select and the module boundaries move the variables,
+so a row can fail in another cycle or with another error count than the
+same fault in a test build.
 
-With ``MUT_JOBS=2`` and an empty cache, ``make mutants-lp`` took 1,494 CPU
-seconds (user and system) on this shared machine. The builds took 1,342 s, the runs
-56 s and the equivalence proof of row 3 93 s. The unmodified 2-set copy
-took 233 s, the unmodified full-size copy 169 s, row 8, whose fault removes
-variables from the kx_pred header, 229 s, and every other 2-set row between
-18 and 58 s, about 13 s of it in Verilator.
+With ``MUT_JOBS=2`` and an empty cache, ``make mutants-lp`` took 355 CPU
+seconds (user and system) on this shared machine, with all 30 rows on the
+schema builds. The 2-set schema build took 118 s, the full-size schema
+build 132 s, the 37 runs 30 s together and the equivalence proof of row 3
+73 s. The earlier runner, which built every row from a copy of its own, took
+1,494 CPU seconds for the same target.
 
 A fault is killed only when its test fails by its own check, which is a
 model mismatch, a bound assertion or the cycle watchdog. A build error, a
