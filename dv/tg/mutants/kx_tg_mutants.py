@@ -117,6 +117,150 @@ def apply_fault(dest, row):
         handle.write("\n".join(text))
 
 
+# ----------------------------------------------------------------------------
+# Mutant schema
+# ----------------------------------------------------------------------------
+# A schema copy holds every row of one build at once. Each row's right-hand
+# side, or the condition of its if, is replaced by a choice between the new
+# and the old text on kx_mut_sel, which each module that holds a row reads
+# from the plusarg kx_mut (0 runs the unchanged design). A row whose line has
+# neither form, or sits in a function that a parameter calls, stays out and
+# runs on a copy of its own.
+SELECT = "kx_mut_sel"
+SELECT_LINES = ("  integer %s;" % SELECT,
+                "  initial if (!$value$plusargs(\"kx_mut=%%d\", %s)) %s = 0;" % (SELECT, SELECT))
+
+
+class SchemaError(Exception):
+    pass
+
+
+def depth_scan(text, start):
+    # Yields index and bracket depth of every character from start
+    depth = 0
+    for index in range(start, len(text)):
+        char = text[index]
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        yield index, depth, char
+
+
+def assign_span(text):
+    # Right-hand side of the one assignment of a line, as start and end
+    start = None
+    for index, depth, char in depth_scan(text, 0):
+        if depth != 0 or char != "=":
+            continue
+        before = text[index - 1] if index else ""
+        after = text[index + 1] if index + 1 < len(text) else ""
+        if after == "=" or before in "=!>":
+            continue
+        start = index + 1
+        break
+    if start is None:
+        return None
+    ends = [index for index, depth, char in depth_scan(text, start) if depth == 0 and char == ";"]
+    if len(ends) != 1 or text[ends[0] + 1:].strip() not in ("", "end"):
+        return None
+    return start, ends[0]
+
+
+def condition_span(text):
+    match = re.match(r"\s*(end\s+else\s+|else\s+)?if\s*\(", text)
+    if not match:
+        return None
+    start = match.end()
+    for index, depth, char in depth_scan(text, start - 1):
+        if depth == 0:
+            return start, index
+    return None
+
+
+def guard_line(line, row, number):
+    changed = line.replace(row["old"], row["new"], 1)
+    for span in (condition_span, assign_span):
+        old_span, new_span = span(line), span(changed)
+        if not old_span or not new_span:
+            continue
+        if line[:old_span[0]] != changed[:new_span[0]] or line[old_span[1]:] != changed[new_span[1]:]:
+            continue
+        old_text = line[old_span[0]:old_span[1]].strip()
+        new_text = changed[new_span[0]:new_span[1]].strip()
+        pad = " " if span is assign_span else ""
+        return "%s%s((%s == %d) ? (%s) : (%s))%s" % (line[:old_span[0]], pad, SELECT, number, new_text,
+                                                   old_text, line[old_span[1]:])
+    raise SchemaError("line is neither an assignment nor an if")
+
+
+def module_of(text, index):
+    # Line after the header of the module that holds line index
+    starts = [at for at in range(index + 1) if re.match(r"\s*module\s+\w+", text[at])]
+    if not starts:
+        raise SchemaError("no module header above the line")
+    joined = "\n".join(text[starts[-1]:])
+    for offset, depth, char in depth_scan(joined, 0):
+        if depth == 0 and char == ";":
+            return starts[-1] + joined[:offset].count("\n") + 1
+    raise SchemaError("module header not closed")
+
+
+def constant_function(text, index):
+    # A function that a parameter calls cannot read the select
+    name = None
+    for at in range(index, -1, -1):
+        if re.match(r"\s*endfunction\b", text[at]):
+            return False
+        match = re.match(r"\s*function\b.*?(\w+)\s*;", text[at])
+        if match:
+            name = match.group(1)
+            break
+    if name is None:
+        return False
+    call = re.compile(r"\b(localparam|parameter)\b[^;]*\b%s\s*\(" % name)
+    return any(call.search(line) for line in text)
+
+
+def schema_tree(root, dest, rows):
+    copy_tree(root, dest)
+    placed, left = [], []
+    by_file = {}
+    for row in rows:
+        by_file.setdefault(row["file"], []).append(row)
+    notes = []
+    for name, group in sorted(by_file.items()):
+        path = os.path.join(dest, name)
+        with open(path) as handle:
+            text = handle.read().split("\n")
+        headers = set()
+        taken = set()
+        for row in group:
+            index = row["at"] - 1
+            try:
+                if index in taken:
+                    raise SchemaError("another row holds the line")
+                if constant_function(text, index):
+                    raise SchemaError("line is in a function that a parameter calls")
+                guarded = guard_line(text[index], row, int(row["id"]))
+                headers.add(module_of(text, index))
+            except SchemaError as error:
+                left.append((row, str(error)))
+                notes.append("m%-3s copy    %s" % (row["id"], error))
+                continue
+            text[index] = guarded
+            taken.add(index)
+            placed.append(row)
+            notes.append("m%-3s schema  %s:%d %s" % (row["id"], name, row["at"], guarded.strip()))
+        for at in sorted(headers, reverse=True):
+            text[at:at] = list(SELECT_LINES)
+        with open(path, "w") as handle:
+            handle.write("\n".join(text))
+    with open(os.path.join(dest, "schema.txt"), "w") as handle:
+        handle.write("\n".join(notes) + "\n")
+    return placed, left
+
+
 # A step runs in a session of its own. Its CPU time, with that of every
 # process it waited for, is added to the account of its kind, and a time-out
 # ends the whole session.
@@ -206,14 +350,16 @@ def build(dest, config, env, timeout, cache):
 # A kill is a FAIL line of the testbench, its cycle watchdog included, or a
 # simulator error such as a failed assertion. A crash without either and a
 # wall-clock time-out are no kill.
-def run_test(dest, binary, test, env, timeout):
+def run_test(dest, binary, test, env, timeout, select=None):
     config, name, seed = test_words(test)
     seed = seed or "1"
-    folder = os.path.join(dest, "run_%s_%s_%s" % (config, name, seed))
+    folder = os.path.join(dest, "run_%s%s_%s_%s" % ("" if select is None else "m%d_" % select,
+                                                   config, name, seed))
     os.makedirs(folder, exist_ok=True)
     log = folder + ".log"
-    code, seconds = run("%s +test=%s +name=%s +seed=%s +verilator+seed+%s +verilator+rand+reset+2" %
-                        (binary, name, name, seed, seed), folder, log, timeout, env, "run")
+    extra = "" if select is None else " +kx_mut=%d" % select
+    code, seconds = run("%s +test=%s +name=%s +seed=%s +verilator+seed+%s +verilator+rand+reset+2%s" %
+                        (binary, name, name, seed, seed, extra), folder, log, timeout, env, "run")
     with open(log, errors="replace") as handle:
         text = handle.read()
     if code is None:
@@ -259,6 +405,8 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=1200)
     parser.add_argument("--run-timeout", type=int, default=300)
     parser.add_argument("--only", default="", help="comma-separated row ids, for development runs")
+    parser.add_argument("--flow", choices=("schema", "copy"), default="schema",
+                        help="copy builds every row on a copy of its own")
     parser.add_argument("--out")
     args = parser.parse_args()
 
@@ -291,15 +439,20 @@ def main():
             print(text, flush=True)
 
     # Baseline on the unchanged tree, one build per configuration, in the same
-    # pool as the mutants. A mutant counts as killed only by a test that passes
-    # here.
+    # pool as the mutants. It is built only for a configuration with a row on a
+    # copy of its own, and such a row counts as killed only by a test that
+    # passes here.
     configs = sorted(set(test_words(row["test"])[0] for row in rows))
     tests = sorted(set(row["test"] for row in rows))
     base = os.path.join(work, "base")
-    copy_tree(root, base)
     baseline = {}
+    copied = []
 
     def base_config(config):
+        with lock:
+            if not copied:
+                copy_tree(root, base)
+                copied.append(base)
         binary, seconds, problem = build(base, config, env, args.build_timeout, cache)
         report("BASE     build %-8s %4.0f s  %s" % (config, seconds, problem or "built"))
         for test in tests:
@@ -311,6 +464,7 @@ def main():
                 result, seconds, why = "build", 0.0, "no baseline build"
             baseline[test] = result
             report("BASE     %-34s %-7s run %4.0f s  %s" % (test, result, seconds, why))
+        return "base", config
 
     def mutant(row):
         dest = os.path.join(work, "m%s" % row["id"])
@@ -319,26 +473,97 @@ def main():
         config = test_words(row["test"])[0]
         binary, build_time, problem = build(dest, config, env, args.build_timeout, cache)
         if problem:
-            return row, "build", build_time, 0.0, problem
+            return "copy", (row, "build", build_time, 0.0, problem)
         result, run_time, why = run_test(dest, binary, row["test"], env, args.run_timeout)
         if not os.environ.get("MUT_KEEP"):
             shutil.rmtree(os.path.join(dest, "build"), ignore_errors=True)
-        return row, result, build_time, run_time, why
+        return "copy", (row, result, build_time, run_time, why)
+
+    # One schema build per configuration. Its tests run first with kx_mut=0,
+    # and a row runs only where its test passed so. Only a failed check is
+    # taken from the schema, and every other row goes to a copy.
+    schema_base = {}
+
+    def schema_config(config, dest, placed):
+        binary, seconds, problem = build(dest, config, env, args.build_timeout, cache)
+        report("BASE     schema %-7s %4.0f s  %s" %
+               (config, seconds, problem or "built with %d rows" % len(placed)))
+        results = {}
+        if binary:
+            for test in tests:
+                if test_words(test)[0] != config:
+                    continue
+                result, run_time, why = run_test(dest, binary, test, env, args.run_timeout, 0)
+                schema_base[test] = result
+                report("BASE     %-34s %-7s run %4.0f s  kx_mut=0, %s" % (test, result, run_time, why))
+            for row in placed:
+                if schema_base.get(row["test"]) != "pass":
+                    continue
+                result, run_time, why = run_test(dest, binary, row["test"], env, args.run_timeout,
+                                                 int(row["id"]))
+                results[row["id"]] = (result, run_time, why)
+        if not os.environ.get("MUT_KEEP"):
+            shutil.rmtree(os.path.join(dest, "build"), ignore_errors=True)
+        return "schema", (config, placed, results, problem)
 
     # The large configurations go first, so the pool does not end on one.
     order = {"macro": 0, "default": 1, "small": 2}
+    outcomes = []
+    flows = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        bases = [pool.submit(slots.call, base_config, config)
-                 for config in sorted(configs, key=lambda item: order[item])]
-        queued = sorted(rows, key=lambda row: order[test_words(row["test"])[0]])
-        futures = [pool.submit(slots.call, mutant, row) for row in queued]
-        outcomes = [future.result() for future in concurrent.futures.as_completed(futures)]
-        for future in bases:
-            future.result()
+        pending = set()
+        based = set()
+
+        def to_copy(row, reason):
+            config = test_words(row["test"])[0]
+            if reason:
+                report("COPY     m%-3s %s" % (row["id"], reason))
+            if config not in based:
+                based.add(config)
+                pending.add(pool.submit(slots.call, base_config, config))
+            pending.add(pool.submit(slots.call, mutant, row))
+
+        left = []
+        for config in sorted(configs, key=lambda item: order[item]):
+            members = [row for row in rows if test_words(row["test"])[0] == config]
+            if args.flow == "copy":
+                left.extend((row, "") for row in members)
+                continue
+            dest = os.path.join(work, "schema_" + config)
+            placed, kept = schema_tree(root, dest, members)
+            left.extend(kept)
+            if placed:
+                pending.add(pool.submit(slots.call, schema_config, config, dest, placed))
+        for row, reason in left:
+            to_copy(row, reason)
+
+        while pending:
+            done, pending = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, value = future.result()
+                if kind == "copy":
+                    outcomes.append(value)
+                    flows[value[0]["id"]] = "copy"
+                elif kind == "schema":
+                    config, placed, results, problem = value
+                    for row in placed:
+                        result, run_time, why = results.get(row["id"], (None, 0.0, ""))
+                        if result == "fail":
+                            outcomes.append((row, result, 0.0, run_time, why))
+                            flows[row["id"]] = "schema"
+                        elif problem:
+                            to_copy(row, "schema %s" % problem)
+                        elif result is None:
+                            to_copy(row, "schema test %s does not pass with kx_mut=0" % row["test"])
+                        else:
+                            to_copy(row, "schema run %s, %s" % (result, why))
 
     counts = {"KILLED": 0, "WAIVED": 0, "SURVIVED": 0, "INVALID": 0, "BROKEN": 0}
     for row, result, build_time, run_time, why in sorted(outcomes, key=lambda item: int(item[0]["id"])):
-        if result in ("build", "timeout"):
+        if flows[row["id"]] == "schema":
+            verdict = "KILLED"
+            why = "schema, " + why
+        elif result in ("build", "timeout"):
             verdict = "BROKEN"
         elif baseline.get(row["test"]) != "pass":
             verdict = "INVALID"
@@ -358,11 +583,14 @@ def main():
     control = sum(1 for row in rows if row["control"] == "yes")
     units = sorted(set(row["unit"] for row in rows))
     elapsed = time.time() - start
+    schema_rows = sum(1 for flow in flows.values() if flow == "schema")
     summary = ("%s: %d rows in %d of %d units, %d in control logic, %d killed, %d waived, "
-               "%d not killed, %d broken, %.0f s wall and %.0f s CPU (%.0f s builds, %.0f s runs) at %d jobs with %s" %
+               "%d not killed, %d broken, %d rows on the schema and %d on copies, "
+               "%.0f s wall and %.0f s CPU (%.0f s builds, %.0f s runs) at %d jobs with %s" %
                (NAME, len(rows), len(units), len(UNITS), control, counts["KILLED"], counts["WAIVED"],
-                counts["SURVIVED"] + counts["INVALID"], counts["BROKEN"], elapsed, cpu_seconds(),
-                CPU["build"], CPU["run"], args.jobs, cache_name))
+                counts["SURVIVED"] + counts["INVALID"], counts["BROKEN"], schema_rows,
+                len(flows) - schema_rows, elapsed, cpu_seconds(), CPU["build"], CPU["run"], args.jobs,
+                cache_name))
     verdicts = []
     if args.only:
         verdicts.append("FAIL %s development run of rows %s only" % (NAME, args.only))
