@@ -1148,19 +1148,48 @@ data lines were held, which passed over three data lines once the data half
 was full. The draw took no line of ``kx_tg_bank``, ``kx_tg_hash`` or
 ``kx_tg_top``.
 
-Each copy is built without coverage at ``-O0`` with one job and runs its
-one named test. Every row runs on the small build except row 2, whose line
-of ``kx_tg_ram`` is compiled only in the macro build at full size. Each row
-names the first test that killed it when the tests of its build ran in
-the order of their run time in the small build of the unchanged tree. A mutant is killed by
-a FAIL line of the testbench, the cycle watchdog included, or by a simulator
-error such as a failed assertion. A build error, a crash without either and
-a wall-clock time-out are no kill. The named test must pass on an unchanged
-copy built the same way, or the row counts as not killed. At most two rows
-may be waived, each with its reason in the table.
+Every row runs on the small build except row 2, whose line of
+``kx_tg_ram`` is compiled only in the macro build at full size. Each row
+names the first test that killed it when the tests of its build ran in the
+order of their run time in the small build of the unchanged tree. A mutant
+is killed by a FAIL line of the testbench, the cycle watchdog included, or by
+a simulator error such as a failed assertion. A build error, a crash without
+either and a wall-clock time-out are no kill. At most two rows may be
+waived, each with its reason in the table.
 
-Every row was killed in the last ``make mutants-tg`` and none is waived.
-The rows and what caught each are listed below.
+The rows of one build are compiled together, as a mutant schema, into one
+copy under ``build/tg_mut/schema_<build>``. In that copy the right-hand side
+of each row's line, or the condition of its ``if``, is replaced by
+``((kx_mut_sel == N) ? (new) : (old))``, where N is the row's number. Each
+module that holds a row declares the integer ``kx_mut_sel`` after its
+header and loads it at time 0 from the plusarg ``+kx_mut``, with 0 when the
+plusarg is absent. The copy's ``schema.txt`` lists every guarded line. Row
+24 lies in the constant function that builds the fold masks, which cannot
+read a variable, so in the schema copy the mask parameters that call it are
+wires of the same range. The schema copy of the small build passes
+``verilator --lint-only -Wall`` at the small sizes without a warning, as
+the product does, so the guards change no width.
+
+A schema build is made like the test build of its configuration, with the
+same checkers, ``kx_tg_fv_props`` and X options, but without coverage and
+with its C++ at ``-O0`` and one job. Its named tests run first with
+``+kx_mut=0``, which selects the unchanged design and is the reference of
+the campaign. Each row then runs its own named test on the same build with
+``+kx_mut`` set to its number, and only where that test passed with 0.
+
+Only a kill is taken from the schema. A row goes to a copy of its own,
+built and run as before the schema, when its line has neither form, another
+row holds the line, the schema build fails, its test fails with
+``+kx_mut=0`` or its schema run ends without a kill. The copy holds only
+that row's fault, and its named test must then pass on an unchanged copy
+built the same way, which is built once per configuration and only when a
+row needs it. The summary line gives the number of rows on the schema and
+on copies, and ``TG_MUT_FLOW=copy`` puts every row on a copy of its own.
+
+Every row was killed on the schema in the last ``make mutants-tg``, and
+none is waived or went to a copy. Each row failed the same check at the
+same cycle as in the last campaign that built one copy per row. The rows
+and what caught each are listed below.
 
 ====  ==========================  =======  ===========================  ============================================
 Row   Line                        Control  Test                         Caught by
@@ -1217,8 +1246,9 @@ Target                    Action                                                
 ``coverage-tg``           ``test-tg-top``, then ``coverage-tg-report``          ``build/tg_cover/report.txt``
 ``coverage-tg-report``    Merge and report of the data of the last test runs,   ``build/tg_cover/report.txt``
                           which it never runs again
-``mutants-tg``            The 30 rows with ``TG_MUT_JOBS`` copies at once       ``build/tg_mut/results.txt``
-                          (``MUT_JOBS`` by default)
+``mutants-tg``            The 30 rows on one schema build per configuration,    ``build/tg_mut/results.txt``
+                          ``TG_MUT_JOBS`` builds at once (``MUT_JOBS`` by
+                          default)
 ========================  ====================================================  ===================================
 
 The report holds the unit tables, the nets with a bit that never toggles,

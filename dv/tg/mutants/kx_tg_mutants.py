@@ -39,12 +39,9 @@ COPIED = ("rtl/tg", "dv/tg", "dv/model")
 # ----------------------------------------------------------------------------
 # Build flags
 # ----------------------------------------------------------------------------
-# A copy is built once and runs one short test, so its C++ is compiled at -O0
-# with one job, and the compile dominates. The other flags are those of the
-# plain test build of tb.mk. Copies built with every module kept out of
-# inlining, each C++ file through the compiler cache, cost half as much again
-# here, because 6 of the 29 small rows change a module header and compile
-# every file again.
+# A schema or a copy is built once and runs only short tests, so its C++ is
+# compiled at -O0 with one job, and the compile dominates. The other flags are
+# those of the plain test build of tb.mk.
 BUILD_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 
@@ -206,20 +203,37 @@ def module_of(text, index):
     raise SchemaError("module header not closed")
 
 
-def constant_function(text, index):
-    # A function that a parameter calls cannot read the select
-    name = None
+def function_of(text, index):
     for at in range(index, -1, -1):
         if re.match(r"\s*endfunction\b", text[at]):
-            return False
+            return None
         match = re.match(r"\s*function\b.*?(\w+)\s*;", text[at])
         if match:
-            name = match.group(1)
-            break
-    if name is None:
-        return False
+            return match.group(1)
+    return None
+
+
+# A function that a parameter calls cannot read the select. Each parameter
+# that calls it becomes a wire of the same range, which is allowed only where
+# the parameter is used in no constant expression.
+def unfix_calls(text, name):
     call = re.compile(r"\b(localparam|parameter)\b[^;]*\b%s\s*\(" % name)
-    return any(call.search(line) for line in text)
+    form = re.compile(r"(\s*)localparam\s+(\[[^\]]+\])\s+(\w+)\s*(=\s*%s\s*\(.*\);\s*)$" % name)
+    changes = {}
+    for at, line in enumerate(text):
+        if not call.search(line):
+            continue
+        match = form.match(line)
+        if not match:
+            raise SchemaError("parameter %s call is not a ranged localparam" % name)
+        used = re.compile(r"\b%s\b" % match.group(3))
+        for other, line_other in enumerate(text):
+            if other != at and used.search(line_other) and (
+                    re.search(r"\b(localparam|parameter|genvar|for|if|case)\b", line_other) or
+                    re.search(r"\[[^\]]*\b%s\b" % match.group(3), line_other)):
+                raise SchemaError("%s is used in a constant expression" % match.group(3))
+        changes[at] = "%swire %s %s %s" % match.groups()
+    return changes
 
 
 def schema_tree(root, dest, rows):
@@ -240,15 +254,18 @@ def schema_tree(root, dest, rows):
             try:
                 if index in taken:
                     raise SchemaError("another row holds the line")
-                if constant_function(text, index):
-                    raise SchemaError("line is in a function that a parameter calls")
                 guarded = guard_line(text[index], row, int(row["id"]))
+                function = function_of(text, index)
+                changes = unfix_calls(text, function) if function else {}
                 headers.add(module_of(text, index))
             except SchemaError as error:
                 left.append((row, str(error)))
                 notes.append("m%-3s copy    %s" % (row["id"], error))
                 continue
             text[index] = guarded
+            for at, line in changes.items():
+                text[at] = line
+                notes.append("m%-3s wire    %s:%d %s" % (row["id"], name, at + 1, line.strip()))
             taken.add(index)
             placed.append(row)
             notes.append("m%-3s schema  %s:%d %s" % (row["id"], name, row["at"], guarded.strip()))
@@ -486,8 +503,8 @@ def main():
 
     def schema_config(config, dest, placed):
         binary, seconds, problem = build(dest, config, env, args.build_timeout, cache)
-        report("BASE     schema %-7s %4.0f s  %s" %
-               (config, seconds, problem or "built with %d rows" % len(placed)))
+        built = "built with %d row%s" % (len(placed), "" if len(placed) == 1 else "s")
+        report("BASE     schema %-7s %4.0f s  %s" % (config, seconds, problem or built))
         results = {}
         if binary:
             for test in tests:
