@@ -1261,9 +1261,9 @@ and an unparsed line of any input are FAIL lines. The mutant runner fails a
 table that has not 30 rows or not 15 control rows, more than two waivers,
 and a row whose old text is not found exactly once on its current line.
 
-The costs below were measured on this 8-core machine while other builds
-ran beside them, with two jobs. A cold cache is an empty ccache folder, and
-a warm one holds the objects of an earlier run of the same sources.
+The costs below were measured with two jobs while other builds ran beside
+them. A cold cache is an empty ccache folder, and a warm one holds the
+objects of an earlier run of the same sources.
 
 =============================  =====  ==========  ========
 Run                            Cache  CPU         Wall
@@ -1273,9 +1273,10 @@ fe4bd3d, without coverage
 ``make test-tg`` with the      cold   1,968 s     1,833 s
 coverage builds
 ``make coverage-tg-report``           31 s        34 s
-``make mutants-tg``            warm   515 s       291 s
+``make mutants-tg``            cold   194 s       153 s
+``make mutants-tg``            warm   46 s        40 s
 ``make mutants-tg`` of commit  cold   1,375 s     1,259 s
-8834f32
+8834f32, one copy per row
 ``make -j2 test-tg`` of        cold   2,190 s     3,089 s
 commit 8834f32
 ``make -j2 test-tg`` with the  cold   1,602 s     1,898 s
@@ -1289,20 +1290,19 @@ the small build from 234 to 159, and the default runs took 168 s against
 front end takes 44 s of each full-size build and 12 s of the small one.
 
 The coverage builds and the four tests of section 4.7 add 481 CPU seconds
-to ``make test-tg``. With a cold cache a copy compiles nearly all of its
-C++ again, because every file of the Verilated model includes the model's
-headers and a fault can change one of them (row 7 changes the header of
-the root module). Two of the builds are also full size, the unchanged and
-the faulty macro build of row 2. A warm cache holds only when neither
-``rtl/tg`` nor the testbench has changed since the last campaign.
+to ``make test-tg``.
 
-Copies built for the compiler cache, with every module kept out of inlining
-(``-fno-inline``), localizing, gate and DFG optimisation off and each C++
-file compiled on its own, were measured on the same tree and cost more. With
-a cold cache that campaign took 2,062 CPU seconds. Most rows then compiled
-in 13 to 27 s, but the unchanged small copy took 225 s and six rows (10, 11,
-12, 15, 17 and 20) change a module header and took 182 to 202 s each, so
-the campaign keeps the build above.
+A schema campaign makes two Verilator builds, and they take nearly all of
+its CPU time. With a cold cache the macro build of row 2 took 128 s and the
+small build of the other 29 rows 62 s, while the 39 runs took 4 s. A warm
+cache holds only when neither ``rtl/tg`` nor the testbench has changed
+since the last campaign. A row that goes to a copy adds a small build of
+about 40 s, or a full-size one of about 200 s for row 2, and the first
+such row of a configuration adds the unchanged copy of that size as well.
+The campaign of one copy per row made 31 builds, two of them at full size,
+and each compiled nearly all of its C++ again, because every file of the
+Verilated model includes the model's headers and a fault can change one of
+them.
 
 10.8 Limits
 -----------
@@ -1321,3 +1321,7 @@ the campaign keeps the build above.
   then reports the row as not killed. Sixteen rows rely on ``alloc_fail``.
 * Twenty-five of the thirty rows are caught by assertions of the bound
   checkers rather than by the model comparison.
+* A row killed on the schema is never run on a copy of its own. That the
+  guards leave the design unchanged with ``+kx_mut=0`` is checked only by
+  the named tests of each configuration and by the lint of the small
+  schema copy, which was run by hand.

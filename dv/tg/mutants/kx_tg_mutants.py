@@ -239,6 +239,7 @@ def unfix_calls(text, name):
 def schema_tree(root, dest, rows):
     copy_tree(root, dest)
     placed, left = [], []
+    where = {}
     by_file = {}
     for row in rows:
         by_file.setdefault(row["file"], []).append(row)
@@ -249,6 +250,7 @@ def schema_tree(root, dest, rows):
             text = handle.read().split("\n")
         headers = set()
         taken = set()
+        held = {}
         for row in group:
             index = row["at"] - 1
             try:
@@ -265,17 +267,41 @@ def schema_tree(root, dest, rows):
             text[index] = guarded
             for at, line in changes.items():
                 text[at] = line
+                held[at] = row
                 notes.append("m%-3s wire    %s:%d %s" % (row["id"], name, at + 1, line.strip()))
+            held[index] = row
             taken.add(index)
             placed.append(row)
             notes.append("m%-3s schema  %s:%d %s" % (row["id"], name, row["at"], guarded.strip()))
         for at in sorted(headers, reverse=True):
             text[at:at] = list(SELECT_LINES)
+        for at, row in held.items():
+            moved = at + len(SELECT_LINES) * sum(1 for header in headers if header <= at)
+            where[(name, moved + 1)] = row
         with open(path, "w") as handle:
             handle.write("\n".join(text))
     with open(os.path.join(dest, "schema.txt"), "w") as handle:
         handle.write("\n".join(notes) + "\n")
-    return placed, left
+    return placed, left, where
+
+
+# Rows whose guarded lines carry a Verilator error or width warning
+def rows_flagged(log, where):
+    flagged = {}
+    try:
+        with open(log, errors="replace") as handle:
+            text = handle.read()
+    except OSError:
+        return flagged
+    for match in re.finditer(r"^%(Error|Warning-WIDTH\w*): (?:\S*/)?(rtl/tg/[\w.]+):(\d+):", text, re.M):
+        row = where.get((match.group(2), int(match.group(3))))
+        if row is not None:
+            flagged.setdefault(row["id"], (row, match.group(1)))
+    return list(flagged.values())
+
+
+def dropped_rows(rows, config, dropped):
+    return [row for row in rows if row["id"] in dropped and test_words(row["test"])[0] == config]
 
 
 # A step runs in a session of its own. Its CPU time, with that of every
@@ -347,12 +373,12 @@ class Slots:
 # The copy's make runs without the parent's jobserver, because the slot of
 # this step already pays for its single compile job. Each build has a folder
 # of its own, so the two baseline builds never write one model object.
-def build(dest, config, env, timeout, cache):
+def build(dest, config, env, timeout, cache, extra=""):
     log = os.path.join(dest, "build_%s.log" % config)
     folder = os.path.join(dest, "build", "tg_tb_" + config)
     binary = os.path.join(folder, config, "obj", "kx_tg_tb")
     command = ("make --no-print-directory -f %s TG_TB_BUILD=%s TB_JOBS=1 TG_TB_COVERAGE=0 "
-               "TG_TB_OPT='%s' OBJCACHE=%s %s" % (TB_MK, folder, BUILD_OPT, cache, binary))
+               "TG_TB_OPT='%s' OBJCACHE=%s %s %s" % (TB_MK, folder, BUILD_OPT, cache, extra, binary))
     quiet = dict(env)
     quiet.pop("MAKEFLAGS", None)
     quiet.pop("MFLAGS", None)
@@ -501,10 +527,28 @@ def main():
     # taken from the schema, and every other row goes to a copy.
     schema_base = {}
 
-    def schema_config(config, dest, placed):
-        binary, seconds, problem = build(dest, config, env, args.build_timeout, cache)
-        built = "built with %d row%s" % (len(placed), "" if len(placed) == 1 else "s")
-        report("BASE     schema %-7s %4.0f s  %s" % (config, seconds, problem or built))
+    # Width warnings are turned back on for the schema build alone, so that a
+    # guard that changes a width sends its row to a copy. A build error on a
+    # guarded line sends that row to a copy, and the schema is built once more
+    # without it.
+    def schema_config(config, dest, placed, where):
+        dropped = {}
+        log = os.path.join(dest, "build", "tg_tb_" + config, config, "build.log")
+        for attempt in (1, 2):
+            binary, seconds, problem = build(dest, config, env, args.build_timeout, cache,
+                                             "TG_TB_XFLAGS=-Wwarn-WIDTH")
+            built = "built with %d row%s" % (len(placed), "" if len(placed) == 1 else "s")
+            report("BASE     schema %-7s %4.0f s  %s" % (config, seconds, problem or built))
+            flagged = rows_flagged(log, where)
+            for row, kind in flagged:
+                kind = "error" if kind == "Error" else "width warning"
+                dropped[row["id"]] = "schema build %s on its line" % kind
+            if not problem or attempt == 2 or not flagged or len(flagged) == len(placed):
+                break
+            placed = [row for row in placed if row["id"] not in dropped]
+            placed, kept, where = schema_tree(root, dest, placed)
+            for row, reason in kept:
+                dropped[row["id"]] = reason
         results = {}
         if binary:
             for test in tests:
@@ -514,14 +558,14 @@ def main():
                 schema_base[test] = result
                 report("BASE     %-34s %-7s run %4.0f s  kx_mut=0, %s" % (test, result, run_time, why))
             for row in placed:
-                if schema_base.get(row["test"]) != "pass":
+                if schema_base.get(row["test"]) != "pass" or row["id"] in dropped:
                     continue
                 result, run_time, why = run_test(dest, binary, row["test"], env, args.run_timeout,
                                                  int(row["id"]))
                 results[row["id"]] = (result, run_time, why)
         if not os.environ.get("MUT_KEEP"):
             shutil.rmtree(os.path.join(dest, "build"), ignore_errors=True)
-        return "schema", (config, placed, results, problem)
+        return "schema", (config, placed, results, problem, dropped)
 
     # The large configurations go first, so the pool does not end on one.
     order = {"macro": 0, "default": 1, "small": 2}
@@ -547,10 +591,10 @@ def main():
                 left.extend((row, "") for row in members)
                 continue
             dest = os.path.join(work, "schema_" + config)
-            placed, kept = schema_tree(root, dest, members)
+            placed, kept, where = schema_tree(root, dest, members)
             left.extend(kept)
             if placed:
-                pending.add(pool.submit(slots.call, schema_config, config, dest, placed))
+                pending.add(pool.submit(slots.call, schema_config, config, dest, placed, where))
         for row, reason in left:
             to_copy(row, reason)
 
@@ -562,9 +606,13 @@ def main():
                     outcomes.append(value)
                     flows[value[0]["id"]] = "copy"
                 elif kind == "schema":
-                    config, placed, results, problem = value
+                    config, placed, results, problem, dropped = value
+                    for row in dropped_rows(rows, config, dropped):
+                        to_copy(row, dropped[row["id"]])
                     for row in placed:
                         result, run_time, why = results.get(row["id"], (None, 0.0, ""))
+                        if row["id"] in dropped:
+                            continue
                         if result == "fail":
                             outcomes.append((row, result, 0.0, run_time, why))
                             flows[row["id"]] = "schema"
