@@ -1166,21 +1166,24 @@ header and loads it at time 0 from the plusarg ``+kx_mut``, with 0 when the
 plusarg is absent. The copy's ``schema.txt`` lists every guarded line. Row
 24 lies in the constant function that builds the fold masks, which cannot
 read a variable, so in the schema copy the mask parameters that call it are
-wires of the same range. The schema copy of the small build passes
-``verilator --lint-only -Wall`` at the small sizes without a warning, as
-the product does, so the guards change no width.
+wires of the same range. The schema copy of the small build, linted once
+by hand with ``verilator --lint-only -Wall`` at the small sizes, gave no
+warning, as the product does.
 
 A schema build is made like the test build of its configuration, with the
-same checkers, ``kx_tg_fv_props`` and X options, but without coverage and
-with its C++ at ``-O0`` and one job. Its named tests run first with
+same checkers, ``kx_tg_fv_props`` and X options, but without coverage,
+with its C++ at ``-O0`` and one job, and with width warnings turned back on
+(``TG_TB_XFLAGS=-Wwarn-WIDTH``). Its named tests run first with
 ``+kx_mut=0``, which selects the unchanged design and is the reference of
 the campaign. Each row then runs its own named test on the same build with
 ``+kx_mut`` set to its number, and only where that test passed with 0.
 
 Only a kill is taken from the schema. A row goes to a copy of its own,
 built and run as before the schema, when its line has neither form, another
-row holds the line, the schema build fails, its test fails with
-``+kx_mut=0`` or its schema run ends without a kill. The copy holds only
+row holds the line, the schema build gives an error or a width warning on
+its line, the schema build fails, its test fails with ``+kx_mut=0`` or its
+schema run ends without a kill. A schema build that fails with an error on
+a guarded line is made once more without that row. The copy holds only
 that row's fault, and its named test must then pass on an unchanged copy
 built the same way, which is built once per configuration and only when a
 row needs it. The summary line gives the number of rows on the schema and
@@ -1273,8 +1276,8 @@ fe4bd3d, without coverage
 ``make test-tg`` with the      cold   1,968 s     1,833 s
 coverage builds
 ``make coverage-tg-report``           31 s        34 s
-``make mutants-tg``            cold   194 s       153 s
-``make mutants-tg``            warm   46 s        40 s
+``make mutants-tg``            cold   176 s       133 s
+``make mutants-tg``            warm   49 s        42 s
 ``make mutants-tg`` of commit  cold   1,375 s     1,259 s
 8834f32, one copy per row
 ``make -j2 test-tg`` of        cold   2,190 s     3,089 s
@@ -1293,8 +1296,8 @@ The coverage builds and the four tests of section 4.7 add 481 CPU seconds
 to ``make test-tg``.
 
 A schema campaign makes two Verilator builds, and they take nearly all of
-its CPU time. With a cold cache the macro build of row 2 took 128 s and the
-small build of the other 29 rows 62 s, while the 39 runs took 4 s. A warm
+its CPU time. With a cold cache the macro build of row 2 took 117 s and the
+small build of the other 29 rows 54 s, while the 39 runs took 4 s. A warm
 cache holds only when neither ``rtl/tg`` nor the testbench has changed
 since the last campaign. A row that goes to a copy adds a small build of
 about 40 s, or a full-size one of about 200 s for row 2, and the first
@@ -1323,5 +1326,5 @@ them.
   checkers rather than by the model comparison.
 * A row killed on the schema is never run on a copy of its own. That the
   guards leave the design unchanged with ``+kx_mut=0`` is checked only by
-  the named tests of each configuration and by the lint of the small
-  schema copy, which was run by hand.
+  the named tests of each configuration and by the width warnings of the
+  schema build on the guarded lines.
