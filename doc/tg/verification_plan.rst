@@ -1276,8 +1276,8 @@ fe4bd3d, without coverage
 ``make test-tg`` with the      cold   1,968 s     1,833 s
 coverage builds
 ``make coverage-tg-report``           31 s        34 s
-``make mutants-tg``            cold   176 s       133 s
-``make mutants-tg``            warm   49 s        42 s
+``make mutants-tg``            cold   153 s       104 s
+``make mutants-tg``            warm   55 s        47 s
 ``make mutants-tg`` of commit  cold   1,375 s     1,259 s
 8834f32, one copy per row
 ``make -j2 test-tg`` of        cold   2,190 s     3,089 s
@@ -1296,8 +1296,8 @@ The coverage builds and the four tests of section 4.7 add 481 CPU seconds
 to ``make test-tg``.
 
 A schema campaign makes two Verilator builds, and they take nearly all of
-its CPU time. With a cold cache the macro build of row 2 took 117 s and the
-small build of the other 29 rows 54 s, while the 39 runs took 4 s. A warm
+its CPU time. With a cold cache the macro build of row 2 took 97 s and the
+small build of the other 29 rows 53 s, while the 39 runs took 3 s. A warm
 cache holds only when neither ``rtl/tg`` nor the testbench has changed
 since the last campaign. A row that goes to a copy adds a small build of
 about 40 s, or a full-size one of about 200 s for row 2, and the first
