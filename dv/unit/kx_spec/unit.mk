@@ -32,30 +32,34 @@ UNIT_PAR        = $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(UNIT_JOBS))
 # mixes int and bit freely. Low C++ optimisation keeps the build short, since
 # the flattened per-entry arrays make very large sources. The small build is
 # compiled at -O0, because its runs take a few seconds even so, but the random
-# runs of the full build need -O1 to stay within their time-out.
+# runs of the full build need -O1 to stay within their time-out. At -O1 gcc
+# spends most of its time in the alias walks of value numbering on the long
+# generated functions, and a limit of 100 queries per access cuts that with no
+# change in run time. The test program is compiled as set in program.mk.
 SPEC_VFLAGS    ?= --cc --exe --main --timing --assert --x-initial unique --x-assign unique -Irtl \
                   --top-module tb_kx_spec -Wno-fatal -j 2 --output-groups 8 \
                   $(if $(filter 1,$(SPEC_COVER)),--coverage-line)
-SPEC_OPT_full  ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+SPEC_OPT_full  ?= OPT_FAST="-O1 --param=sccvn-max-alias-queries-per-access=100" OPT_SLOW=-O0 OPT_GLOBAL=-O1
 SPEC_OPT_small ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+SPEC_PROGRAM   := $(abspath $(SPEC_DIR)/program.mk)
 SPEC_SMALL     := -GSETS=2 -GFTQ_DEPTH=3 -GLOG_DEPTH=6 -GLOG_BANKS=2
 
 # ----------------------------------------------------------------------------
 # Build
 # ----------------------------------------------------------------------------
 # The C++ make takes the job slots of a parent make.
-$(SPEC_BUILD)/full/Vtb_kx_spec: $(SPEC_SRCS)
+$(SPEC_BUILD)/full/Vtb_kx_spec: $(SPEC_SRCS) $(SPEC_PROGRAM)
 	@mkdir -p $(SPEC_BUILD)/full
 	verilator $(SPEC_VFLAGS) --Mdir $(SPEC_BUILD)/full $(SPEC_SRCS) > $(SPEC_BUILD)/full/build.log 2>&1 || \
 	    { tail -40 $(SPEC_BUILD)/full/build.log; exit 1; }
-	$(MAKE) --no-print-directory $(UNIT_PAR) -C $(SPEC_BUILD)/full -f Vtb_kx_spec.mk $(SPEC_OPT_full) >> $(SPEC_BUILD)/full/build.log 2>&1 || \
+	$(MAKE) --no-print-directory $(UNIT_PAR) -C $(SPEC_BUILD)/full -f Vtb_kx_spec.mk -f $(SPEC_PROGRAM) $(SPEC_OPT_full) >> $(SPEC_BUILD)/full/build.log 2>&1 || \
 	    { tail -40 $(SPEC_BUILD)/full/build.log; exit 1; }
 
-$(SPEC_BUILD)/small/Vtb_kx_spec: $(SPEC_SRCS)
+$(SPEC_BUILD)/small/Vtb_kx_spec: $(SPEC_SRCS) $(SPEC_PROGRAM)
 	@mkdir -p $(SPEC_BUILD)/small
 	verilator $(SPEC_VFLAGS) $(SPEC_SMALL) --Mdir $(SPEC_BUILD)/small $(SPEC_SRCS) > $(SPEC_BUILD)/small/build.log 2>&1 || \
 	    { tail -40 $(SPEC_BUILD)/small/build.log; exit 1; }
-	$(MAKE) --no-print-directory $(UNIT_PAR) -C $(SPEC_BUILD)/small -f Vtb_kx_spec.mk $(SPEC_OPT_small) >> $(SPEC_BUILD)/small/build.log 2>&1 || \
+	$(MAKE) --no-print-directory $(UNIT_PAR) -C $(SPEC_BUILD)/small -f Vtb_kx_spec.mk -f $(SPEC_PROGRAM) $(SPEC_OPT_small) >> $(SPEC_BUILD)/small/build.log 2>&1 || \
 	    { tail -40 $(SPEC_BUILD)/small/build.log; exit 1; }
 
 # ----------------------------------------------------------------------------
