@@ -129,7 +129,10 @@ TB_RESULTS := $(addprefix $(TB_RUN)/,$(addsuffix .result,$(TB_TESTS)))
 # stopping the simulation build, because those are enforced by the lint target.
 # The C++ is compiled by a make of this file's own, which takes job slots. At
 # -O1 the runs are as fast as at -Os and the compile is a quarter shorter,
-# and at -O0 the runs are eight times slower.
+# and at -O0 the runs are eight times slower. At -O1 gcc spends most of its
+# time on the largest files in the alias walks of value numbering, and a limit
+# of 100 queries per access cuts the compile by a fifth with no change in run
+# time.
 TB_COVER_SRCS := $(TB_ROOT)/dv/cover/kx_shadow.sv $(TB_ROOT)/dv/cover/kx_cover.sv
 TB_TOGGLE_SRCS := $(TB_ROOT)/dv/cover/kx_cov_toggle.vlt $(TB_ROOT)/dv/cover/kx_cov_start.sv \
                   $(TB_ROOT)/dv/cover/kx_cov_zero.cpp
@@ -139,7 +142,7 @@ TB_VFLAGS := --cc --exe --main --timing --assert -j 2 -Wno-fatal \
              -Irtl -Idv/tb --top-module tb_top $(TB_DEFINES) \
              $(if $(filter 1,$(TB_COVER)),--coverage-line --coverage-user $(TB_COVER_SRCS)) \
              $(if $(filter 1,$(TB_TOGGLE)),--coverage-toggle --coverage-expr --coverage-max-width 8192 $(TB_TOGGLE_SRCS))
-TB_OPT    ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+TB_OPT    ?= OPT_FAST="-O1 --param=sccvn-max-alias-queries-per-access=100" OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 TB_SRCS := $(TB_ROOT)/dv/tb/kx_tb_pkg.sv $(TB_ROOT)/dv/tb/kx_bench.svh \
            $(TB_ROOT)/dv/tb/kx_tests.svh $(TB_ROOT)/dv/tb/kx_tests_iso.svh \
