@@ -8,6 +8,7 @@ import concurrent.futures
 import csv
 import os
 import re
+import select
 import shutil
 import signal
 import subprocess
@@ -345,13 +346,21 @@ def run(command, cwd, log, timeout, env, account):
 class Slots:
     def __init__(self):
         match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
-        self.fifo = os.open(match.group(1), os.O_RDWR) if match else None
+        self.fifo = os.open(match.group(1), os.O_RDWR | os.O_NONBLOCK) if match else None
         self.own = threading.Semaphore(1)
 
+    # A step that waits for a token also takes the campaign's own slot when
+    # it comes free, because the parent make may hold every token for hours.
     def take(self):
-        if self.fifo is None or self.own.acquire(blocking=False):
-            return None
-        return os.read(self.fifo, 1)
+        while True:
+            if self.fifo is None or self.own.acquire(blocking=False):
+                return None
+            ready, _, _ = select.select([self.fifo], [], [], 0.5)
+            if ready:
+                try:
+                    return os.read(self.fifo, 1)
+                except BlockingIOError:
+                    pass
 
     def give(self, token):
         if token is not None:
