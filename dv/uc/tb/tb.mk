@@ -157,8 +157,12 @@ UC_TB_COVER_SRCS := $(UC_TB_ROOT)/dv/uc/cover/kx_uc_cover.sv $(UC_TB_ROOT)/dv/uc
 UC_TB_TOGGLE_SRCS := $(UC_TB_ROOT)/dv/uc/cover/kx_uc_cov_toggle.vlt $(UC_TB_ROOT)/dv/uc/cover/kx_uc_cov_start.sv \
                      $(UC_TB_ROOT)/dv/uc/cover/kx_uc_cov_zero.cpp
 
+# Short functions in one C++ file of each kind (fast and slow) compile in
+# about two thirds of the CPU time of many small files, because every file
+# loads the precompiled header and the long scheduling functions compile slowly.
+UC_TB_SPLIT  ?= --output-split-cfuncs 2000 --output-groups 1
 UC_TB_VFLAGS := --cc --exe --main --timing --assert -j 2 -Wno-fatal \
-                --x-initial unique --x-assign unique --output-groups 12 \
+                --x-initial unique --x-assign unique $(UC_TB_SPLIT) \
                 -Irtl/uc -Idv/uc/tb --top-module tb_top $(UC_TB_DEFINES) \
                 $(if $(filter 1,$(UC_TB_COVER)),--coverage-line --coverage-user $(UC_TB_COVER_SRCS)) \
                 $(if $(filter 1,$(UC_TB_TOGGLE)),--coverage-toggle --coverage-expr --coverage-max-width 8192 $(UC_TB_TOGGLE_SRCS))

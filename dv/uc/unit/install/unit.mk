@@ -25,7 +25,7 @@ INSTALL_PAR      = $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(INSTALL_JOB
 # parent make. At -O0 the runs take fifty times as long.
 INSTALL_VFLAGS  := --cc --exe --main --timing --assert --x-initial unique --x-assign unique -Irtl/uc \
                    --top-module tb_uc_install -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -j 2 \
-                   --output-groups 8
+                   --output-split-cfuncs 2000 --output-groups 1
 INSTALL_OPT     ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 INSTALL_SMALL   := -GSETS=2 -GFILL_LINES=4 -GFILL_RUNS=2
 

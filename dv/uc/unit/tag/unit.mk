@@ -17,7 +17,8 @@ TAG_SEEDS      := 1 2 3 4
 # keeps the build short, because the checker loops unroll over every entry.
 # The C++ make takes the job slots of a parent make.
 TAG_VFLAGS     := --cc --exe --main --timing --assert --x-initial unique --x-assign unique -Irtl/uc \
-                  --top-module tb_uc_tag -Wno-fatal -Wno-lint -Wno-style -j 2 --output-groups 8
+                  --top-module tb_uc_tag -Wno-fatal -Wno-lint -Wno-style -j 2 \
+                  --output-split-cfuncs 2000 --output-groups 1
 TAG_OPT        ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 TAG_PAR         = $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j2)
 
