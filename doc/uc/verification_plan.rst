@@ -1198,8 +1198,9 @@ build, the short form and the merge of its data in the report.
 
 The CPU time of ``make -j2 test-uc CI_JOBS=2`` from an empty build folder
 and compiler cache is listed below, for the tree of commit 8834f32 (before)
-and for this tree with the line-coverage control file, the macro subset of
-section 2.5, one model self-test and the faster stream conversion (after).
+and for the tree with the line-coverage control file, the macro subset of
+section 2.5, one model self-test and the faster stream conversion (after),
+before its builds were split as described below.
 The two runs were made one after the other on this machine, at a load of
 about 18 for the first and 20 to 25 for the second, so every figure after
 carries more load. Verilator is the front end and C++ the compile and link
@@ -1230,6 +1231,80 @@ side. Its build saves more than those runs lose. The stream conversion of
 ``dv/uc/workload/kx_uc_stream.py`` writes the same streams as before, byte
 for byte, in 88 instead of 115 CPU seconds for the six kernels, side by
 side. No build or run of the target takes more than 5 CPU minutes.
+
+Every Verilator build of ``make test-uc`` except the lookup unit generates
+its C++ with ``--output-split-cfuncs 2000 --output-groups 1``. Verilator
+splits every function of more than 2,000 statements and gathers the C++ of
+the fast path and of the slow path into one file each, and the two files
+compile side by side. Before, the top-level builds were gathered into 12
+files of each kind and the unit builds into 8, and every file loaded a
+precompiled header of 80 to 100 MB, while the long scheduling functions
+compiled slowly at ``-O1``. The fast path stays at ``-O1`` and the slow
+path at ``-O0``. The lookup unit keeps its flags. Its largest file is
+almost all two coroutines of the testbench, which Verilator does not split,
+its files are too few for Verilator to gather, and the split build measured
+2 to 12 % more CPU time than the unsplit one.
+
+The settings below were tried on the coverage build, the 32-set macro build
+and the tag unit at 32 sets. Each build was made alone from an empty folder
+with one compile job and no compiler cache, at a load of 7 to 9, and its
+figure is the user and system time of the front end and the C++ in CPU
+seconds. A split of 2,000 statements in one group is within the spread of
+the best setting on every build, so it is used for all of them.
+
+==================================================  ==============  ===========  ===========
+Setting                                             Coverage build  Macro build  Tag unit,
+                                                                                 32 sets
+==================================================  ==============  ===========  ===========
+``--output-groups 12`` (tag unit 8)                 219.9           219.7        128.2
+``--output-split-cfuncs 5000 --output-groups 2``    180.0           not built    111.4
+``--output-split-cfuncs 2000 --output-groups 2``    147.2           131.4        101.0
+``--output-split-cfuncs 1000 --output-groups 2``    145.1           not built    88.8
+``--output-split-cfuncs 2000 --output-groups 1``    140.1           132.2        85.0
+``--output-split-cfuncs 1000 --output-groups 1``    not built       128.0        82.9
+==================================================  ==============  ===========  ===========
+
+Every build of the target, made the same way before and after the split, is
+listed below in CPU seconds, with the Verilator front end in parentheses.
+The lookup unit was not changed and keeps its figure before.
+
+==============================  ===============  ===============
+Build                           Before           After
+==============================  ===============  ===============
+Coverage build                  219.9 (23.4)     140.1 (21.3)
+32-set macro build              219.7 (24.2)     132.2 (20.6)
+2-set toggle build              123.9 (5.2)      84.9 (5.0)
+Tag unit, 32 sets               128.2 (16.9)     85.0 (16.1)
+Tag unit, 2 sets                38.2 (1.3)       27.1 (1.2)
+Install unit, full size         46.0 (1.2)       30.9 (0.7)
+Install unit, 2 sets            35.0 (0.8)       29.6 (0.6)
+Lookup unit, both sizes         87.9 (1.7)       87.9 (1.7)
+All builds                      898.8            617.7
+==============================  ===============  ===============
+
+Seed 1 of a few tests was run two or three times on each build before and
+after, in turn, and the median CPU seconds of each run are added up below.
+The coverage runs are as fast as before. The macro and toggle runs take
+about 15 % longer, which is a few CPU seconds of the whole target, because
+its 52 macro runs and 11 toggle build runs took 25 and 20 CPU seconds
+before the split.
+
+=========================  ======  =====  ===================================================
+Build                      Before  After  Tests
+=========================  ======  =====  ===================================================
+Coverage build             13.75   13.55  ``random``, ``random_storm``, ``random_err``,
+                                          ``partition``
+Macro build                2.96    3.51   ``random``, ``reset_traffic``
+Toggle build               3.16    3.66   ``epoch_wrap``, ``mode_back_to_back``,
+                                          ``toggle_fill_full``
+Tag unit, 32 sets          3.29    3.35   ``random``
+Install unit, full size    0.31    0.34   ``random``, ``mode``
+=========================  ======  =====  ===================================================
+
+``make -j2 test-uc CI_JOBS=2`` from an empty build folder and compiler
+cache took 812 CPU seconds with the split builds and 1,132 without them.
+The split tree ran first and the tree before it second, on this machine at
+a load of 7 to 9, and both passed every line in 10 min 51 s of wall time.
 
 9.2 Cover points
 ----------------
