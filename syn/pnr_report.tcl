@@ -132,14 +132,21 @@ proc unrouted_nets {} {
 }
 
 # ----------------------------------------------------------------------------
-# Worst slack per corner with the extracted parasitics
+# Worst path per corner with the extracted parasitics
 # ----------------------------------------------------------------------------
-proc worst_slack {corner delay} {
-  set paths [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1]
+proc worst_path {corner delay args} {
+  set paths [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1 {*}$args]
   if {[llength $paths] == 0} {
-    error "no $delay path at corner $corner"
+    error "no $delay path $args at corner $corner"
   }
-  return [get_property [lindex $paths 0] slack]
+  return [lindex $paths 0]
+}
+
+proc path_text {path} {
+  set slack [get_property $path slack]
+  set start [get_full_name [get_property $path startpoint]]
+  set end   [get_full_name [get_property $path endpoint]]
+  return [format "%.1f ps (%s to %s)" $slack $start $end]
 }
 
 # ----------------------------------------------------------------------------
@@ -166,11 +173,17 @@ proc report {} {
   figure "Cell area" [format "%.1f um2" $area]
   figure "Utilization" [format "%.1f%%" [expr {100.0 * $util}]]
 
+  # Port paths are also reported alone, because their hold check rests on
+  # the -min delays of the SDC and a register path can hide them.
   foreach corner $::env(CORNERS) {
-    set setup [worst_slack $corner max]
-    set hold  [worst_slack $corner min]
-    figure "Setup slack $corner" [format "%.1f ps" $setup]
-    figure "Hold slack $corner" [format "%.1f ps" $hold]
+    set setup_path [worst_path $corner max]
+    set hold_path  [worst_path $corner min]
+    set setup      [get_property $setup_path slack]
+    set hold       [get_property $hold_path slack]
+    figure "Setup slack $corner" [path_text $setup_path]
+    figure "Hold slack $corner" [path_text $hold_path]
+    figure "Input hold slack $corner" [path_text [worst_path $corner min -from [all_inputs -no_clocks]]]
+    figure "Output hold slack $corner" [path_text [worst_path $corner min -to [all_outputs]]]
     if {$setup < 0} {
       fail "setup slack $setup ps at $corner"
     }
