@@ -348,8 +348,9 @@ recorded. Requests of the other thread are not affected.
 
 Ready may depend combinationally on ``s_req_thread``. The third term never
 holds for a thread with at most 47 blocks in flight, where a block is in
-flight from its acceptance until the cycle after its last commit or until
-it is squashed, so one thread's full FTQ never stalls its sibling.
+flight from its acceptance cycle up to and including the cycle of its last
+commit, or until it is squashed, so one thread's full FTQ never stalls its
+sibling.
 
 6 Speculative counts, log and rewind
 ====================================
@@ -399,12 +400,12 @@ of ``t``. Its effect is complete in its acceptance cycle:
 
 To squash a whole block, the front end names the last slot of the block
 before it. The redirect must name a block whose response was delivered in an
-earlier cycle. That block may have committed already, and every block of
-``t`` in flight must lie 0 to 48 positions after it. A committed slot always
-survives, so the point is never older than a slot of ``t`` that has
-committed. In particular, the
-block immediately older than the oldest block in flight squashes every record
-of the thread.
+earlier cycle. That block may have committed already, and it lies at most 48
+positions before the latest request of ``t``, counting one accepted in the
+redirect's cycle. A committed slot always survives, so the point is never
+older than a slot of ``t`` that has committed. In particular, the block
+immediately older than the oldest block in flight squashes every record of
+the thread.
 
 A second redirect of the same thread, also while the first is still
 rewinding or waiting, is applied in the same way to the records that the
@@ -774,8 +775,11 @@ Register        Bits     Field         Description
 A write to an ``OVR_*`` counter with any strobe set clears it to 0,
 whatever the data. The cleared counter then counts only the commits accepted
 after the write's cycle. ``USEFUL``, ``OCCUPANCY``, ``STATUS.ORPHAN`` and the
-counters are exact at a quiet point (section 13.3). ``STATUS`` fields other than ``ORPHAN``
-depend on pipeline timing and are not predicted by the reference model.
+counters are exact at a quiet point (section 13.3). Outside a quiet point the
+``STATUS`` fields other than ``ORPHAN`` depend on pipeline timing and are not
+predicted by the reference model. At a quiet point ``BUSY`` and ``PENDING``
+read 0, and ``OCC0`` and ``OCC1`` count every record of each log, dead ones
+included.
 At a reduced size ``DBG_INDEX.ENTRY`` has ``log2(SETS) + 2`` bits.
 
 11.4 Debug read
@@ -837,7 +841,9 @@ The errors, their effects and their flags are listed below.
        oldest record older than its own point, so the count equals the rise
        of ``STATUS.ORPHAN``
    * - Commit accepted before or in the cycle of its block's response
-     - The record is not retired
+     - The record is not retired. A record appended in the commit's cycle is
+       not seen, and an older record at the head is removed as an orphan
+       (section 6.2).
      - ``early_commit``, raised by a commit lane whose pointer has had no
        response in an earlier cycle since the pointer was last accepted or
        squashed, or whose index is 48 or more
@@ -947,10 +953,10 @@ Net                         Width   Meaning
 -----------------
 
 A cycle is a quiet point when ``obs_busy`` is low and no request, commit,
-redirect, flush or register write was accepted in it or in the four cycles
-before it. At a quiet point the entry arrays hold exactly the state that the
-transactions so far leave: valid and gen for every entry, and every other
-field for the valid entries.
+redirect, flush or register write other than to ``DBG_INDEX`` was accepted
+in it or in the four cycles before it. At a quiet point the entry arrays
+hold exactly the state that the transactions so far leave: valid and gen for
+every entry, and every other field for the valid entries.
 
 14 Parameters
 =============
