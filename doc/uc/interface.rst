@@ -221,8 +221,9 @@ bits 63:0. The count is bits 416:414.
 -----------------
 
 A request of thread ``t`` for window ``w`` with entry offset ``e`` and exit
-offset ``x`` hits when ``CTRL.EN`` is set, ``x >= e``, and a valid line of
-``set(w)`` with part 0 holds thread ``t``, ``tag(w)`` and entry offset ``e``.
+offset ``x`` hits when ``CTRL.EN`` is set in the cycle of its acceptance,
+``x >= e``, and a valid line of ``set(w)`` with part 0 holds thread ``t``,
+``tag(w)`` and entry offset ``e``.
 Every other request misses. The run of a hit is the set's lines of that
 key.
 
@@ -424,10 +425,11 @@ so a miss never uses it. A request squashed by a redirect in cycle ``r``
 -------------
 
 A way is held by a request from the second cycle after its acceptance, when
-it is a needed part of the request's hit, up to and including the cycle in which
-the response of that part completes its handshake, or up to the cycle of the
-redirect that squashes the request. A held way is never a target, so a line
-is never rewritten while a request still has to return it.
+it is a needed part of the request's hit, up to and including the cycle in
+which the response of that part completes its handshake, or up to and
+including the cycle of the redirect that squashes the request. A held way
+is never a target, so a line is never rewritten while a request still has
+to return it.
 
 8.4 Pseudo-LRU
 --------------
