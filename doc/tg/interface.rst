@@ -465,8 +465,8 @@ or fails.
 Every update of a commit accepted in cycle ``c`` (counters, useful bits,
 allocations, the use-alternate counter) is seen by every request accepted
 in cycle ``c + 3`` or later and by none accepted earlier. Its event counts
-are seen by a register read whose access phase is in cycle ``c + 4`` or
-later.
+and the use-alternate counters in ``USE_ALT`` are seen by a register read
+whose access phase is in cycle ``c + 4`` or later.
 
 9 Transactions that meet
 ========================
