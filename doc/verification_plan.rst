@@ -161,8 +161,9 @@ Test                       Purpose
                            register including the debug registers, counters
                            against the model, CTRL writes and counter clears in
                            the cycle of predictions and commits
-``fairness``               Victim coverage alone and with a sibling that allocates a
-                           new loop every 20 branches
+``fairness``               Victim coverage solo (the victim alone, ``CTRL.ACTIVE``
+                           holding only its thread, so its quota is 4) and with a
+                           sibling that allocates a new loop every 20 branches
 ``quota_drop``             Thread 1 activated while thread 0 holds 4 ways, so
                            thread 0 is flushed
 ``quota_lower``            QUOTA lowered and raised under traffic of both threads
