@@ -47,6 +47,9 @@ Testbench                   Content
 ``dv/unit/kx_spec``         kx_spec alone at full size and at 2 sets with 6-record logs,
                             its own model of logs, counts and rewinds
 ``dv/model/test_model.c``   Hand-worked cases of the specification run on the model
+``dv/gl``                   Icarus benches for the synthesized netlist from unknown state
+                            (section 3.3) and for the RTL response under unknown main
+                            inputs
 ==========================  ==============================================================
 
 The top-level testbench has the build options below, set as make variables
@@ -424,6 +427,56 @@ of its two phases at that size. In a first run at the ports-only option, the tes
 out failed on their reads of the observation nets (``tokens`` on the
 design's count of allocation attempts), and ``rand_init`` did as well
 before its change.
+
+3.3 Gate-level runs
+-------------------
+
+The netlist of the flow's synthesis step (``1_2_yosys.v``) at the layout
+size is checked by the targets of ``dv/gl/gl.mk`` below. ``make gl`` runs
+the first two after the synthesis step of ``make pnr``.
+
+======================  ==============================================================
+Target                  Check
+======================  ==============================================================
+``gl-reset``            Reset from unknown state in Icarus with the ASAP7 RVT cell
+                        models, followed by traffic
+``gl-top``              ``random`` seed 1 in Verilator on the netlist mapped to generic
+                        gates, through the ports alone and without protocol flag counts
+``gl-reset-control``    The ``gl-reset`` bench with a deliberate test fault, which must
+                        fail
+======================  ==============================================================
+
+The reset bench holds ``rst_n`` low for 4 cycles and then idles for 16. It
+reads ``ID``, ``STATUS`` and an unmapped word, and runs 400 cycles of random
+requests, commits and redirects on four block addresses with a read of
+``OCCUPANCY`` every 16 cycles. The outputs are sampled 1 ns before each
+rising edge. At least one control output must be unknown 1 ns after the
+start, so that the run shows a start from unknown state. The rules that
+every sample must meet are listed below. A response thread, pointer or
+``s_apb_prdata`` is data and is not judged.
+
+====================  ============================================================
+Output                Rule
+====================  ============================================================
+``s_req_ready``       0 in every cycle with ``rst_n`` low and in the first cycle
+                      after reset, known in every cycle after reset
+``m_rsp_valid``       Known in every cycle after reset
+``m_rsp_hit``         Known in every cycle after reset
+``m_rsp_override``    Known in every cycle after reset
+``m_rsp_loop_dir``    Known in every cycle after reset
+``s_apb_pready``      Known in every cycle after reset
+``s_apb_pslverr``     Known in every cycle after reset
+====================  ============================================================
+
+``gl-reset-control`` writes a copy of the bench to ``build/gl`` that forces
+``s_req_ready`` to x from the rise of ``rst_n`` to the next rising edge, and
+passes only when the copy fails with the two errors of the first cycle after
+reset and no other. It was run on the synthesis-step netlist of a layout run
+of this RTL (commit 175f77c, 40,600 cells). The copy reported ``control
+output unknown`` and ``s_req_ready not low after reset`` in cycle 1 and
+failed with 2 errors, and ``gl-reset`` on the same netlist passed with
+``s_req_ready`` low in the 4 reset cycles and cycle 1 and every control
+output known in all 517 cycles after reset.
 
 4 Unit tests of kx_spec
 =======================

@@ -21,7 +21,7 @@ GL_LIBS         := $(GL_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                    $(GL_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 GL_FLAT         := $(GL_BUILD)/kx_top_flat.v
 
-.PHONY: gl-reset gl-flat gl-top rsp-known rsp-main-x
+.PHONY: gl-reset gl-reset-control gl-flat gl-top rsp-known rsp-main-x
 
 # ----------------------------------------------------------------------------
 # Reset from unknown state in Icarus
@@ -39,6 +39,46 @@ gl-reset:
 	@status=0; timeout 600 $(VVP) -n $(GL_BUILD)/reset.vvp > $(GL_BUILD)/reset.log 2>&1 || status=$$?; \
 	grep -E '^(ERROR|PASS|FAIL) ' $(GL_BUILD)/reset.log; \
 	test $$status -eq 0 && grep -q '^PASS gl_reset' $(GL_BUILD)/reset.log
+
+# ----------------------------------------------------------------------------
+# Reset check against a forced unknown ready
+# ----------------------------------------------------------------------------
+# A copy of the bench carries a deliberate test fault, which forces
+# s_req_ready to x from the rise of rst_n to the next rising edge. The target
+# passes only when that copy fails, and only on cycle 1.
+GL_CONTROL_TB := $(GL_BUILD)/gl_reset_control_tb.v
+
+gl-reset-control:
+	@mkdir -p $(GL_BUILD)
+	@test -f $(GL_NETLIST) || { echo "FAIL gl_reset_control no netlist $(GL_NETLIST)"; exit 1; }
+	@test -n "$(filter %SEQ_RVT_TT_220101.v,$(GL_RESET_MODELS))" || \
+	  { echo "FAIL gl_reset_control no cell models in $(GL_CELLS)"; exit 1; }
+	@sed '/^endmodule/,$$d' $(GL_ROOT)/dv/gl/gl_reset_tb.v > $(GL_CONTROL_TB)
+	@printf '%s\n' \
+	  "  // Deliberate test fault" \
+	  "  initial begin" \
+	  "    @(posedge rst_n);" \
+	  "    force s_req_ready = 1'bx;" \
+	  "    @(posedge clk);" \
+	  "    release s_req_ready;" \
+	  "  end" \
+	  "" \
+	  "endmodule" >> $(GL_CONTROL_TB)
+	@test $$(grep -c '^endmodule' $(GL_CONTROL_TB)) -eq 1 || { echo "FAIL gl_reset_control copy not built"; exit 1; }
+	@$(IVERILOG) -g2005 -I$(GL_ROOT)/rtl -s gl_reset_tb -o $(GL_BUILD)/reset_control.vvp \
+	  $(GL_CONTROL_TB) $(GL_NETLIST) $(GL_RESET_MODELS) > $(GL_BUILD)/reset_control_build.log 2>&1 || \
+	  { cat $(GL_BUILD)/reset_control_build.log; echo "FAIL gl_reset_control build"; exit 1; }
+	@status=0; timeout 600 $(VVP) -n $(GL_BUILD)/reset_control.vvp > $(GL_BUILD)/reset_control.log 2>&1 || status=$$?; \
+	log=$(GL_BUILD)/reset_control.log; \
+	grep -E '^(ERROR|PASS|FAIL) ' $$log; \
+	if test $$status -eq 0 && grep -q '^FAIL gl_reset 2 errors$$' $$log && \
+	   grep -q '^ERROR cycle 1 after reset: control output unknown ' $$log && \
+	   grep -q '^ERROR cycle 1 after reset: s_req_ready not low after reset ' $$log && \
+	   test $$(grep -c '^ERROR ' $$log) -eq 2; then \
+	  echo "PASS gl_reset_control the forced copy failed on cycle 1 alone"; \
+	else \
+	  echo "FAIL gl_reset_control the forced copy did not fail as expected"; exit 1; \
+	fi
 
 # ----------------------------------------------------------------------------
 # Netlist in generic gates for Verilator

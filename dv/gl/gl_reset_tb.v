@@ -10,7 +10,6 @@ module gl_reset_tb;
 
   parameter FTQ_DEPTH    = 8;
   parameter RESET_CYCLES = 4;
-  parameter KNOWN_WITHIN = 4;
   parameter IDLE_CYCLES  = 16;
   parameter TRAFFIC      = 400;
   parameter SEED         = 1;
@@ -130,25 +129,23 @@ module gl_reset_tb;
   // --------------------------------------------------------------------------
   // Control output check
   // --------------------------------------------------------------------------
-  wire [3:0] control = {s_req_ready, m_rsp_valid, s_apb_pready, s_apb_pslverr};
+  wire [3*`KX_SLOTS+3:0] control = {
+    s_req_ready, m_rsp_valid, m_rsp_hit, m_rsp_override, m_rsp_loop_dir, s_apb_pready, s_apb_pslverr
+  };
 
-  reg     checking;
   reg     start_unknown;
+  integer reset_samples;
   integer since_reset;
-  integer last_unknown;
-  integer checked;
   integer responses;
   integer hits;
   integer errors;
 
   initial begin
-    checking     = 1'b0;
-    since_reset  = 0;
-    last_unknown = 0;
-    checked      = 0;
-    responses    = 0;
-    hits         = 0;
-    errors       = 0;
+    reset_samples = 0;
+    since_reset   = 0;
+    responses     = 0;
+    hits          = 0;
+    errors        = 0;
   end
 
   // The state must really start unknown, or the check proves nothing.
@@ -157,25 +154,48 @@ module gl_reset_tb;
     start_unknown = ^control === 1'bx;
   end
 
-  // Sampled 1 ns before each rising edge, after the inputs and state settle
-  always begin
-    @(negedge clk);
-    #4;
-    if (checking) begin
-      since_reset = since_reset + 1;
-      checked     = checked + 1;
-      responses   = responses + (m_rsp_valid === 1'b1);
-      hits        = hits + (m_rsp_valid === 1'b1 && |m_rsp_hit === 1'b1);
-      if (^control === 1'bx) begin
-        last_unknown = since_reset;
-        if (since_reset > KNOWN_WITHIN) begin
-          errors = errors + 1;
-          if (errors <= 10) begin
-            $display("ERROR cycle %0d after reset: control unknown (ready %b rsp %b pready %b pslverr %b)",
-                     since_reset, s_req_ready, m_rsp_valid, s_apb_pready, s_apb_pslverr);
-          end
+  task report_error;
+    input [8*40-1:0] what;
+    begin
+      errors = errors + 1;
+      if (errors <= 10 && rst_n === 1'b1) begin
+        $display("ERROR cycle %0d after reset: %0s (ready %b valid %b hit %b override %b loop_dir %b pready %b pslverr %b)",
+                 since_reset, what, s_req_ready, m_rsp_valid, m_rsp_hit, m_rsp_override, m_rsp_loop_dir,
+                 s_apb_pready, s_apb_pslverr);
+      end else if (errors <= 10) begin
+        $display("ERROR reset cycle %0d: %0s (ready %b)", reset_samples, what, s_req_ready);
+      end
+    end
+  endtask
+
+  task sample_outputs;
+    begin
+      if (rst_n === 1'b0) begin
+        reset_samples = reset_samples + 1;
+        if (s_req_ready !== 1'b0) begin
+          report_error("s_req_ready not low in reset");
+        end
+      end else if (rst_n === 1'b1) begin
+        since_reset = since_reset + 1;
+        responses   = responses + (m_rsp_valid === 1'b1);
+        hits        = hits + (m_rsp_valid === 1'b1 && |m_rsp_hit === 1'b1);
+        if (^control === 1'bx) begin
+          report_error("control output unknown");
+        end
+        if (since_reset == 1 && s_req_ready !== 1'b0) begin
+          report_error("s_req_ready not low after reset");
         end
       end
+    end
+  endtask
+
+  // Sampled 1 ns before each rising edge, after the inputs and state settle
+  initial begin
+    #4;
+    forever begin
+      sample_outputs;
+      @(negedge clk);
+      #4;
     end
   end
 
@@ -264,7 +284,7 @@ module gl_reset_tb;
       s_apb_paddr   = address;
       @(negedge clk);
       s_apb_penable = 1'b1;
-      while (s_apb_pready !== 1'b1 && checking) begin
+      while (s_apb_pready !== 1'b1) begin
         @(negedge clk);
       end
       @(negedge clk);
@@ -284,9 +304,7 @@ module gl_reset_tb;
     rst_n = 1'b0;
     repeat (RESET_CYCLES) @(negedge clk);
 
-    rst_n    = 1'b1;
-    checking = 1'b1;
-    repeat (KNOWN_WITHIN) @(negedge clk);
+    rst_n = 1'b1;
 
     repeat (IDLE_CYCLES) @(negedge clk);
     apb_read(`KX_REG_ID);
@@ -307,11 +325,13 @@ module gl_reset_tb;
 
     if (!start_unknown) begin
       $display("FAIL gl_reset control outputs were known before the first clock edge");
+    end else if (reset_samples != RESET_CYCLES) begin
+      $display("FAIL gl_reset %0d reset cycles sampled, expected %0d", reset_samples, RESET_CYCLES);
     end else if (errors != 0) begin
-      $display("FAIL gl_reset %0d cycles with unknown control outputs", errors);
+      $display("FAIL gl_reset %0d errors", errors);
     end else begin
-      $display("PASS gl_reset control known from cycle %0d after reset, %0d cycles checked, %0d responses, %0d with a hit",
-               last_unknown + 1, checked, responses, hits);
+      $display("PASS gl_reset ready low in %0d reset cycles and cycle 1, control known in %0d cycles, %0d responses, %0d with a hit",
+               reset_samples, since_reset, responses, hits);
     end
     $finish;
   end
