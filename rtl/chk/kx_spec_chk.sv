@@ -303,7 +303,7 @@ module kx_spec_chk #(
   // --------------------------------------------------------------------------
   // Checked in the cycle after the finish, on the current state, when no
   // other rewind starts. A waiting rewind may still owe a correction, and a
-  // T1 record, a kill or a flush leaves an entry between the log and the
+  // T1 retire, a kill or a flush leaves an entry between the log and the
   // committed count, so those cycles are skipped. The registered T2 kills
   // are not yet in the dead bits and are applied here.
   logic                     finish_seen;
@@ -326,22 +326,32 @@ module kx_spec_chk #(
 
   // A live orphan keeps its advance in the speculative count (interface
   // section 12), so its entry is left out until its valid bit or generation
-  // changes.
+  // changes. The log drops the orphan at the end of its C cycle, so the mask
+  // takes the entry from the T1 cycle on, and an entry change ends it in the
+  // cycle that shows the change.
   logic [ENTRIES-1:0] diverged;
   logic [ENTRIES-1:0] valid_q;
   logic [ENTRIES-1:0] gen_q;
+  logic [ENTRIES-1:0] orphan_live;
+  logic [ENTRIES-1:0] left_out;
+
+  always_comb begin
+    orphan_live = '0;
+    for (int lane = 0; lane < `KX_LANES; lane++) begin
+      if (t1_orphan[lane] && !t1_rec_dead[lane] &&
+          (t1_rec_gen[lane] == ent_gen[t1_rec_entry[lane*ENTRY_W+:ENTRY_W]])) begin
+        orphan_live[t1_rec_entry[lane*ENTRY_W+:ENTRY_W]] = 1'b1;
+      end
+    end
+  end
+
+  assign left_out = (diverged & ~((valid_q ^ ent_valid) | (gen_q ^ ent_gen))) | orphan_live;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       diverged <= '0;
     end else begin
-      diverged <= diverged & ~((valid_q ^ ent_valid) | (gen_q ^ ent_gen));
-      for (int lane = 0; lane < `KX_LANES; lane++) begin
-        if (t1_orphan[lane] && !t1_rec_dead[lane] &&
-            (t1_rec_gen[lane] == ent_gen[t1_rec_entry[lane*ENTRY_W+:ENTRY_W]])) begin
-          diverged[t1_rec_entry[lane*ENTRY_W+:ENTRY_W]] <= 1'b1;
-        end
-      end
+      diverged <= left_out;
     end
     valid_q <= ent_valid;
     gen_q   <= ent_gen;
@@ -393,7 +403,7 @@ module kx_spec_chk #(
     count_ok  = 1'b1;
     bad_entry = 0;
     for (int index = 0; index < ENTRIES; index++) begin
-      if (ent_valid[index] && !diverged[index] &&
+      if (ent_valid[index] && !left_out[index] &&
           (ent_spec[index*CNT_W+:CNT_W] != expect_count[index*CNT_W+:CNT_W])) begin
         count_ok  = 1'b0;
         bad_entry = index;
