@@ -204,6 +204,18 @@ Test                       Purpose
 ``log_full_t1``            Thread 1 fills its log with 96 records, is refused
                            while thread 0 is accepted, and rewinds the whole
                            log against 14 cycles
+``orphan_traffic``         Loop traffic of both threads with redirects, in which
+                           the front end leaves out the next commit of a thread
+                           with a chance of 1 in 20, so younger commits remove
+                           orphans; a rewind must end in the cycle of an orphan
+                           of the other thread
+``orphan_rewind_end``      A rewind of one thread ends in the cycle in which a
+                           commit of the other thread removes an orphan, while
+                           a request in its P2 cycle logs a record on the
+                           orphan's entry; then the same without the request,
+                           and with the rewind in the orphan's own thread; for
+                           both threads and both lanes, with the end of the
+                           rewind seen on ``obs_busy``
 ``mut_orphan``             Orphans on each lane and on both, written for a mutant
                            that swapped the orphan lanes (section 7.5)
 ``mut_lane_pairs``         Commits in pairs on two entries with random outcomes,
@@ -312,7 +324,9 @@ records of a request that a redirect squashes without removing them.
 ==============================================  ==================================
 Error                                           Tests
 ==============================================  ==================================
-Commit whose record is not the oldest           ``orphan``, ``mut_orphan``, and
+Commit whose record is not the oldest           ``orphan``, ``mut_orphan``,
+                                                ``orphan_traffic``,
+                                                ``orphan_rewind_end``, and
                                                 ``commit_early`` (last ending)
 Commit accepted before its block's response     ``commit_early``
 More than 48 blocks of a thread in flight       ``rdr_far_point``, and the full
@@ -348,6 +362,8 @@ Test                    Stated counts
 ``rdr_undelivered``     ``redirect_undelivered`` 24, ``redirect_far`` 8
 ``orphan``              ``orphan`` as removed by the model
 ``mut_orphan``          ``orphan`` 16
+``orphan_traffic``      ``orphan`` as removed by the model
+``orphan_rewind_end``   ``orphan`` 180, one per round
 ``cmt_wrong_set``       ``record_set`` 12
 ``rdr_far_point``       ``redirect_far`` 4, ``in_flight`` 4
 ``rdr_committed``       ``redirect_committed`` 4
@@ -389,7 +405,8 @@ in flight than its 8 FTQ entries (``equal_point``, ``corr_retire``,
 ``flush_realloc``, ``debug_read``, ``tokens``, ``debug_bound``) and those that place loops in sets drawn
 from 64 (``quota_drop``, ``quota_lower``, ``idle_reach4``, ``quota_flush``,
 ``mode_same_cycle``). The ports-only build leaves out the tests whose checks
-read the observation nets (the same five sharing tests and ``tokens``).
+read the observation nets (the same five sharing tests, ``tokens``,
+``orphan_traffic`` and ``orphan_rewind_end``).
 ``orphan`` runs as many rounds of a full log as take ``STATUS.ORPHAN`` past
 255 at either size, and ``rand_init`` checks VALID and GEN after reset
 through the debug registers alone in the ports-only build. The outcome of
@@ -399,7 +416,8 @@ option builds. ``dir_change_rewind`` keeps 30 blocks in flight and is left
 out at the reduced size. ``alloc_beside_overflow`` and
 ``alloc_beside_invert`` are later than the table. They were run alone in
 all four builds (full and reduced size, with and without the observation
-nets) and passed in each.
+nets) and passed in each. ``orphan_traffic`` and ``orphan_rewind_end`` were
+not run in the option builds.
 
 ====================  =====  ======  ======  ====================================
 Target                Runs   Passed  Failed  Runs left out
@@ -1357,8 +1375,15 @@ The checks below are partial or skipped, each for the stated reason.
   until the snapshot.
 * The ports-only build compares no commit result. The tests whose checks
   read the observation nets (``quota_drop``, ``quota_lower``,
-  ``idle_reach4``, ``quota_flush``, ``mode_same_cycle`` and ``tokens``) are
-  left out of ``test-ports`` and ``test-small-ports``.
+  ``idle_reach4``, ``quota_flush``, ``mode_same_cycle``, ``tokens``,
+  ``orphan_traffic`` and ``orphan_rewind_end``) are left out of
+  ``test-ports`` and ``test-small-ports``.
+* ``orphan_traffic`` leaves out no further commit of a thread until a
+  commit of that thread retires a record again. Every commit that removes
+  an orphan leaves its own record behind, so without this the stale records
+  at the head of the log would fall more than 48 positions behind the
+  redirect points, where the pointer order of interface section 4.2 no
+  longer holds. Such records are not driven.
 * ``test-small`` and ``test-small-ports`` leave out the tests whose scripts
   keep more blocks of one thread in flight than 8 FTQ entries or place loops
   in sets drawn from 64 (section 3.2). Their scripts were not rewritten for

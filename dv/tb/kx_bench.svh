@@ -1207,6 +1207,7 @@ class kx_bench;
   `include "kx_tests_err.svh"
   `include "kx_tests_dir.svh"
   `include "kx_tests_toggle.svh"
+  `include "kx_tests_orphan.svh"
 
   // ------------------------------------------------------------------------
   // Entry

@@ -1097,6 +1097,8 @@ task dispatch();
     "dir_loop_once":            cycle_limit = 80000;
     "reset_first_cycle":        cycle_limit = 80000;
     "toggle_overflow_pair":     cycle_limit = 80000;
+    "orphan_traffic":           cycle_limit = 80000;
+    "orphan_rewind_end":        cycle_limit = 80000;
     default:                    cycle_limit = 40000;
   endcase
   case (test_name)
@@ -1163,6 +1165,8 @@ task dispatch();
     "toggle_owner":              test_toggle_owner();
     "toggle_overflow_pair":      test_toggle_overflow_pair();
     "toggle_age":                test_toggle_age();
+    "orphan_traffic":            test_orphan_traffic(20000);
+    "orphan_rewind_end":         test_orphan_rewind_end();
     default:                err($sformatf("unknown test %s", test_name));
   endcase
 endtask

@@ -95,6 +95,7 @@ TB_TESTS += rsp_slot0_taken_slot1_hit__1 rsp_both_one_entry_taken__1 dir_exit_ta
             dir_loop_once__1 dir_change_rewind__1 dir_two_lanes_one_entry__1 dir_alternating__1 \
             dir_change_next_request__1 dir_both_slots_inverted__1 dir_change_flush__1
 TB_TESTS += toggle_domains__1 toggle_limits__1 toggle_owner__1 toggle_overflow_pair__1 toggle_age__1
+TB_TESTS += orphan_traffic__2 orphan_traffic__3 orphan_traffic__6 orphan_rewind_end__1
 
 # --------------------------------------------------------------------------
 # Tests left out of the option runs, by name, with their reasons
@@ -111,9 +112,10 @@ TB_SKIP_SMALL_FTQ  := equal_point corr_retire gen_collision redirect_wrap flush_
 TB_SKIP_SMALL_SETS := quota_drop quota_lower idle_reach4 quota_flush mode_same_cycle
 
 # Checks that read the observation nets, which the ports-only build does not
-# have: quota per set at every step, the entries of the idle thread, and the
-# design's allocation attempts per token
-TB_SKIP_PORTS := quota_drop quota_lower idle_reach4 quota_flush mode_same_cycle tokens
+# have: quota per set at every step, the entries of the idle thread, the
+# design's allocation attempts per token, and the end of a rewind on obs_busy
+TB_SKIP_PORTS := quota_drop quota_lower idle_reach4 quota_flush mode_same_cycle tokens orphan_traffic \
+                 orphan_rewind_end
 
 TB_SKIP_SMALL := $(TB_SKIP_SMALL_FTQ) $(TB_SKIP_SMALL_SETS)
 
@@ -148,7 +150,7 @@ TB_SRCS := $(TB_ROOT)/dv/tb/kx_tb_pkg.sv $(TB_ROOT)/dv/tb/kx_bench.svh \
            $(TB_ROOT)/dv/tb/kx_tests.svh $(TB_ROOT)/dv/tb/kx_tests_iso.svh \
            $(TB_ROOT)/dv/tb/kx_tests_work.svh $(TB_ROOT)/dv/tb/kx_tests_mut.svh \
            $(TB_ROOT)/dv/tb/kx_tests_err.svh $(TB_ROOT)/dv/tb/kx_tests_dir.svh \
-           $(TB_ROOT)/dv/tb/kx_tests_toggle.svh \
+           $(TB_ROOT)/dv/tb/kx_tests_toggle.svh $(TB_ROOT)/dv/tb/kx_tests_orphan.svh \
            $(TB_ROOT)/dv/tb/tb_top.sv
 TB_RTL  := $(wildcard $(TB_ROOT)/rtl/*.v $(TB_ROOT)/rtl/*.vh $(TB_ROOT)/rtl/chk/*.sv) \
            $(TB_ROOT)/rtl/kx.f $(TB_ROOT)/rtl/kx_chk.f
