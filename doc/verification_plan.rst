@@ -220,6 +220,16 @@ Test                       Purpose
                            and with the rewind in the orphan's own thread; for
                            both threads and both lanes, with the end of the
                            rewind seen on ``obs_busy``
+``orphan_far_head``        A head record left 47 to 52 positions before a
+                           redirect point by blocks without a branch, and a
+                           commit at the point or 8 positions before it, with
+                           no redirect and 0 to 6 cycles after a redirect that
+                           removes 1 or 17 records; also 95 to 97 positions
+                           without a redirect; for both threads and both lanes
+``orphan_traffic_free``    ``orphan_traffic`` with commits left out back to back,
+                           so head records fall 48 positions or more behind the
+                           redirect points, on the seeds that reach a commit in
+                           a rewind with its head record that far behind
 ``mut_orphan``             Orphans on each lane and on both, written for a mutant
                            that swapped the orphan lanes (section 7.5)
 ``mut_lane_pairs``         Commits in pairs on two entries with random outcomes,
@@ -330,7 +340,9 @@ Error                                           Tests
 ==============================================  ==================================
 Commit whose record is not the oldest           ``orphan``, ``mut_orphan``,
                                                 ``orphan_traffic``,
-                                                ``orphan_rewind_end``, and
+                                                ``orphan_traffic_free``,
+                                                ``orphan_rewind_end``,
+                                                ``orphan_far_head``, and
                                                 ``commit_early`` (last ending)
 Commit accepted before its block's response     ``commit_early``
 More than 48 blocks of a thread in flight       ``rdr_far_point``, and the full
@@ -352,28 +364,40 @@ those cycles. The coverage build's ``a_log_fifo`` follows the same rule,
 because the shadow log lets a commit see only the records of earlier
 responses.
 
+A head record more than 48 positions behind is ordered by the rule of
+interface section 4.2 alone, which finds it younger than a commit's point
+49 to 95 positions after it. ``orphan_far_head`` checks in every round that
+the model follows the rule before the design is compared. The design misses
+the orphan of a commit accepted in the cycle of a redirect of its thread, or
+while that rewind runs, when the head record lies 48 to 95 positions before
+the point and at most 48 before the commit. ``orphan_far_head`` and
+``orphan_traffic_free`` are listed as known failures.
+
 The counts that each test states are listed below. The bench adds one
 ``apb_unmapped`` for the unmapped read of every quiet point, which is not
 repeated in the table, and one ``flush_kind`` for every flush of kind 3.
 Every other flag is stated as 0, so a ``KX_PROTOCOL`` warning of it fails
 the run.
 
-======================  ===============================================================
-Test                    Stated counts
-======================  ===============================================================
-``commit_early``        ``early_commit`` one per early lane (24 in all), ``orphan``
-                        one per record of each block that leaves as an orphan
-``rdr_undelivered``     ``redirect_undelivered`` 24, ``redirect_far`` 8
-``orphan``              ``orphan`` as removed by the model
-``mut_orphan``          ``orphan`` 16
-``orphan_traffic``      ``orphan`` as removed by the model
-``orphan_rewind_end``   ``orphan`` 180, one per round
-``cmt_wrong_set``       ``record_set`` 12
-``rdr_far_point``       ``redirect_far`` 4, ``in_flight`` 4
-``rdr_committed``       ``redirect_committed`` 4
-``regs``                ``apb_unmapped`` one per unmapped transfer
-``flush_random``        ``flush_kind`` one per flush of kind 3
-======================  ===============================================================
+=======================  ===============================================================
+Test                     Stated counts
+=======================  ===============================================================
+``commit_early``         ``early_commit`` one per early lane (24 in all), ``orphan``
+                         one per record of each block that leaves as an orphan
+``rdr_undelivered``      ``redirect_undelivered`` 24, ``redirect_far`` 8
+``orphan``               ``orphan`` as removed by the model
+``mut_orphan``           ``orphan`` 16
+``orphan_traffic``       ``orphan`` as removed by the model
+``orphan_rewind_end``    ``orphan`` 180, one per round
+``orphan_far_head``      ``orphan`` as removed by the model
+``orphan_traffic_free``  ``orphan`` as removed by the model, ``record_set`` one per
+                         retired record of an entry outside the commit's set
+``cmt_wrong_set``        ``record_set`` 12
+``rdr_far_point``        ``redirect_far`` 4, ``in_flight`` 4
+``rdr_committed``        ``redirect_committed`` 4
+``regs``                 ``apb_unmapped`` one per unmapped transfer
+``flush_random``         ``flush_kind`` one per flush of kind 3
+=======================  ===============================================================
 
 The rule was checked on a copy of the tree in which ``cmt_wrong_set`` drives
 one wrong-set commit more than it states, and that run failed with
@@ -410,7 +434,8 @@ in flight than its 8 FTQ entries (``equal_point``, ``corr_retire``,
 from 64 (``quota_drop``, ``quota_lower``, ``idle_reach4``, ``quota_flush``,
 ``mode_same_cycle``). The ports-only build leaves out the tests whose checks
 read the observation nets (the same five sharing tests, ``tokens``,
-``orphan_traffic`` and ``orphan_rewind_end``).
+``orphan_traffic``, ``orphan_traffic_free``, ``orphan_rewind_end`` and
+``orphan_far_head``).
 ``orphan`` runs as many rounds of a full log as take ``STATUS.ORPHAN`` past
 255 at either size, and ``rand_init`` checks VALID and GEN after reset
 through the debug registers alone in the ports-only build. The outcome of
@@ -420,8 +445,9 @@ option builds. ``dir_change_rewind`` keeps 30 blocks in flight and is left
 out at the reduced size. ``alloc_beside_overflow`` and
 ``alloc_beside_invert`` are later than the table. They were run alone in
 all four builds (full and reduced size, with and without the observation
-nets) and passed in each. ``orphan_traffic`` and ``orphan_rewind_end`` were
-not run in the option builds.
+nets) and passed in each. ``orphan_traffic``, ``orphan_traffic_free``,
+``orphan_rewind_end`` and ``orphan_far_head`` were not run in the option
+builds.
 
 ====================  =====  ======  ======  ====================================
 Target                Runs   Passed  Failed  Runs left out

@@ -39,6 +39,8 @@ class kx_bench;
   kx_obs_t       acc_obs [2];
   bit            sampled_ready;
   bit            sampled_busy;
+  bit [1:0]      seen_retire;
+  bit [1:0]      seen_orphan;
   kx_cycle_t     last_cycle;
 
   // Random control traffic (per mille per cycle)
@@ -543,10 +545,14 @@ class kx_bench;
     if (exp.valid && !exp.squashed) deliver(exp);
 
     // Commit observations
+    seen_retire = 2'b00;
+    seen_orphan = 2'b00;
     for (int l = 0; l < 2 && !PORTS_ONLY; l++) begin
       kx_obs_t o = obs_pipe[2'(now)][l];
       string   tx = $sformatf("obs lane %0d for commit thread %0d ftq 0x%02x slot %0d pc 0x%010x", l, o.thread,
                               o.ftq, o.slot, o.pc);
+      seen_retire[l] = bus.obs_cmt_valid[l] === 1'b1 && bus.obs_cmt_retire[l] === 1'b1;
+      seen_orphan[l] = bus.obs_cmt_valid[l] === 1'b1 && bus.obs_cmt_orphan[l] === 1'b1;
       if (bus.obs_cmt_valid[l] !== o.valid) begin
         err($sformatf("%s: expected obs_cmt_valid %b, seen %b", tx, o.valid, bus.obs_cmt_valid[l]));
         continue;

@@ -1099,6 +1099,8 @@ task dispatch();
     "toggle_overflow_pair":     cycle_limit = 80000;
     "orphan_traffic":           cycle_limit = 80000;
     "orphan_rewind_end":        cycle_limit = 80000;
+    "orphan_traffic_free":      cycle_limit = 80000;
+    "orphan_far_head":          cycle_limit = 150000;
     default:                    cycle_limit = 40000;
   endcase
   case (test_name)
@@ -1167,6 +1169,8 @@ task dispatch();
     "toggle_age":                test_toggle_age();
     "orphan_traffic":            test_orphan_traffic(20000);
     "orphan_rewind_end":         test_orphan_rewind_end();
+    "orphan_traffic_free":       test_orphan_traffic(20000, 1'b1);
+    "orphan_far_head":           test_orphan_far_head();
     default:                err($sformatf("unknown test %s", test_name));
   endcase
 endtask

@@ -168,15 +168,20 @@ endtask
 // record as an orphan. A commit that removes an orphan leaves its own record
 // to the commit after it, so the orphans go on until a commit without a
 // record. A thread leaves out no further commit until one of its commits
-// retires a record again. Otherwise stale records pile up at the head and
-// fall more than 48 positions behind the redirect points, where the pointer
-// order no longer holds.
+// retires a record again, except with leave_free set. Stale records then
+// pile up at the head and fall more than 48 positions behind a redirect
+// point, where the pointer order finds them younger than the point. A head
+// record can also fall a full 96 positions behind. A commit under the same
+// pointer and slot then retires it, and kx_top_chk flags record_set when its
+// entry lies in another set.
 int       leave_permille;
+bit       leave_free;
 kx_fblock left_block [2];
 int       left_slot [2];
 bit       left_open [2];
 int       left_out;
 int       orphans_removed [2];
+int       wrong_set_retires;
 bit       prev_busy;
 bit [1:0] prev_orphan;
 bit [1:0] prev_p2_record;
@@ -196,7 +201,7 @@ task orphan_step();
   for (int t = 0; t < 2; t++) begin
     int       s;
     kx_fblock b;
-    if (!fe_on[t] || paused || leave_permille == 0 || left_open[t]) continue;
+    if (!fe_on[t] || paused || leave_permille == 0 || (left_open[t] && !leave_free)) continue;
     b = fe[t].next_commit(now, 0, s);
     if (b == null || (b == left_block[t] && s == left_slot[t])) continue;
     left_block[t] = b;
@@ -217,6 +222,7 @@ task orphan_step();
       orphans_removed[l]++;
     end
     if (acc_obs[l].retire != 0) left_open[acc_obs[l].thread] = 1'b0;
+    if (acc_obs[l].retire != 0 && acc_obs[l].entry / 4 != set_of(acc_obs[l].pc)) wrong_set_retires++;
   end
   p2 = rsp_pipe[2'(now - 1)];
   p2_record = 2'b00;
@@ -237,7 +243,7 @@ task orphan_step();
   if (!sampled_busy && !last_cycle.rdr_valid) redirected = 2'b00;
 endtask
 
-task test_orphan_traffic(int cycles);
+task test_orphan_traffic(int cycles, bit free = 1'b0);
   longint start;
   longint last_progress;
   int     commits;
@@ -256,6 +262,7 @@ task test_orphan_traffic(int cycles);
 
   // Traffic
   leave_permille = 50;
+  leave_free     = free;
   start          = now;
   last_progress  = now;
   commits        = total_commits();
@@ -282,6 +289,7 @@ task test_orphan_traffic(int cycles);
 
   orphans = orphans_removed[0] + orphans_removed[1];
   expect_protocol("orphan", orphans);
+  expect_protocol("record_set", wrong_set_retires);
   for (int t = 0; t < 2; t++)
     figure($sformatf("thread%0d blocks=%0d commits=%0d mispredicts=%0d redirects=%0d", t, fe[t].blocks_fetched,
                      fe[t].commits_done, fe[t].mispredicts, fe[t].redirects_done));
@@ -296,3 +304,150 @@ task test_orphan_traffic(int cycles);
     err("corner not reached: no rewind ended in the cycle of an orphan of the other thread");
 endtask
 
+// --------------------------------------------------------------------------
+// Head record far behind a commit and a redirect
+// --------------------------------------------------------------------------
+
+// Outcome of a commit at (C, 0) whose thread holds the record (H, 0) at its
+// head, distance positions before C, by the pointer order alone: 0 no record,
+// 1 orphan, 2 retire
+function int far_head_rule(int distance);
+  int diff = distance % LOG_DEPTH;
+  if (diff == 0) return 2;
+  return diff <= FTQ_DEPTH ? 1 : 0;
+endfunction
+
+function string far_head_name(int outcome);
+  case (outcome)
+    1:       return "orphan";
+    2:       return "retire";
+    default: return "no-record";
+  endcase
+endfunction
+
+// Record H on entry E is never committed, and blocks without a branch take
+// the thread distance - gap positions on to block C, which logs a record on E.
+// Block P, gap positions after C, and the given number of blocks after P
+// log one record each. With offset -1 there is no redirect, and otherwise a
+// redirect at (P, 0), which removes the records after P, is followed offset
+// cycles later by the commit of (C, 0) on the given lane.
+task far_head_round(int t, int lane, int distance, int gap, int removed, int offset, output int orphans,
+                    output bit differs);
+  kx_obs_t         o;
+  longint unsigned blk_e = fresh_blk();
+  longint unsigned pc_e = make_pc(blk_e, 4);
+  longint unsigned blk_n = fresh_blk();
+  int              ftq;
+  int              ftq_c;
+  int              ftq_p;
+  int              records;
+  int              rule;
+  int              occ;
+  int              orphan_before;
+  int              model_outcome;
+  int              design_outcome;
+  int              commit_k = offset < 0 ? 0 : offset;
+  bit              busy;
+  int unsigned     status;
+  string           when = "none";
+  string           mark = "";
+  string           what;
+
+  if (offset >= 0) when = $sformatf("+%0d removing %0d", offset, removed);
+  what = $sformatf("orphan_far_head t%0d lane %0d commit %0d point %0d redirect %s", t, lane, distance - gap, distance,
+                   when);
+
+  orphans = 0;
+  differs = 1'b0;
+  fresh_start();
+  s_alloc(t, pc_e, o);
+  expect_alloc(o, $sformatf("%s entry E", what));
+
+  // Head, blocks without a branch, C, P and the records after P
+  s_fetch(t, blk_e, 2'b01, 8'h04, 2'b00, ftq);
+  for (int i = 1; i < distance - gap; i++) s_fetch(t, blk_n, 2'b00, 8'h00, 2'b00, ftq);
+  s_fetch(t, blk_e, 2'b01, 8'h04, 2'b00, ftq_c);
+  ftq_p = ftq_c;
+  if (gap > 0) begin
+    for (int i = 1; i < gap; i++) s_fetch(t, blk_n, 2'b00, 8'h00, 2'b00, ftq);
+    s_fetch(t, blk_e, 2'b01, 8'h04, 2'b00, ftq_p);
+  end
+  for (int i = 0; i < removed; i++) s_fetch(t, blk_e, 2'b01, 8'h04, 2'b00, ftq);
+  idle(3);
+  records = (gap > 0 ? 3 : 2) + removed;
+  if (kx_model_log_occupancy(t) != records)
+    err($sformatf("%s setup: model log holds %0d records, not %0d", what, kx_model_log_occupancy(t), records));
+  orphan_before = int'(kx_model_reg_read(REG_STATUS) >> 24);
+
+  // Redirect in cycle 0, commit in cycle offset
+  for (int k = 0; k <= commit_k; k++) begin
+    if (offset >= 0 && k == 0) s_redirect(t, ftq_p, 1'b0, 1'b0, 1'b0);
+    if (k == commit_k) s_lane(lane, t, ftq_c, 1'b0, pc_e, 1'b0, 1'b1, 1'b0);
+    step();
+  end
+  busy = sampled_busy;
+  model_outcome = acc_obs[lane].retire != 0 ? 2 : acc_obs[lane].orphan != 0 ? 1 : 0;
+  orphans = acc_obs[lane].orphan;
+  idle(2);
+  design_outcome = seen_retire[lane] ? 2 : seen_orphan[lane] ? 1 : 0;
+
+  // The model must follow the pointer order here, so that a failing round
+  // points at the design.
+  rule = far_head_rule(distance - gap);
+  if (model_outcome != rule)
+    err($sformatf("%s: model outcome %0d, pointer order gives %0d", what, model_outcome, rule));
+
+  wait_ready();
+  quiet_check();
+  apb_read(REG_STATUS, 1'b1, status);
+  occ = t == 0 ? int'(status[14:8]) : int'(status[22:16]);
+  differs = design_outcome != model_outcome || occ != kx_model_log_occupancy(t) ||
+            int'(status[31:24]) != int'(kx_model_reg_read(REG_STATUS) >> 24);
+  if (differs) mark = " DIFFERS";
+  figure($sformatf("%s busy %0d: model %s occ %0d orphans +%0d, design %s occ %0d orphans +%0d%s", what, busy,
+                   far_head_name(model_outcome), kx_model_log_occupancy(t),
+                   int'(kx_model_reg_read(REG_STATUS) >> 24) - orphan_before, far_head_name(design_outcome), occ,
+                   int'(status[31:24]) - orphan_before, mark));
+endtask
+
+task test_orphan_far_head();
+  int distances [4] = '{FTQ_DEPTH - 1, FTQ_DEPTH, FTQ_DEPTH + 1, FTQ_DEPTH + 4};
+  int wraps [3] = '{LOG_DEPTH - 1, LOG_DEPTH, LOG_DEPTH + 1};
+  int offsets [8] = '{-1, 0, 1, 2, 3, 4, 5, 6};
+  int removed [2];
+  int gaps [2];
+  int orphans = 0;
+  int rounds = 0;
+  int differing = 0;
+  int n;
+  bit differs;
+
+  if (obs_missing("orphan_far_head")) return;
+  gaps[0] = 0;
+  gaps[1] = FTQ_DEPTH / 6 > 0 ? FTQ_DEPTH / 6 : 1;
+
+  // A rewind of more than two banks where the blocks in flight allow it
+  removed[0] = 1;
+  removed[1] = 2 * LOG_BANKS + 1 < FTQ_DEPTH - 3 ? 2 * LOG_BANKS + 1 : FTQ_DEPTH - 3;
+  for (int t = 0; t < 2; t++)
+    for (int lane = 0; lane < 2; lane++) begin
+      foreach (distances[i])
+        foreach (gaps[g])
+          foreach (removed[r])
+            foreach (offsets[k]) begin
+              if (r > 0 && offsets[k] < 0) continue;
+              far_head_round(t, lane, distances[i], gaps[g], removed[r], offsets[k], n, differs);
+              orphans += n;
+              rounds++;
+              if (differs) differing++;
+            end
+      foreach (wraps[i]) begin
+        far_head_round(t, lane, wraps[i], 0, 1, -1, n, differs);
+        orphans += n;
+        rounds++;
+        if (differs) differing++;
+      end
+    end
+  expect_protocol("orphan", orphans);
+  figure($sformatf("orphan_far_head rounds=%0d orphans=%0d differing=%0d", rounds, orphans, differing));
+endtask
