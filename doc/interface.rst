@@ -393,6 +393,9 @@ of ``t``. Its effect is complete in its acceptance cycle:
 1. The records of ``t`` younger than ``(p, s)`` are removed youngest first.
    Each live one sets its entry's ``spec`` to its ``old`` value. The oldest
    removed record of an entry therefore decides the entry's count.
+   Removal stops at the first record that is not younger than ``(p, s)``,
+   and every record older than that one stays, even one that the rule of
+   section 4.2 finds younger.
 2. When ``s_rdr_mispredict`` is set and the youngest remaining record of
    ``t`` carries ``(p, s)`` and is live, its entry's ``spec`` is set to
    ``adv(old, s_rdr_taken)``, and its final direction becomes
@@ -836,7 +839,9 @@ The errors, their effects and their flags are listed below.
    * - Commit whose record is not the oldest
      - The older records retire as orphans one per commit. The speculative
        count of an orphan's entry keeps its advance, so the invariant of
-       section 6.1 no longer holds for it.
+       section 6.1 no longer holds for it. A record more than 48 positions
+       before a commit's point is ordered by the rule of section 4.2 alone,
+       so that commit finds no record and the record stays at the head.
      - ``orphan``, raised by every commit lane that finds its thread's
        oldest record older than its own point, so the count equals the rise
        of ``STATUS.ORPHAN``
