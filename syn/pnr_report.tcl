@@ -134,18 +134,21 @@ proc unrouted_nets {} {
 # ----------------------------------------------------------------------------
 # Worst path per corner with the extracted parasitics
 # ----------------------------------------------------------------------------
+# The next path search frees the path objects of this one, so the slack and
+# end points are read here and returned as a list.
 proc worst_path {corner delay args} {
   set paths [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1 {*}$args]
   if {[llength $paths] == 0} {
     error "no $delay path $args at corner $corner"
   }
-  return [lindex $paths 0]
+  set path [lindex $paths 0]
+  return [list [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] \
+    [get_full_name [get_property $path endpoint]]]
 }
 
 proc path_text {path} {
-  set slack [get_property $path slack]
-  set start [get_full_name [get_property $path startpoint]]
-  set end   [get_full_name [get_property $path endpoint]]
+  lassign $path slack start end
   return [format "%.1f ps (%s to %s)" $slack $start $end]
 }
 
@@ -178,8 +181,8 @@ proc report {} {
   foreach corner $::env(CORNERS) {
     set setup_path [worst_path $corner max]
     set hold_path  [worst_path $corner min]
-    set setup      [get_property $setup_path slack]
-    set hold       [get_property $hold_path slack]
+    set setup      [lindex $setup_path 0]
+    set hold       [lindex $hold_path 0]
     figure "Setup slack $corner" [path_text $setup_path]
     figure "Hold slack $corner" [path_text $hold_path]
     figure "Input hold slack $corner" [path_text [worst_path $corner min -from [all_inputs -no_clocks]]]
