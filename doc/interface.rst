@@ -204,7 +204,8 @@ only when they lie within 48 positions of each other. Every pointer that a
 record or a legal redirect carries (section 6.3) lies fewer than 96
 positions before the latest accepted request of its thread, squashed or
 not, so the order of two redirect points follows from their distances back
-from that request.
+from that request. A record left at the head after a commit of its thread
+was left out (section 12) is the exception.
 
 4.3 Entry
 ---------
@@ -349,8 +350,8 @@ recorded. Requests of the other thread are not affected.
 Ready may depend combinationally on ``s_req_thread``. The third term never
 holds for a thread with at most 47 blocks in flight, where a block is in
 flight from its acceptance cycle up to and including the cycle of its last
-commit, or until it is squashed, so one thread's full FTQ never stalls its
-sibling.
+commit or of the first commit of a younger block, or until it is squashed,
+so one thread's full FTQ never stalls its sibling.
 
 6 Speculative counts, log and rewind
 ====================================
@@ -839,9 +840,9 @@ The errors, their effects and their flags are listed below.
    * - Commit whose record is not the oldest
      - The older records retire as orphans one per commit. The speculative
        count of an orphan's entry keeps its advance, so the invariant of
-       section 6.1 no longer holds for it. A record more than 48 positions
-       before a commit's point is ordered by the rule of section 4.2 alone,
-       so that commit finds no record and the record stays at the head.
+       section 6.1 no longer holds for it. A record 49 to 95 positions
+       before a commit's point is younger by the rule of section 4.2, so
+       that commit finds no record and the record stays at the head.
      - ``orphan``, raised by every commit lane that finds its thread's
        oldest record older than its own point, so the count equals the rise
        of ``STATUS.ORPHAN``
