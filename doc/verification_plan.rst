@@ -478,7 +478,7 @@ before its change.
 
 The netlist of the flow's synthesis step (``1_2_yosys.v``) at the layout
 size is checked by the targets of ``dv/gl/gl.mk`` below. ``make gl`` runs
-the first two after the synthesis step of ``make pnr``.
+all three after the synthesis step of ``make pnr``.
 
 ======================  ==============================================================
 Target                  Check

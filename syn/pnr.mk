@@ -37,11 +37,12 @@ pnr-clean:
 # ----------------------------------------------------------------------------
 # Gate-level checks of the layout-size netlist
 # ----------------------------------------------------------------------------
-# Both checks run after a failure, so one pass reports them all.
+# Every check runs after a failure, so one pass reports them all.
 GL_ARGS := GL_NETLIST=$(abspath $(PNR_DIR))/results/asap7/kx_top/base/1_2_yosys.v
 
 gl: pnr-synth
 	@status=0; \
 	$(MAKE) --no-print-directory -f dv/gl/gl.mk $(GL_ARGS) gl-reset || status=1; \
+	$(MAKE) --no-print-directory -f dv/gl/gl.mk $(GL_ARGS) gl-reset-control || status=1; \
 	$(MAKE) --no-print-directory -f dv/gl/gl.mk $(GL_ARGS) gl-top || status=1; \
 	exit $$status
