@@ -220,16 +220,19 @@ Test                       Purpose
                            and with the rewind in the orphan's own thread; for
                            both threads and both lanes, with the end of the
                            rewind seen on ``obs_busy``
-``orphan_far_head``        A head record left 47 to 52 positions before a
-                           redirect point by blocks without a branch, and a
+``orphan_far_head``        A head record left 47, 48, 49 or 52 positions before
+                           a redirect point by blocks without a branch, and a
                            commit at the point or 8 positions before it, with
                            no redirect and 0 to 6 cycles after a redirect that
                            removes 1 or 17 records; also 95 to 97 positions
                            without a redirect; for both threads and both lanes
 ``orphan_traffic_free``    ``orphan_traffic`` with commits left out back to back,
                            so head records fall 48 positions or more behind the
-                           redirect points, on the seeds that reach a commit in
-                           a rewind with its head record that far behind
+                           redirect points, on seeds that must reach at least
+                           one commit accepted in the cycle of a redirect of its
+                           thread or while that rewind runs, with the head
+                           record 48 to 95 positions before the point and at
+                           most 48 before the commit
 ``mut_orphan``             Orphans on each lane and on both, written for a mutant
                            that swapped the orphan lanes (section 7.5)
 ``mut_lane_pairs``         Commits in pairs on two entries with random outcomes,
@@ -366,12 +369,19 @@ responses.
 
 A head record more than 48 positions behind is ordered by the rule of
 interface section 4.2 alone, which finds it younger than a commit's point
-49 to 95 positions after it. ``orphan_far_head`` checks in every round that
-the model follows the rule before the design is compared. The design misses
-the orphan of a commit accepted in the cycle of a redirect of its thread, or
-while that rewind runs, when the head record lies 48 to 95 positions before
-the point and at most 48 before the commit. ``orphan_far_head`` and
-``orphan_traffic_free`` are listed as known failures.
+49 to 95 positions after it. The bench compares the design's commit results
+with the model in every cycle, and ``orphan_far_head`` checks in every round,
+once the commit's result has been compared, that the model follows the rule.
+The model gives no pointers of its records, so ``orphan_traffic`` and
+``orphan_traffic_free`` keep a copy of them, built from the model's responses,
+commit results and log occupancy, and check every commit result of the model
+against it by the same rule. The design misses the orphan of a commit
+accepted in the cycle of a redirect of its thread, or while that rewind runs
+(``obs_busy`` high), when the head record lies 48 to 95 positions before the
+point and at most 48 before the commit. ``orphan_traffic_free`` counts these
+commits from the copy's head record, the redirect point and the commit's
+pointer, reports the count as a figure and fails when it is 0.
+``orphan_far_head`` and ``orphan_traffic_free`` are listed as known failures.
 
 The counts that each test states are listed below. The bench adds one
 ``apb_unmapped`` for the unmapped read of every quiet point, which is not
@@ -387,7 +397,8 @@ Test                     Stated counts
 ``rdr_undelivered``      ``redirect_undelivered`` 24, ``redirect_far`` 8
 ``orphan``               ``orphan`` as removed by the model
 ``mut_orphan``           ``orphan`` 16
-``orphan_traffic``       ``orphan`` as removed by the model
+``orphan_traffic``       ``orphan`` as removed by the model, ``record_set`` one per
+                         retired record of an entry outside the commit's set
 ``orphan_rewind_end``    ``orphan`` 180, one per round
 ``orphan_far_head``      ``orphan`` as removed by the model
 ``orphan_traffic_free``  ``orphan`` as removed by the model, ``record_set`` one per
@@ -1458,14 +1469,16 @@ The checks below are partial or skipped, each for the stated reason.
 * The ports-only build compares no commit result. The tests whose checks
   read the observation nets (``quota_drop``, ``quota_lower``,
   ``idle_reach4``, ``quota_flush``, ``mode_same_cycle``, ``tokens``,
-  ``orphan_traffic`` and ``orphan_rewind_end``) are left out of
-  ``test-ports`` and ``test-small-ports``.
+  ``orphan_traffic``, ``orphan_traffic_free``, ``orphan_rewind_end`` and
+  ``orphan_far_head``) are left out of ``test-ports`` and
+  ``test-small-ports``.
 * ``orphan_traffic`` leaves out no further commit of a thread until a
   commit of that thread retires a record again. Every commit that removes
   an orphan leaves its own record behind, so without this the stale records
   at the head of the log would fall more than 48 positions behind the
   redirect points, where the pointer order of interface section 4.2 no
-  longer holds. Such records are not driven.
+  longer holds. ``orphan_traffic`` drives no such records, while
+  ``orphan_traffic_free`` and ``orphan_far_head`` do.
 * ``test-small`` and ``test-small-ports`` leave out the tests whose scripts
   keep more blocks of one thread in flight than 8 FTQ entries or place loops
   in sets drawn from 64 (section 3.2). Their scripts were not rewritten for

@@ -174,6 +174,14 @@ endtask
 // record can also fall a full 96 positions behind. A commit under the same
 // pointer and slot then retires it, and kx_top_chk flags record_set when its
 // entry lies in another set.
+//
+// The model gives no pointers of its records, so the test keeps them from
+// the model's responses, commit results and occupancy, and checks every
+// model commit result against them. A commit accepted in the cycle of a
+// redirect of its thread, or while obs_busy stays high after it, is counted
+// when its head record lies 48 to 95 positions before the redirect point and
+// at most 48 before the commit. leave_free fails without one, because its
+// seeds are kept to reach that corner.
 int       leave_permille;
 bit       leave_free;
 kx_fblock left_block [2];
@@ -192,10 +200,138 @@ int       ends_with_orphan;
 int       ends_with_other;
 int       ends_with_other_record;
 
+typedef struct {
+  int     ftq;
+  bit     slot;
+  longint accepted;
+} kx_log_point_t;
+
+kx_log_point_t model_log [2][$];
+bit            model_log_lost;
+bit            held_valid [2];
+int            held_ftq [2];
+bit            held_slot [2];
+int            far_head_commits;
+string         far_head_first;
+
+// Distance in positions from earlier to later, modulo LOG_DEPTH
+function int positions_after(int later, int earlier);
+  return (pos_of_ftq(later) - pos_of_ftq(earlier) + LOG_DEPTH) % LOG_DEPTH;
+endfunction
+
+function bit point_after(int ftq_a, bit slot_a, int ftq_b, bit slot_b);
+  int distance = positions_after(ftq_a, ftq_b);
+  return (distance >= 1 && distance <= FTQ_DEPTH) || (distance == 0 && slot_a && !slot_b);
+endfunction
+
+function void clear_model_log();
+  for (int t = 0; t < 2; t++) begin
+    model_log[t].delete();
+    held_valid[t] = 1'b0;
+  end
+  model_log_lost   = 1'b0;
+  far_head_commits = 0;
+  far_head_first   = "none";
+endfunction
+
+// Called after the step of a cycle, with the model's occupancy before it.
+// Within a cycle the model appends the request's records, removes the
+// youngest for the redirect and its squashes, and then removes the oldest
+// for each commit lane. After a loss of step the copy is no longer
+// followed, to avoid an error in every later cycle.
+function void follow_model_log(int occupancy [2]);
+  kx_cycle_t c = last_cycle;
+  longint    cycle = now - 1;
+  int        appended [2] = '{0, 0};
+  int        taken_out [2] = '{0, 0};
+
+  if (model_log_lost) return;
+
+  // Records of the request
+  if (acc_req) begin
+    kx_rsp_t       r = rsp_pipe[2'(now + 1)];
+    int            t = int'(r.thread);
+    kx_log_point_t record;
+    if (!r.valid) err($sformatf("orphan_traffic: no model response for the request of cycle %0d", cycle));
+    record.ftq      = r.ftq;
+    record.accepted = cycle;
+    for (int s = 0; s < 2; s++)
+      if (s == 0 ? r.hit[0] : r.records == 2 || (r.records == 1 && !r.hit[0])) begin
+        record.slot = 1'(s);
+        model_log[t].push_back(record);
+      end
+    appended[t] = r.records;
+  end
+
+  // Redirect and squash
+  for (int l = 0; l < 2; l++)
+    if (acc_obs[l].valid && (acc_obs[l].retire != 0 || acc_obs[l].orphan != 0)) taken_out[acc_obs[l].thread]++;
+  for (int t = 0; t < 2; t++) begin
+    int youngest = occupancy[t] + appended[t] - taken_out[t] - kx_model_log_occupancy(t);
+    bit redirect = c.rdr_valid && int'(c.rdr_thread) == t;
+    if (youngest < 0 || youngest > model_log[t].size() || (youngest > 0 && !redirect)) begin
+      err($sformatf("orphan_traffic: thread %0d log copy lost in cycle %0d (%0d records, model %0d before, %0d after)",
+                    t, cycle, model_log[t].size(), occupancy[t], kx_model_log_occupancy(t)));
+      model_log_lost = 1'b1;
+      return;
+    end
+    repeat (youngest) void'(model_log[t].pop_back());
+    if (redirect) begin
+      held_valid[t] = 1'b1;
+      held_ftq[t]   = c.rdr_ftq;
+      held_slot[t]  = c.rdr_slot;
+    end
+  end
+
+  // Commit lanes against the head record
+  for (int l = 0; l < 2; l++) begin
+    int            t;
+    int            expected = 0;
+    int            seen;
+    kx_log_point_t head;
+    if (!c.cmt_valid[l]) continue;
+    t = int'(c.cmt_thread[l]);
+
+    // A record is out of reach of commits up to its response cycle
+    if (model_log[t].size() > 0 && model_log[t][0].accepted + 2 < cycle) begin
+      head = model_log[t][0];
+      if (positions_after(c.cmt_ftq[l], head.ftq) == 0 && c.cmt_slot[l] == head.slot) expected = 2;
+      else if (point_after(c.cmt_ftq[l], c.cmt_slot[l], head.ftq, head.slot)) expected = 1;
+    end
+    seen = acc_obs[l].retire != 0 ? 2 : acc_obs[l].orphan != 0 ? 1 : 0;
+    if (seen != expected) begin
+      model_log_lost = 1'b1;
+      err($sformatf("orphan_traffic: model %s for the lane %0d commit of thread %0d at (0x%02x, %0d) in cycle %0d, %s by %s",
+                    far_head_name(seen), l, t, c.cmt_ftq[l], c.cmt_slot[l], cycle, far_head_name(expected),
+                    model_log[t].size() == 0 ? "an empty log" :
+                    $sformatf("head (0x%02x, %0d)", model_log[t][0].ftq, model_log[t][0].slot)));
+      return;
+    end
+
+    // Far head in a rewind
+    if (expected == 1 && held_valid[t] && (sampled_busy || (c.rdr_valid && int'(c.rdr_thread) == t)) &&
+        positions_after(held_ftq[t], head.ftq) >= FTQ_DEPTH &&
+        positions_after(c.cmt_ftq[l], head.ftq) <= FTQ_DEPTH) begin
+      if (far_head_commits == 0)
+        far_head_first = $sformatf("cycle %0d thread %0d lane %0d point (0x%02x, %0d) head (0x%02x, %0d) commit (0x%02x, %0d)",
+                                   cycle, t, l, held_ftq[t], held_slot[t], head.ftq, head.slot, c.cmt_ftq[l],
+                                   c.cmt_slot[l]);
+      far_head_commits++;
+    end
+
+    if (seen != 0 && model_log[t].size() > 0) void'(model_log[t].pop_front());
+  end
+
+  // The held point lasts while obs_busy stays high
+  for (int t = 0; t < 2; t++)
+    if (!sampled_busy && !(c.rdr_valid && int'(c.rdr_thread) == t)) held_valid[t] = 1'b0;
+endfunction
+
 task orphan_step();
   kx_rsp_t  p2;
   bit [1:0] orphan;
   bit [1:0] p2_record;
+  int       occupancy [2];
 
   // Commits left out
   for (int t = 0; t < 2; t++) begin
@@ -213,7 +349,16 @@ task orphan_step();
     end
   end
 
+  for (int t = 0; t < 2; t++) begin
+    occupancy[t] = kx_model_log_occupancy(t);
+    if (!model_log_lost && model_log[t].size() != occupancy[t]) begin
+      err($sformatf("orphan_traffic: thread %0d log copy holds %0d records, model %0d", t, model_log[t].size(),
+                    occupancy[t]));
+      model_log_lost = 1'b1;
+    end
+  end
   step();
+  follow_model_log(occupancy);
 
   orphan = 2'b00;
   for (int l = 0; l < 2; l++) begin
@@ -259,6 +404,7 @@ task test_orphan_traffic(int cycles, bit free = 1'b0);
     fe[t].inflight_limit     = FTQ_DEPTH - 4;
   end
   fresh_start();
+  clear_model_log();
 
   // Traffic
   leave_permille = 50;
@@ -299,9 +445,13 @@ task test_orphan_traffic(int cycles, bit free = 1'b0);
                    leave, orphans, orphans_removed[0], orphans_removed[1]));
   figure($sformatf("orphan_traffic rewind_ends=%0d with_orphan=%0d of_other_thread=%0d with_p2_record=%0d",
                    rewind_ends, ends_with_orphan, ends_with_other, ends_with_other_record));
+  figure($sformatf("orphan_traffic far_head_commits=%0d first: %s", far_head_commits, far_head_first));
   if (orphans_removed[0] == 0 || orphans_removed[1] == 0) err("corner not reached: no orphan on one of the lanes");
   if (ends_with_other == 0)
     err("corner not reached: no rewind ended in the cycle of an orphan of the other thread");
+  if (free && far_head_commits == 0)
+    err($sformatf({"corner not reached: no commit in a rewind of its thread with the head record %0d to %0d ",
+                   "positions before the point and at most %0d before the commit"}, FTQ_DEPTH, LOG_DEPTH - 1, FTQ_DEPTH));
 endtask
 
 // --------------------------------------------------------------------------
