@@ -1436,9 +1436,12 @@ The checks below are partial or skipped, each for the stated reason.
 * The count invariant of ``kx_spec_chk`` is evaluated in the cycle after a
   rewind ends, and skipped in cycles with a T1 retire, a kill, a flush or a
   waiting rewind, because the committed count of such an entry is still in
-  flight. The entry of a live orphan is left out from the orphan's T1 cycle
-  until the entry changes valid bit or generation, because its count keeps
-  the orphan's advance.
+  flight. The entry of a live orphan is left out from the orphan's T1 cycle,
+  because its count keeps the orphan's advance. It is taken back when the
+  entry changes valid bit or generation, or in the T2 cycle of a commit that
+  retires a live record of the entry whose final direction exits and learns
+  a committed count of 0, unless a live orphan of the same entry is removed
+  behind that record in the same cycle.
 * A quota drop while the same set is in T1 is reached only by the random
   phase of ``mode_same_cycle`` and the ``+mode_changes`` runs, not by a
   directed placement.

@@ -47,19 +47,26 @@ module kx_spec_chk #(
 
     // Rewind
     input logic rdr_valid,
+    input logic rdr_thread,
     input logic [$clog2(FTQ_DEPTH):0] rdr_ftq,
+    input logic rdr_slot,
     input logic rewind_busy,
     input logic run,
     input logic run_thread,
     input logic finish,
     input logic [`KX_THREADS-1:0] fdir_we,
     input logic [$clog2(LOG_DEPTH)-1:0] fdir_pos,
+    input logic [`KX_THREADS-1:0] point_valid,
     input logic [`KX_THREADS*($clog2(FTQ_DEPTH)+1)-1:0] point_ftq,
     input logic [`KX_THREADS-1:0] point_slot,
+    input logic [`KX_THREADS-1:0] point_misp,
+    input logic [`KX_THREADS-1:0] point_taken,
 
     // Commit pipeline and kills
     input logic [`KX_LANES-1:0] cmt_valid,
+    input logic [`KX_LANES-1:0] cmt_thread,
     input logic [`KX_LANES*($clog2(FTQ_DEPTH)+1)-1:0] cmt_ftq,
+    input logic [`KX_LANES-1:0] cmt_slot,
     input logic [`KX_SLOTS-1:0] pq_valid,
     input logic [$clog2(FTQ_DEPTH):0] pq_ftq,
     input logic [`KX_LANES-1:0] t1_retire,
@@ -67,6 +74,7 @@ module kx_spec_chk #(
     input logic [`KX_LANES*($clog2(SETS)+2)-1:0] t1_rec_entry,
     input logic [`KX_LANES-1:0] t1_rec_gen,
     input logic [`KX_LANES-1:0] t1_rec_dead,
+    input logic [`KX_LANES*REC_W-1:0] t1_rec,
     input logic [`KX_LANES-1:0] t2_ccnt_we,
     input logic [`KX_LANES*($clog2(SETS)+2)-1:0] t2_ccnt_entry,
     input logic [`KX_LANES*`KX_CNT_W-1:0] t2_ccnt_value,
@@ -324,28 +332,107 @@ module kx_spec_chk #(
     end
   end
 
-  // A live orphan keeps its advance in the speculative count (interface
-  // section 12), so its entry is left out until its valid bit or generation
-  // changes. The log drops the orphan at the end of its C cycle, so the mask
-  // takes the entry from the T1 cycle on, and an entry change ends it in the
-  // cycle that shows the change.
-  logic [ENTRIES-1:0] diverged;
-  logic [ENTRIES-1:0] valid_q;
-  logic [ENTRIES-1:0] gen_q;
-  logic [ENTRIES-1:0] orphan_live;
-  logic [ENTRIES-1:0] left_out;
+  // A live orphan keeps its advance in the speculative count (Interface
+  // Specification section 12), so its entry is left out from the orphan's T1
+  // cycle, by which the log has dropped the orphan, until the entry changes
+  // valid bit or generation or an exit retire takes it back.
+  logic [  ENTRIES-1:0] diverged;
+  logic [  ENTRIES-1:0] valid_q;
+  logic [  ENTRIES-1:0] gen_q;
+  logic [`KX_LANES-1:0] orphan_lane;
+  logic [  ENTRIES-1:0] orphan_live;
+  logic [  ENTRIES-1:0] rejoined;
+  logic [  ENTRIES-1:0] left_out;
 
   always_comb begin
+    logic [ENTRY_W-1:0] entry;
+
     orphan_live = '0;
     for (int lane = 0; lane < `KX_LANES; lane++) begin
-      if (t1_orphan[lane] && !t1_rec_dead[lane] &&
-          (t1_rec_gen[lane] == ent_gen[t1_rec_entry[lane*ENTRY_W+:ENTRY_W]])) begin
-        orphan_live[t1_rec_entry[lane*ENTRY_W+:ENTRY_W]] = 1'b1;
+      entry = t1_rec_entry[lane*ENTRY_W+:ENTRY_W];
+      orphan_lane[lane] = t1_orphan[lane] && !t1_rec_dead[lane] &&
+          (t1_rec_gen[lane] == ent_gen[entry]);
+      if (orphan_lane[lane]) orphan_live[entry] = 1'b1;
+    end
+  end
+
+  // Exit retire of the oldest record
+  // A live retire whose final direction exits and whose learning writes
+  // commit 0 takes the entry back in its T2 cycle, because its record has
+  // already set spec to 0 and both counts then follow the same later records.
+  logic [        `KX_LANES-1:0] point_held;
+  logic [        `KX_LANES-1:0] point_held_q;
+  logic [        `KX_LANES-1:0] thread_q;
+  logic [        `KX_LANES-1:0] final_exit;
+  logic [        `KX_LANES-1:0] exit_retire;
+  logic [        `KX_LANES-1:0] exit_retire_q;
+  logic [`KX_LANES*ENTRY_W-1:0] exit_entry_q;
+
+  // Held or incoming redirect at the commit's point
+  always_comb begin
+    logic                 thread;
+    logic [FTQ_PTR_W-1:0] ptr;
+    logic                 slot;
+
+    for (int lane = 0; lane < `KX_LANES; lane++) begin
+      thread = cmt_thread[lane];
+      ptr = cmt_ftq[lane*FTQ_PTR_W+:FTQ_PTR_W];
+      slot = cmt_slot[lane];
+      point_held[lane] = (point_valid[thread] &&
+                          (point_ftq[thread*FTQ_PTR_W+:FTQ_PTR_W] == ptr) &&
+                          (point_slot[thread] == slot)) ||
+          (rdr_valid && (rdr_thread == thread) && (rdr_ftq == ptr) && (rdr_slot == slot));
+    end
+  end
+
+  // The correction of such a redirect reaches the retired record only after
+  // C, so its direction is taken from the point flags, which hold every
+  // redirect up to C in the T1 cycle.
+  always_comb begin
+    logic [ENTRY_W-1:0] entry;
+
+    for (int lane = 0; lane < `KX_LANES; lane++) begin
+      entry = t1_rec_entry[lane*ENTRY_W+:ENTRY_W];
+      if (point_held_q[lane] && point_misp[thread_q[lane]]) begin
+        final_exit[lane] = (point_taken[thread_q[lane]] != ent_dir[entry]);
+      end else begin
+        final_exit[lane] = (t1_rec[lane*REC_W+R_FDIR] != ent_dir[entry]);
+      end
+      exit_retire[lane] = t1_retire[lane] && !t1_rec_dead[lane] &&
+          (t1_rec_gen[lane] == ent_gen[entry]) && final_exit[lane];
+    end
+
+    // A lane 1 orphan of the same entry is younger than the lane 0 record.
+    if (orphan_lane[1] && (t1_rec_entry[ENTRY_W+:ENTRY_W] == t1_rec_entry[0+:ENTRY_W])) begin
+      exit_retire[0] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    rejoined = '0;
+    for (int lane = 0; lane < `KX_LANES; lane++) begin
+      if (exit_retire_q[lane] && t2_ccnt_we[lane] && (t2_ccnt_value[lane*CNT_W+:CNT_W] == '0) &&
+          (t2_ccnt_entry[lane*ENTRY_W+:ENTRY_W] == exit_entry_q[lane*ENTRY_W+:ENTRY_W])) begin
+        rejoined[exit_entry_q[lane*ENTRY_W+:ENTRY_W]] = 1'b1;
       end
     end
   end
 
-  assign left_out = (diverged & ~((valid_q ^ ent_valid) | (gen_q ^ ent_gen))) | orphan_live;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      point_held_q  <= '0;
+      exit_retire_q <= '0;
+    end else begin
+      point_held_q  <= point_held;
+      exit_retire_q <= exit_retire;
+    end
+    thread_q     <= cmt_thread;
+    exit_entry_q <= t1_rec_entry;
+  end
+
+  // Mask
+  assign left_out = (diverged & ~((valid_q ^ ent_valid) | (gen_q ^ ent_gen) | rejoined)) |
+      orphan_live;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -461,9 +548,13 @@ bind kx_top kx_spec_chk #(
     .top_bank1     (u_spec.gen_log[1].u_log.top_bank_reg),
     .pop_mask1     (u_spec.gen_log[1].u_log.pop_mask),
     .rdr_valid     (u_spec.rdr_valid_in),
+    .rdr_thread    (u_spec.rdr_thread),
     .rdr_ftq       (u_spec.rdr_ftq),
+    .rdr_slot      (u_spec.rdr_slot),
     .cmt_valid     (u_spec.cmt_valid_in),
+    .cmt_thread    (u_spec.cmt_thread),
     .cmt_ftq       (u_spec.cmt_ftq),
+    .cmt_slot      (u_spec.cmt_slot),
     .pq_valid      (u_spec.pq_valid_in),
     .pq_ftq        (u_spec.pq_ftq),
     .rewind_busy   (u_spec.rewind_busy),
@@ -472,13 +563,17 @@ bind kx_top kx_spec_chk #(
     .finish        (u_spec.u_rewind.finish_now),
     .fdir_we       (u_spec.u_rewind.fdir_we),
     .fdir_pos      (u_spec.u_rewind.fdir_pos),
+    .point_valid   (u_spec.u_rewind.rdr_valid_reg),
     .point_ftq     (u_spec.u_rewind.rdr_ftq_reg),
     .point_slot    (u_spec.u_rewind.rdr_slot_reg),
+    .point_misp    (u_spec.u_rewind.rdr_misp_reg),
+    .point_taken   (u_spec.u_rewind.rdr_taken_reg),
     .t1_retire     (u_spec.t1_retire),
     .t1_orphan     (u_spec.t1_orphan),
     .t1_rec_entry  (u_spec.t1_rec_entry),
     .t1_rec_gen    (u_spec.t1_rec_gen),
     .t1_rec_dead   (u_spec.t1_rec_dead),
+    .t1_rec        (u_spec.t1_rec_reg),
     .t2_ccnt_we    (u_spec.t2_ccnt_we),
     .t2_ccnt_entry (u_spec.t2_ccnt_entry),
     .t2_ccnt_value (u_spec.t2_ccnt_value),
