@@ -76,7 +76,8 @@ coverage-report:
 	verilator_coverage --annotate $(COV_BUILD)/annotate_toggle --annotate-min 1 $(COV_BUILD)/toggle.dat > /dev/null
 	python3 dv/cover/kx_cov_report.py --info $(COV_BUILD)/merged.info --dat $(COV_BUILD)/merged.dat \
 	  --toggle $(COV_BUILD)/toggle.dat --exclude dv/cover/kx_cov_exclude.txt --results $(COV_TB)/results.txt \
-	  --results $(COV_UNIT)/results.txt --results $(COV_TOGGLE)/results.txt --out $(COV_BUILD)/report.txt
+	  --results $(COV_UNIT)/results.txt --results $(COV_TOGGLE)/results.txt --known dv/known_failures.txt \
+	  --out $(COV_BUILD)/report.txt
 
 # ----------------------------------------------------------------------------
 # Continuous integration

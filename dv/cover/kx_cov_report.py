@@ -225,6 +225,7 @@ def main():
     parser.add_argument("--toggle", required=True)
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--results", action="append", default=[])
+    parser.add_argument("--known", required=True)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -302,16 +303,28 @@ def main():
                     ("FAIL" if missed else "PASS", len(expected) - len(missed), len(expected),
                      (", missed " + " ".join(missed)) if missed else ""))
 
+    # A run listed as a known failure fails here as in make test, and its
+    # coverage data still counts.
+    known = set()
+    with open(args.known) as handle:
+        for text in handle:
+            fields = text.split()
+            if fields and not fields[0].startswith("#"):
+                known.add(fields[0])
     failed_runs = []
+    known_runs = []
     for name in args.results:
         with open(name) as handle:
             for text in handle:
                 if text.startswith("FAIL "):
-                    failed_runs.append(text.strip()[5:])
+                    fields = text.split()
+                    if len(fields) < 2:
+                        fail("unparsed line in %s: %r" % (name, text.strip()))
+                    (known_runs if fields[1] in known else failed_runs).append(fields[1])
                 elif not text.startswith("PASS "):
                     fail("unparsed line in %s: %r" % (name, text.strip()))
-    verdicts.append("%s coverage_runs %d failed in the instrumented builds" %
-                    ("FAIL" if failed_runs else "PASS", len(failed_runs)))
+    verdicts.append("%s coverage_runs %d failed in the instrumented builds, %d known failures" %
+                    ("FAIL" if failed_runs else "PASS", len(failed_runs), len(known_runs)))
 
     # A net rule that matches no toggle point names a net that is gone.
     report.append("")
