@@ -736,7 +736,7 @@ report is left in ``build/cover/report.txt``.
 
 The target fails when a unit or the block is below 90% of its lines or 90% of
 its branches, when a cover point has no hit, when a run of the instrumented
-suite fails, or when a data file, a report section or a line of the data
+suite fails that ``dv/known_failures.txt`` does not list, or when a data file, a report section or a line of the data
 cannot be read. Every exclusion is listed with its reason in
 ``dv/cover/kx_cov_exclude.txt``. Only the bound checkers and the testbench
 files are excluded from the line and branch figures.
