@@ -276,6 +276,22 @@ Test                       Purpose
                            inverted way, and a redirect rewinds over records
                            made before the inversion; on lane 0 and lane 1, for
                            both threads
+``count_other_dir``        Live records retired by commits whose outcome
+                           differs from the final direction, with no
+                           correction: a continue committed as an exit, an
+                           exit committed as a continue, the first again
+                           with a mispredicting redirect at the committed
+                           slot one cycle after its commit, and both slots of
+                           one entry retired in one cycle with the other
+                           outcome on lane 1 or on lane 0; each round ends
+                           with a rewind, then an exit retire that takes the
+                           entry back and another rewind, on lane 0 and
+                           lane 1, for both threads
+``count_wrong_set``        Live records retired by commits with a PC of
+                           another set: a continue, an exit after a
+                           committed continue, and a lane 1 continue beside a
+                           lane 0 exit of the same entry in its set; rounds
+                           as in ``count_other_dir``
 ``workload``               Loop kernels run on Spike, replayed as commits, with
                            the accuracy figures of the requirements
 =========================  ======================================================
@@ -353,7 +369,8 @@ More than 48 blocks of a thread in flight       ``rdr_far_point``, and the full
                                                 ``log_room``, ``log_full_t1``
 Redirect naming a block without a delivered     ``rdr_undelivered``
 response
-Record entry outside the commit's set           ``cmt_wrong_set``
+Record entry outside the commit's set           ``cmt_wrong_set``,
+                                                ``count_wrong_set``
 ``s_flush_kind`` of 3                           ``flush_random``
 Redirect point more than 48 positions before    ``rdr_far_point``, ``rdr_undelivered``
 the youngest accepted request of its thread
@@ -404,6 +421,7 @@ Test                     Stated counts
 ``orphan_traffic_free``  ``orphan`` as removed by the model, ``record_set`` one per
                          retired record of an entry outside the commit's set
 ``cmt_wrong_set``        ``record_set`` 12
+``count_wrong_set``      ``record_set`` 12
 ``rdr_far_point``        ``redirect_far`` 4, ``in_flight`` 4
 ``rdr_committed``        ``redirect_committed`` 4
 ``regs``                 ``apb_unmapped`` one per unmapped transfer
@@ -413,6 +431,9 @@ Test                     Stated counts
 The rule was checked on a copy of the tree in which ``cmt_wrong_set`` drives
 one wrong-set commit more than it states, and that run failed with
 ``record_set raised 13 times, 12 stated``.
+
+A commit whose outcome differs from its record's final direction with no
+correction is not a protocol error, so ``count_other_dir`` states no flag.
 
 A redirect at a pointer that no request carried lies ahead of the youngest
 request, so by the order of interface section 4.2 it is more than 48
@@ -453,10 +474,10 @@ through the debug registers alone in the ports-only build. The outcome of
 the runs on this tree is given below. These runs predate the tests of the
 slot response and the learned loop direction, which were not run in the
 option builds. ``dir_change_rewind`` keeps 30 blocks in flight and is left
-out at the reduced size. ``alloc_beside_overflow`` and
-``alloc_beside_invert`` are later than the table. They were run alone in
-all four builds (full and reduced size, with and without the observation
-nets) and passed in each. ``orphan_traffic``, ``orphan_traffic_free``,
+out at the reduced size. ``alloc_beside_overflow``, ``alloc_beside_invert``,
+``count_other_dir`` and ``count_wrong_set`` are later than the table. They
+were run alone in all four builds (full and reduced size, with and without
+the observation nets) and passed in each. ``orphan_traffic``, ``orphan_traffic_free``,
 ``orphan_rewind_end`` and ``orphan_far_head`` were not run in the option
 builds.
 
@@ -957,6 +978,8 @@ mode-change flush matches it, or when its entry later changes valid or
 generation. An entry whose live record was retired by a commit in the other
 direction without a redirect is left out of the count check until its next
 allocation, because the counts then differ by the rules of the specification.
+A live record retired by a commit with a PC of another set is not left out,
+so ``count_wrong_set`` fails ``a_count`` in the instrumented build.
 
 7.4 Formal proofs
 -----------------
@@ -1447,12 +1470,15 @@ The checks below are partial or skipped, each for the stated reason.
 * The count invariant of ``kx_spec_chk`` is evaluated in the cycle after a
   rewind ends, and skipped in cycles with a T1 retire, a kill, a flush or a
   waiting rewind, because the committed count of such an entry is still in
-  flight. The entry of a live orphan is left out from the orphan's T1 cycle,
-  because its count keeps the orphan's advance. It is taken back when the
-  entry changes valid bit or generation, or in the T2 cycle of a commit that
-  retires a live record of the entry whose final direction exits and learns
-  a committed count of 0, unless a live orphan of the same entry is removed
-  behind that record in the same cycle.
+  flight. An entry is left out from the T1 cycle of a live orphan, of a
+  live retire by a commit with a PC of another set and of a live retire by
+  a commit whose outcome differs from the record's final direction, because
+  its speculative count keeps the record's advance and its committed count
+  does not. It is taken back when the entry changes valid bit or
+  generation, or in the T2 cycle of a commit in the entry's set that
+  retires a live record of the entry whose final direction and outcome exit
+  and learns a committed count of 0, unless lane 1 leaves out the same entry
+  in that commit's T1 cycle.
 * A quota drop while the same set is in T1 is reached only by the random
   phase of ``mode_same_cycle`` and the ``+mode_changes`` runs, not by a
   directed placement.

@@ -1214,6 +1214,7 @@ class kx_bench;
   `include "kx_tests_dir.svh"
   `include "kx_tests_toggle.svh"
   `include "kx_tests_orphan.svh"
+  `include "kx_tests_count.svh"
 
   // ------------------------------------------------------------------------
   // Entry

@@ -98,6 +98,7 @@ TB_TESTS += toggle_domains__1 toggle_limits__1 toggle_owner__1 toggle_overflow_p
 TB_TESTS += orphan_traffic__2 orphan_traffic__3 orphan_traffic__6 orphan_rewind_end__1
 TB_TESTS += orphan_far_head__1 orphan_traffic_free__1 orphan_traffic_free__4 orphan_traffic_free__6 \
             orphan_traffic_free__7 orphan_traffic_free__8 orphan_traffic_free__9 orphan_traffic_free__10
+TB_TESTS += count_other_dir__1 count_wrong_set__1
 
 # --------------------------------------------------------------------------
 # Tests left out of the option runs, by name, with their reasons
@@ -154,6 +155,7 @@ TB_SRCS := $(TB_ROOT)/dv/tb/kx_tb_pkg.sv $(TB_ROOT)/dv/tb/kx_bench.svh \
            $(TB_ROOT)/dv/tb/kx_tests_work.svh $(TB_ROOT)/dv/tb/kx_tests_mut.svh \
            $(TB_ROOT)/dv/tb/kx_tests_err.svh $(TB_ROOT)/dv/tb/kx_tests_dir.svh \
            $(TB_ROOT)/dv/tb/kx_tests_toggle.svh $(TB_ROOT)/dv/tb/kx_tests_orphan.svh \
+           $(TB_ROOT)/dv/tb/kx_tests_count.svh \
            $(TB_ROOT)/dv/tb/tb_top.sv
 TB_RTL  := $(wildcard $(TB_ROOT)/rtl/*.v $(TB_ROOT)/rtl/*.vh $(TB_ROOT)/rtl/chk/*.sv) \
            $(TB_ROOT)/rtl/kx.f $(TB_ROOT)/rtl/kx_chk.f

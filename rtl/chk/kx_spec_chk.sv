@@ -67,6 +67,8 @@ module kx_spec_chk #(
     input logic [`KX_LANES-1:0] cmt_thread,
     input logic [`KX_LANES*($clog2(FTQ_DEPTH)+1)-1:0] cmt_ftq,
     input logic [`KX_LANES-1:0] cmt_slot,
+    input logic [`KX_LANES-1:0] cmt_taken,
+    input logic [`KX_LANES*`KX_PC_W-1:0] cmt_pc,
     input logic [`KX_SLOTS-1:0] pq_valid,
     input logic [$clog2(FTQ_DEPTH):0] pq_ftq,
     input logic [`KX_LANES-1:0] t1_retire,
@@ -91,7 +93,8 @@ module kx_spec_chk #(
 );
 
   localparam ENTRIES = SETS * `KX_WAYS;
-  localparam ENTRY_W = $clog2(SETS) + 2;
+  localparam SET_W = $clog2(SETS);
+  localparam ENTRY_W = SET_W + `KX_WAY_W;
   localparam FTQ_PTR_W = $clog2(FTQ_DEPTH) + 1;
   localparam CNT_W = `KX_CNT_W;
   localparam POS_W = $clog2(LOG_DEPTH);
@@ -99,6 +102,7 @@ module kx_spec_chk #(
   localparam CYCLE_W = 16;
 
   `include "kx_record.vh"
+  `include "kx_func.vh"
 
   initial begin
     a_record_width :
@@ -332,10 +336,12 @@ module kx_spec_chk #(
     end
   end
 
-  // A live orphan keeps its advance in the speculative count (Interface
-  // Specification section 12), so its entry is left out from the orphan's T1
-  // cycle, by which the log has dropped the orphan, until the entry changes
-  // valid bit or generation or an exit retire takes it back.
+  // A live orphan, a live retire outside the commit's set and a live retire
+  // whose outcome differs from its final direction leave the record's
+  // advance in spec but not in commit (Interface Specification sections 6.2,
+  // 7.1 and 12). Such an entry is left out from the T1 cycle, by which the
+  // log has dropped the record, until it changes valid bit or generation or
+  // an exit retire takes it back.
   logic [  ENTRIES-1:0] diverged;
   logic [  ENTRIES-1:0] valid_q;
   logic [  ENTRIES-1:0] gen_q;
@@ -356,19 +362,13 @@ module kx_spec_chk #(
     end
   end
 
-  // Exit retire of the oldest record
-  // A live retire whose final direction exits and whose learning writes
-  // commit 0 takes the entry back in its T2 cycle, because its record has
-  // already set spec to 0 and both counts then follow the same later records.
-  logic [        `KX_LANES-1:0] point_held;
-  logic [        `KX_LANES-1:0] point_held_q;
-  logic [        `KX_LANES-1:0] thread_q;
-  logic [        `KX_LANES-1:0] final_exit;
-  logic [        `KX_LANES-1:0] exit_retire;
-  logic [        `KX_LANES-1:0] exit_retire_q;
-  logic [`KX_LANES*ENTRY_W-1:0] exit_entry_q;
-
   // Held or incoming redirect at the commit's point
+  logic [`KX_LANES-1:0] point_held;
+  logic [`KX_LANES-1:0] point_held_q;
+  logic [`KX_LANES-1:0] thread_q;
+  logic [`KX_LANES-1:0] taken_q;
+  logic [`KX_LANES*SET_W-1:0] set_q;
+
   always_comb begin
     logic                 thread;
     logic [FTQ_PTR_W-1:0] ptr;
@@ -385,25 +385,54 @@ module kx_spec_chk #(
     end
   end
 
-  // The correction of such a redirect reaches the retired record only after
-  // C, so its direction is taken from the point flags, which hold every
-  // redirect up to C in the T1 cycle.
+  // Live retires
+  // The correction of a held or incoming redirect at the commit's point
+  // reaches the retired record only after C, so its direction is taken from
+  // the point flags, which hold every redirect up to C in the T1 cycle.
+  logic [`KX_LANES-1:0] final_dir;
+  logic [`KX_LANES-1:0] retire_live;
+  logic [`KX_LANES-1:0] apart_lane;
+  logic [  ENTRIES-1:0] apart_live;
+
   always_comb begin
     logic [ENTRY_W-1:0] entry;
 
+    apart_live = '0;
     for (int lane = 0; lane < `KX_LANES; lane++) begin
       entry = t1_rec_entry[lane*ENTRY_W+:ENTRY_W];
       if (point_held_q[lane] && point_misp[thread_q[lane]]) begin
-        final_exit[lane] = (point_taken[thread_q[lane]] != ent_dir[entry]);
+        final_dir[lane] = point_taken[thread_q[lane]];
       end else begin
-        final_exit[lane] = (t1_rec[lane*REC_W+R_FDIR] != ent_dir[entry]);
+        final_dir[lane] = t1_rec[lane*REC_W+R_FDIR];
       end
-      exit_retire[lane] = t1_retire[lane] && !t1_rec_dead[lane] &&
-          (t1_rec_gen[lane] == ent_gen[entry]) && final_exit[lane];
+      retire_live[lane] = t1_retire[lane] && !t1_rec_dead[lane] &&
+          (t1_rec_gen[lane] == ent_gen[entry]);
+      apart_lane[lane] = retire_live[lane] &&
+          ((entry[ENTRY_W-1:`KX_WAY_W] != set_q[lane*SET_W+:SET_W]) ||
+           (final_dir[lane] != taken_q[lane]));
+      if (apart_lane[lane]) apart_live[entry] = 1'b1;
+    end
+  end
+
+  // Exit retire of the oldest record
+  // A live retire in its own set whose final direction and outcome both exit
+  // and whose learning writes commit 0 takes the entry back in its T2 cycle,
+  // because its record has already set spec to 0 and both counts then follow
+  // the same later records.
+  logic [        `KX_LANES-1:0] exit_retire;
+  logic [        `KX_LANES-1:0] exit_retire_q;
+  logic [`KX_LANES*ENTRY_W-1:0] exit_entry_q;
+
+  always_comb begin
+    for (int lane = 0; lane < `KX_LANES; lane++) begin
+      exit_retire[lane] = retire_live[lane] && !apart_lane[lane] &&
+          (final_dir[lane] != ent_dir[t1_rec_entry[lane*ENTRY_W+:ENTRY_W]]);
     end
 
-    // A lane 1 orphan of the same entry is younger than the lane 0 record.
-    if (orphan_lane[1] && (t1_rec_entry[ENTRY_W+:ENTRY_W] == t1_rec_entry[0+:ENTRY_W])) begin
+    // A lane 1 orphan or apart retire of the same entry lies behind the lane 0
+    // record, and its mark is set in this cycle, ahead of the lane 0 release.
+    if ((orphan_lane[1] || apart_lane[1]) &&
+        (t1_rec_entry[ENTRY_W+:ENTRY_W] == t1_rec_entry[0+:ENTRY_W])) begin
       exit_retire[0] = 1'b0;
     end
   end
@@ -428,11 +457,15 @@ module kx_spec_chk #(
     end
     thread_q     <= cmt_thread;
     exit_entry_q <= t1_rec_entry;
+    for (int lane = 0; lane < `KX_LANES; lane++) begin
+      taken_q[lane]            <= cmt_taken[lane];
+      set_q[lane*SET_W+:SET_W] <= kx_fold_set(cmt_pc[lane*`KX_PC_W+:`KX_PC_W]);
+    end
   end
 
   // Mask
   assign left_out = (diverged & ~((valid_q ^ ent_valid) | (gen_q ^ ent_gen) | rejoined)) |
-      orphan_live;
+      orphan_live | apart_live;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -555,6 +588,8 @@ bind kx_top kx_spec_chk #(
     .cmt_thread    (u_spec.cmt_thread),
     .cmt_ftq       (u_spec.cmt_ftq),
     .cmt_slot      (u_spec.cmt_slot),
+    .cmt_taken     (s_cmt_taken),
+    .cmt_pc        (s_cmt_pc),
     .pq_valid      (u_spec.pq_valid_in),
     .pq_ftq        (u_spec.pq_ftq),
     .rewind_busy   (u_spec.rewind_busy),
