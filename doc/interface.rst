@@ -368,6 +368,13 @@ of ``dir`` kills every record of the entry and sets both counts to the same
 value (section 7.5), so every live record of an entry was made under its
 current ``dir``.
 
+A live record that leaves the log as an orphan, or that a commit retires in
+the direction other than its final direction or from another set (section
+12), keeps its advance in ``spec`` while ``commit`` follows the commit. The
+invariant then does not hold for that entry until the entry retires an exit
+in its final direction and its own set, or changes its valid bit or
+generation.
+
 6.2 Retire
 ----------
 

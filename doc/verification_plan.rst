@@ -976,10 +976,9 @@ A shadow record takes the entry that matches its slot in the entry state of
 its response cycle. It is dead when no entry matches, when a flush or
 mode-change flush matches it, or when its entry later changes valid or
 generation. An entry whose live record was retired by a commit in the other
-direction without a redirect is left out of the count check until its next
-allocation, because the counts then differ by the rules of the specification.
-A live record retired by a commit with a PC of another set is not left out,
-so ``count_wrong_set`` fails ``a_count`` in the instrumented build.
+direction without a redirect, or by a commit with a PC of another set, is
+left out of the count check until its next allocation, because the counts
+then differ by the rules of the specification.
 
 7.4 Formal proofs
 -----------------

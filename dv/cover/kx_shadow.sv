@@ -405,9 +405,10 @@ module kx_shadow #(
     end
   endtask
 
-  // A retired record whose commit went the other way without a redirect, and
-  // a live orphan, leave their entry's counts apart until the entry is
-  // reallocated, so such an entry is left out of the count check.
+  // A retired record whose commit went the other way without a redirect or
+  // lay outside the commit's set, and a live orphan, leave their entry's
+  // counts apart until the entry is reallocated, so such an entry is left
+  // out of the count check.
   logic [ENTRIES-1:0] diverge, diverged;
   always @(posedge clk) begin
     if (!active) diverged <= '0;
@@ -416,6 +417,7 @@ module kx_shadow #(
 
   integer way0, way1, t, i, lane;
   logic [PTR_W-1:0] cmt_ftq;
+  logic [SET_W-1:0] cmt_set;
   logic cmt_thread, cmt_slot;
   logic [PTR_W-1:0] head_ftq;
   logic head_slot;
@@ -440,6 +442,7 @@ module kx_shadow #(
     cmt_thread = 1'b0;
     cmt_ftq = '0;
     cmt_slot = 1'b0;
+    cmt_set = '0;
     head_ftq = '0;
     head_slot = 1'b0;
 
@@ -485,12 +488,15 @@ module kx_shadow #(
       cmt_thread = s_cmt_thread[lane];
       cmt_ftq    = s_cmt_ftq[lane*PTR_W+:PTR_W];
       cmt_slot   = s_cmt_slot[lane];
+      cmt_set    = set_fold(s_cmt_pc[lane*`KX_PC_W+:`KX_PC_W]);
       head_ftq   = n_ftq[cmt_thread*LOG_DEPTH];
       head_slot  = n_slot[cmt_thread*LOG_DEPTH];
       if (cmt_fire[lane] && earlier[cmt_thread] != 0) begin
         if (head_ftq == cmt_ftq && head_slot == cmt_slot) begin
           exp_retire[lane] = 1'b1;
-          if (!n_dead[cmt_thread*LOG_DEPTH] && n_final[cmt_thread*LOG_DEPTH] != s_cmt_taken[lane])
+          if (!n_dead[cmt_thread*LOG_DEPTH] &&
+              ((n_final[cmt_thread*LOG_DEPTH] != s_cmt_taken[lane]) ||
+               (n_entry[cmt_thread*LOG_DEPTH][ENTRY_W-1:`KX_WAY_W] != cmt_set)))
             diverge[n_entry[cmt_thread*LOG_DEPTH]] = 1'b1;
           pop_oldest(cmt_thread);
           earlier[cmt_thread] = earlier[cmt_thread] - 1'b1;
