@@ -204,6 +204,18 @@ record while the redirect runs or waits. A finish in the cycle of that load
 takes the point from the group registers directly, so the load adds no
 cycle to the rewind.
 
+A commit must not see a record that the rewind removes, and it sees the head
+and the next record in the cycle of the redirect already. Each log keeps a
+bit per position that holds a record and compares every record with the
+held point and with the redirect pointer of the cycle. The head record is
+removed exactly when no record at or above it is kept, so a head record more
+than ``FTQ_DEPTH`` positions before the point, which the pointer order finds
+younger, stays when an older record above it stops the walk. The records
+that P2 appends in the redirect cycle take part. When a new point replaces
+a held one, the walk still pops its group of that cycle by the held point,
+and a record of that group that is younger than the held point counts as
+removed.
+
 A second redirect of the running or waiting thread is compared with the
 held point in the order of section 4.2. An older point replaces it and sends
 the walk back to reading, an equal point adds its mispredict, and a younger
@@ -508,9 +520,9 @@ Port                     Width               Dir  Meaning
 ``ent_commit``           ENTRIES*CNT_W       out  Observation
 =======================  ==================  ===  ======================================
 
-A head record younger than a redirect point of its thread, of the same
-cycle or held by a running or waiting rewind, is not retired, because the
-redirect is ordered before the commit and removes it. The T1 outputs
+A head record that the rewind of a redirect of its thread removes, of the
+same cycle or held by a running or waiting rewind, is not retired, because
+the redirect is ordered before the commit (section 2.3). The T1 outputs
 describe the commit accepted in the previous cycle. Lane 1 retires the head
 record when lane 0 is of the other thread or retired nothing, and the record
 after the head when lane 0 of the same thread retired or removed one.

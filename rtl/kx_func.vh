@@ -65,6 +65,26 @@ function automatic [FTQ_PTR_W-1:0] kx_ptr_lin;
   end
 endfunction
 
+// Pointer order on pointers with an index below FTQ_DEPTH, the only ones
+// that reach the ports, computed without the adder of the linear position
+function automatic kx_point_younger;
+  input [FTQ_PTR_W-1:0] ptr_a;
+  input slot_a;
+  input [FTQ_PTR_W-1:0] ptr_b;
+  input slot_b;
+  reg [FTQ_PTR_W-2:0] index_a;
+  reg [FTQ_PTR_W-2:0] index_b;
+  begin
+    index_a = ptr_a[FTQ_PTR_W-2:0];
+    index_b = ptr_b[FTQ_PTR_W-2:0];
+    if (ptr_a[FTQ_PTR_W-1] == ptr_b[FTQ_PTR_W-1]) begin
+      kx_point_younger = (index_a > index_b) || ((index_a == index_b) && slot_a && !slot_b);
+    end else begin
+      kx_point_younger = (index_a <= index_b);
+    end
+  end
+endfunction
+
 // ----------------------------------------------------------------------------
 // Decoded flush match: whole threads, or one domain in both threads
 // ----------------------------------------------------------------------------

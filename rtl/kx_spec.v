@@ -109,26 +109,6 @@ module kx_spec #(
 
   `include "kx_func.vh"
 
-  // Pointer order on pointers with an index below FTQ_DEPTH, the only ones
-  // that reach the ports, computed without the adder of the linear position.
-  function automatic point_younger;
-    input [FTQ_PTR_W-1:0] ptr_a;
-    input slot_a;
-    input [FTQ_PTR_W-1:0] ptr_b;
-    input slot_b;
-    reg [FTQ_PTR_W-2:0] index_a;
-    reg [FTQ_PTR_W-2:0] index_b;
-    begin
-      index_a = ptr_a[FTQ_PTR_W-2:0];
-      index_b = ptr_b[FTQ_PTR_W-2:0];
-      if (ptr_a[FTQ_PTR_W-1] == ptr_b[FTQ_PTR_W-1]) begin
-        point_younger = (index_a > index_b) || ((index_a == index_b) && slot_a && !slot_b);
-      end else begin
-        point_younger = (index_a <= index_b);
-      end
-    end
-  endfunction
-
   // --------------------------------------------------------------------------
   // Input qualification
   // --------------------------------------------------------------------------
@@ -237,6 +217,7 @@ module kx_spec #(
   wire [`KX_THREADS*POS_W-1:0] log_top;
   wire [`KX_THREADS*2*REC_W-1:0] hd_rec;
   wire [`KX_THREADS*2-1:0] hd_dead;
+  wire [`KX_THREADS*2-1:0] hd_removed;
   wire [`KX_THREADS*LOG_BANKS*REC_W-1:0] grp_rec;
   wire [`KX_THREADS*LOG_BANKS-1:0] grp_dead;
   wire [`KX_THREADS*LOG_BANKS*(FTQ_PTR_W+1)-1:0] bank_key;
@@ -246,6 +227,11 @@ module kx_spec #(
   wire [`KX_THREADS-1:0] fdir_we;
   wire [POS_W-1:0] fdir_pos;
   wire fdir_value;
+  wire [`KX_THREADS-1:0] hold_valid;
+  wire [`KX_THREADS*FTQ_PTR_W-1:0] hold_ftq;
+  wire [`KX_THREADS-1:0] hold_slot;
+  wire [`KX_THREADS-1:0] point_new;
+  wire [`KX_THREADS-1:0] walk_read;
 
   genvar log_thread;
   generate
@@ -283,11 +269,19 @@ module kx_spec #(
           .fdir_we      (fdir_we[log_thread]),
           .fdir_pos     (fdir_pos),
           .fdir_value   (fdir_value),
+          .hold_valid   (hold_valid[log_thread]),
+          .hold_ftq     (hold_ftq[log_thread*FTQ_PTR_W+:FTQ_PTR_W]),
+          .hold_slot    (hold_slot[log_thread]),
+          .new_valid    (point_new[log_thread]),
+          .new_ftq      (rdr_ftq),
+          .new_slot     (rdr_slot),
+          .walk_read    (walk_read[log_thread]),
           .top_pos      (log_top[log_thread*POS_W+:POS_W]),
           .occ          (log_occ[log_thread*LOG_CNT_W+:LOG_CNT_W]),
           .free         (log_free[log_thread*LOG_CNT_W+:LOG_CNT_W]),
           .hd_rec       (hd_rec[log_thread*2*REC_W+:2*REC_W]),
           .hd_dead      (hd_dead[log_thread*2+:2]),
+          .hd_removed   (hd_removed[log_thread*2+:2]),
           .grp_rec      (grp_rec[log_thread*LOG_BANKS*REC_W+:LOG_BANKS*REC_W]),
           .grp_dead     (grp_dead[log_thread*LOG_BANKS+:LOG_BANKS]),
           .bank_key     (bank_key[log_thread*LOG_BANKS*(FTQ_PTR_W+1)+:LOG_BANKS*(FTQ_PTR_W+1)]),
@@ -299,24 +293,9 @@ module kx_spec #(
   // --------------------------------------------------------------------------
   // Retire, cycle C
   // --------------------------------------------------------------------------
-  wire [`KX_THREADS-1:0] hold_valid;
-  wire [`KX_THREADS*FTQ_PTR_W-1:0] hold_ftq;
-  wire [`KX_THREADS-1:0] hold_slot;
-
-  // Hide a head record younger than this cycle's redirect or a held point
-  // from the commit, because in transaction order that redirect has already
-  // removed it. The walk pops it and writes its undo.
-  function automatic rec_removed;
-    input thread;
-    input [FTQ_PTR_W-1:0] ftq;
-    input slot;
-    begin
-      rec_removed = (rdr_valid_in && (rdr_thread == thread) &&
-                     point_younger(ftq, slot, rdr_ftq, rdr_slot)) ||
-          (hold_valid[thread] &&
-           point_younger(ftq, slot, hold_ftq[thread*FTQ_PTR_W+:FTQ_PTR_W], hold_slot[thread]));
-    end
-  endfunction
+  // A head record that the rewind of this cycle's redirect or of a held point
+  // removes is hidden from the commit, because in transaction order the
+  // redirect has removed it already. The walk pops it and writes its undo.
 
   // Both lanes are resolved against the head and head+1 records of both
   // threads at once, and the commit thread and lane 0 outcome only select.
@@ -336,14 +315,13 @@ module kx_spec #(
     for (cand = 0; cand < CANDS; cand = cand + 1) begin
       rec = hd_rec[cand*REC_W+:REC_W];
       occ = log_occ[(cand/2)*LOG_CNT_W+:LOG_CNT_W];
-      cand_kept[cand] = (occ > {{(LOG_CNT_W - 1) {1'b0}}, cand[0]}) &&
-          !rec_removed(cand / 2 == 1, rec[R_FTQ+:FTQ_PTR_W], rec[R_SLOT]);
+      cand_kept[cand] = (occ > {{(LOG_CNT_W - 1) {1'b0}}, cand[0]}) && !hd_removed[cand];
       for (lane_index = 0; lane_index < `KX_LANES; lane_index = lane_index + 1) begin
         cand_match[lane_index*CANDS+cand] = cmt_valid_in[lane_index] && cand_kept[cand] &&
             (rec[R_FTQ+:FTQ_PTR_W] == cmt_ftq[lane_index*FTQ_PTR_W+:FTQ_PTR_W]) &&
             (rec[R_SLOT] == cmt_slot[lane_index]);
         cand_orphan[lane_index*CANDS+cand] = cmt_valid_in[lane_index] && cand_kept[cand] &&
-            !cand_match[lane_index*CANDS+cand] && point_younger(
+            !cand_match[lane_index*CANDS+cand] && kx_point_younger(
           cmt_ftq[lane_index*FTQ_PTR_W+:FTQ_PTR_W],
           cmt_slot[lane_index],
           rec[R_FTQ+:FTQ_PTR_W],
@@ -498,6 +476,8 @@ module kx_spec #(
       .hold_valid    (hold_valid),
       .hold_ftq      (hold_ftq),
       .hold_slot     (hold_slot),
+      .point_new     (point_new),
+      .walk_read     (walk_read),
       .pop_mask      (pop_mask),
       .fdir_we       (fdir_we),
       .fdir_pos      (fdir_pos),

@@ -44,14 +44,25 @@ module kx_spec_log #(
     input wire [$clog2(LOG_DEPTH)-1:0] fdir_pos,
     input wire                         fdir_value,
 
+    // Held point, new point of this cycle and walk of this log
+    input wire                           hold_valid,
+    input wire [$clog2(FTQ_DEPTH)+1-1:0] hold_ftq,
+    input wire                           hold_slot,
+    input wire                           new_valid,
+    input wire [$clog2(FTQ_DEPTH)+1-1:0] new_ftq,
+    input wire                           new_slot,
+    input wire                           walk_read,
+
     // Pointers and occupancy
     output wire [  $clog2(LOG_DEPTH)-1:0] top_pos,
     output wire [$clog2(LOG_DEPTH+1)-1:0] occ,
     output wire [$clog2(LOG_DEPTH+1)-1:0] free,
 
-    // Head and head+1 records, with this cycle's kills in the dead bit
+    // Head and head+1 records, with this cycle's kills in the dead bit, and
+    // whether the rewind removes them
     output wire [2*REC_W-1:0] hd_rec,
     output wire [        1:0] hd_dead,
+    output wire [        1:0] hd_removed,
 
     // Youngest LOG_BANKS records, youngest first
     output wire [LOG_BANKS*REC_W-1:0] grp_rec,
@@ -132,6 +143,9 @@ module kx_spec_log #(
   reg     [          POS_W-1:0] tail_reg;
   reg     [          POS_W-1:0] top_reg;
   reg     [      LOG_CNT_W-1:0] occ_reg;
+
+  // Positions that hold a record
+  reg     [      LOG_DEPTH-1:0] fill_reg;
 
   // The LOG_BANKS positions up to top_reg, and the bank of top_reg, as
   // one-hot copies for the group read
@@ -299,6 +313,38 @@ module kx_spec_log #(
   end
 
   // --------------------------------------------------------------------------
+  // Positions in use
+  // --------------------------------------------------------------------------
+  // pop_mask counts records down from the top, so it is turned into banks by
+  // the bank of the top record.
+  reg [LOG_BANKS-1:0] pop_bank;
+  wire [LOG_DEPTH-1:0] app_pos_hot;
+  wire [LOG_DEPTH-1:0] pop_pos_hot;
+  wire [LOG_DEPTH-1:0] ret_pos_hot = ret_two ? (head_hot_reg | head1_hot) :
+                                     ret_one ? head_hot_reg : {LOG_DEPTH{1'b0}};
+
+  always @* begin : pop_rotate
+    integer bank_index;
+    integer top_index;
+
+    pop_bank = {LOG_BANKS{1'b0}};
+    for (bank_index = 0; bank_index < LOG_BANKS; bank_index = bank_index + 1) begin
+      for (top_index = 0; top_index < LOG_BANKS; top_index = top_index + 1) begin
+        pop_bank[bank_index] = pop_bank[bank_index] ||
+            (top_bank_reg[top_index] && pop_mask[wrap(top_index-bank_index, LOG_BANKS)]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_reg <= {LOG_DEPTH{1'b0}};
+    end else begin
+      fill_reg <= (fill_reg & ~ret_pos_hot & ~pop_pos_hot) | app_pos_hot;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Record storage
   // --------------------------------------------------------------------------
   // Records and dead bits are data. Occupancy bounds every read, so they
@@ -309,6 +355,9 @@ module kx_spec_log #(
       wire [POS_W-1:0] pos_id = pos;
       wire             app0_here = app_valid[0] && (tail_reg == pos_id);
       wire             app1_here = app_valid[1] && (slot1_pos == pos_id);
+
+      assign app_pos_hot[pos] = app0_here || app1_here;
+      assign pop_pos_hot[pos] = window_reg[pos] && pop_bank[pos%LOG_BANKS];
 
       always @(posedge clk) begin
         if (app0_here) begin
@@ -355,6 +404,56 @@ module kx_spec_log #(
   assign hd_rec = {head1_rec, head0_rec};
   assign hd_dead[0] = head0_dead || kill_hit(head0_rec[R_ENTRY+:ENTRY_W], head0_rec[R_DOM+:DOM_W]);
   assign hd_dead[1] = head1_dead || kill_hit(head1_rec[R_ENTRY+:ENTRY_W], head1_rec[R_DOM+:DOM_W]);
+
+  // --------------------------------------------------------------------------
+  // Head records removed by the rewind
+  // --------------------------------------------------------------------------
+  // The rewind removes records from the top while the pointer order finds
+  // them younger than the point, so a head record goes only when no record at
+  // or above it stays, and a far head below an older record stays although
+  // the order finds it younger. The appends of this cycle lie above every
+  // record. Under a new point the walk still pops its group by the held
+  // point in this cycle, and a held younger record of that group counts as
+  // removed.
+  reg [LOG_DEPTH-1:0] held_stays;
+  reg [LOG_DEPTH-1:0] new_stays;
+  reg                 app_held_stays;
+  reg                 app_new_stays;
+
+  always @* begin : removal_test
+    integer pos_index;
+    integer slot_index;
+    reg [FTQ_PTR_W-1:0] key_ftq;
+    reg key_slot;
+    reg held_younger;
+
+    for (pos_index = 0; pos_index < LOG_DEPTH; pos_index = pos_index + 1) begin
+      key_ftq = rec_reg[pos_index*REC_W+R_FTQ+:FTQ_PTR_W];
+      key_slot = rec_reg[pos_index*REC_W+R_SLOT];
+      held_younger = kx_point_younger(key_ftq, key_slot, hold_ftq, hold_slot);
+      held_stays[pos_index] = fill_reg[pos_index] && !held_younger;
+      new_stays[pos_index] = fill_reg[pos_index] &&
+          !kx_point_younger(key_ftq, key_slot, new_ftq, new_slot) &&
+          !(hold_valid && walk_read && window_reg[pos_index] && held_younger);
+    end
+
+    app_held_stays = 1'b0;
+    app_new_stays  = 1'b0;
+    for (slot_index = 0; slot_index < `KX_SLOTS; slot_index = slot_index + 1) begin
+      app_held_stays = app_held_stays ||
+          (app_valid[slot_index] && !kx_point_younger(app_ftq, slot_index[0], hold_ftq, hold_slot));
+      app_new_stays = app_new_stays ||
+          (app_valid[slot_index] && !kx_point_younger(app_ftq, slot_index[0], new_ftq, new_slot));
+    end
+  end
+
+  wire held_kept0 = (|held_stays) || app_held_stays;
+  wire held_kept1 = (|(held_stays & ~head_hot_reg)) || app_held_stays;
+  wire new_kept0 = (|new_stays) || app_new_stays;
+  wire new_kept1 = (|(new_stays & ~head_hot_reg)) || app_new_stays;
+
+  assign hd_removed[0] = new_valid ? !new_kept0 : (hold_valid && !held_kept0);
+  assign hd_removed[1] = new_valid ? !new_kept1 : (hold_valid && !held_kept1);
 
   // --------------------------------------------------------------------------
   // Banked group read

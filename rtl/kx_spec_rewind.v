@@ -70,10 +70,12 @@ module kx_spec_rewind #(
     output wire [          ($clog2(SETS)+2)-1:0] corr_entry,
     output wire [                 `KX_CNT_W-1:0] corr_value,
 
-    // Held redirect points
+    // Held redirect points, a new point of this cycle and the walk's log
     output wire [                      `KX_THREADS-1:0] hold_valid,
     output wire [`KX_THREADS*($clog2(FTQ_DEPTH)+1)-1:0] hold_ftq,
     output wire [                      `KX_THREADS-1:0] hold_slot,
+    output wire [                      `KX_THREADS-1:0] point_new,
+    output wire [                      `KX_THREADS-1:0] walk_read,
 
     // Status
     output wire                   rewind_busy,
@@ -104,26 +106,6 @@ module kx_spec_rewind #(
       kill_hit = (kill_valid[0] && (kill_entry[0+:ENTRY_W] == entry)) ||
                  (kill_valid[1] && (kill_entry[ENTRY_W+:ENTRY_W] == entry)) ||
                  kx_flush_hit(fl_threads, fl_dom_valid, fl_domain, thread, domain);
-    end
-  endfunction
-
-  // Pointer order on pointers with an index below FTQ_DEPTH, the only ones
-  // that reach the ports, computed without the adder of the linear position.
-  function automatic point_younger;
-    input [FTQ_PTR_W-1:0] ptr_a;
-    input slot_a;
-    input [FTQ_PTR_W-1:0] ptr_b;
-    input slot_b;
-    reg [FTQ_PTR_W-2:0] index_a;
-    reg [FTQ_PTR_W-2:0] index_b;
-    begin
-      index_a = ptr_a[FTQ_PTR_W-2:0];
-      index_b = ptr_b[FTQ_PTR_W-2:0];
-      if (ptr_a[FTQ_PTR_W-1] == ptr_b[FTQ_PTR_W-1]) begin
-        point_younger = (index_a > index_b) || ((index_a == index_b) && slot_a && !slot_b);
-      end else begin
-        point_younger = (index_a <= index_b);
-      end
     end
   endfunction
 
@@ -321,9 +303,9 @@ module kx_spec_rewind #(
   wire [LOG_CNT_W-1:0] walk_occ = log_occ[run_thread*LOG_CNT_W+:LOG_CNT_W];
   wire [1:0] walk_ret = log_ret[run_thread*2+:2];
 
-  // The walk is bounded by the registered occupancy. A record that the head
-  // retires in this cycle is never younger than the held point, so the pops
-  // are the same as with the retire taken out, and the retire only selects
+  // The walk is bounded by the registered occupancy. A commit sees a head
+  // record only while a record at or above it stays, so the pops never reach
+  // a record that the head retires in this cycle, and the retire only selects
   // whether the stop record still exists.
   // Order compares run on the records of both threads in bank order, ahead
   // of the thread select and the bank rotation, which then move only the
@@ -339,7 +321,7 @@ module kx_spec_rewind #(
     for (thread = 0; thread < `KX_THREADS; thread = thread + 1) begin
       for (bank = 0; bank < LOG_BANKS; bank = bank + 1) begin
         key = bank_key[(thread*LOG_BANKS+bank)*KEY_W+:KEY_W];
-        key_younger[thread*LOG_BANKS+bank] = point_younger(
+        key_younger[thread*LOG_BANKS+bank] = kx_point_younger(
             key[KEY_W-1:1], key[0], rdr_ftq_reg[thread*FTQ_PTR_W+:FTQ_PTR_W], rdr_slot_reg[thread]);
         key_point[thread*LOG_BANKS+bank] = (key == {
           rdr_ftq_reg[thread*FTQ_PTR_W+:FTQ_PTR_W], rdr_slot_reg[thread]
@@ -668,6 +650,9 @@ module kx_spec_rewind #(
   assign hold_valid = rdr_valid_reg;
   assign hold_ftq = rdr_ftq_reg;
   assign hold_slot = rdr_slot_reg;
+  assign point_new = take_new;
+  assign walk_read[0] = walk_active && !run_thread;
+  assign walk_read[1] = walk_active && run_thread;
 
   assign rewind_busy = busy_reg;
   assign pending[0] = rdr_valid_reg[0] && !(run_reg && !run_thread);

@@ -406,7 +406,8 @@ module kx_fv_inv #(
   // --------------------------------------------------------------------------
   // Read from the head, each RTL log starts with the shadow records of its
   // thread. The records after them are younger than the held redirect
-  // point, because the shadow removes at once what the walk pops later.
+  // point, because the shadow removes at once what the walk pops later, and
+  // the youngest shadow record, where the removal stopped, is not.
   // Record and point indices lie below FTQ_DEPTH, where the order compares
   // of kx_spec are exact.
 `ifdef FV_I_LOG
@@ -514,7 +515,7 @@ module kx_fv_inv #(
             log_ok = 1'b0;
           if (record[R_SLOT] != u_fv_props.u_shadow.r_slot[log_thread*LOG_DEPTH+log_index])
             log_ok = 1'b0;
-          if (record_held) log_ok = 1'b0;
+          if (record_held && log_index == shadow_count - 1) log_ok = 1'b0;
         end else if (log_index < occupancy[log_thread]) begin
           if (!record_held) log_ok = 1'b0;
         end

@@ -30,6 +30,7 @@ module kx_spec_chk #(
     input logic [$clog2(LOG_DEPTH+1)-1:0] occ0,
     input logic [LOG_DEPTH*REC_W-1:0] rec0,
     input logic [LOG_DEPTH-1:0] dead0,
+    input logic [LOG_DEPTH-1:0] fill0,
     input logic [`KX_SLOTS-1:0] app0,
     input logic [1:0] ret0,
     input logic [LOG_BANKS-1:0] pop_mask0,
@@ -41,6 +42,7 @@ module kx_spec_chk #(
     input logic [$clog2(LOG_DEPTH+1)-1:0] occ1,
     input logic [LOG_DEPTH*REC_W-1:0] rec1,
     input logic [LOG_DEPTH-1:0] dead1,
+    input logic [LOG_DEPTH-1:0] fill1,
     input logic [`KX_SLOTS-1:0] app1,
     input logic [1:0] ret1,
     input logic [LOG_BANKS-1:0] pop_mask1,
@@ -186,6 +188,24 @@ module kx_spec_chk #(
   a_no_append_full :
   assert property (@(posedge clk) disable iff (!rst_n)
       (int'(occ0) + int'(app_num0) <= LOG_DEPTH) && (int'(occ1) + int'(app_num1) <= LOG_DEPTH));
+
+  function automatic logic [LOG_DEPTH-1:0] fill_of(input logic [POS_W-1:0] head,
+                                                   input logic [LOG_CNT_W-1:0] occ);
+    logic [LOG_DEPTH-1:0] fill;
+    fill = '0;
+    for (int index = 0; index < LOG_DEPTH; index++) begin
+      if (index < int'(occ)) fill[pos_step(head, index)] = 1'b1;
+    end
+    return fill;
+  endfunction
+
+  // Positions in use match the head and the occupancy
+  a_fill_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) (fill0 == fill_of(
+      head0, occ0
+  )) && (fill1 == fill_of(
+      head1, occ1
+  )));
 
   a_retire_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -563,6 +583,7 @@ bind kx_top kx_spec_chk #(
     .occ0          (u_spec.gen_log[0].u_log.occ_reg),
     .rec0          (u_spec.gen_log[0].u_log.rec_reg),
     .dead0         (u_spec.gen_log[0].u_log.dead_reg),
+    .fill0         (u_spec.gen_log[0].u_log.fill_reg),
     .app0          (u_spec.gen_log[0].u_log.app_valid),
     .ret0          (u_spec.gen_log[0].u_log.ret_num),
     .top0          (u_spec.gen_log[0].u_log.top_reg),
@@ -574,6 +595,7 @@ bind kx_top kx_spec_chk #(
     .occ1          (u_spec.gen_log[1].u_log.occ_reg),
     .rec1          (u_spec.gen_log[1].u_log.rec_reg),
     .dead1         (u_spec.gen_log[1].u_log.dead_reg),
+    .fill1         (u_spec.gen_log[1].u_log.fill_reg),
     .app1          (u_spec.gen_log[1].u_log.app_valid),
     .ret1          (u_spec.gen_log[1].u_log.ret_num),
     .top1          (u_spec.gen_log[1].u_log.top_reg),
