@@ -223,9 +223,16 @@ Test                       Purpose
 ``orphan_far_head``        A head record left 47, 48, 49 or 52 positions before
                            a redirect point by blocks without a branch, and a
                            commit at the point or 8 positions before it, with
-                           no redirect and 0 to 6 cycles after a redirect that
-                           removes 1 or 17 records; also 95 to 97 positions
-                           without a redirect; for both threads and both lanes
+                           no redirect, one cycle before a redirect that
+                           removes 1 or 17 records and 0 to 6 cycles after it;
+                           the same with the commit 6 positions before a point
+                           48 positions after the head, and a commit of the
+                           head record itself 0 to 3 cycles after the
+                           redirect; 95 to 97 positions without a redirect; a
+                           commit 0 to 3 cycles after a redirect more than 48
+                           positions back, of a record that the order finds
+                           younger than the point below one that it finds
+                           older; for both threads and both lanes
 ``orphan_traffic_free``    ``orphan_traffic`` with commits left out back to back,
                            so head records fall 48 positions or more behind the
                            redirect points, on seeds that must reach at least
@@ -392,13 +399,13 @@ once the commit's result has been compared, that the model follows the rule.
 The model gives no pointers of its records, so ``orphan_traffic`` and
 ``orphan_traffic_free`` keep a copy of them, built from the model's responses,
 commit results and log occupancy, and check every commit result of the model
-against it by the same rule. The design misses the orphan of a commit
-accepted in the cycle of a redirect of its thread, or while that rewind runs
-(``obs_busy`` high), when the head record lies 48 to 95 positions before the
-point and at most 48 before the commit. ``orphan_traffic_free`` counts these
-commits from the copy's head record, the redirect point and the commit's
-pointer, reports the count as a figure and fails when it is 0.
-``orphan_far_head`` and ``orphan_traffic_free`` are listed as known failures.
+against it by the same rule. A commit accepted in the cycle of a redirect of
+its thread, or while that rewind runs (``obs_busy`` high), with the head
+record 48 to 95 positions before the point and at most 48 before the commit,
+must remove that record as an orphan, because the removal stops above it.
+``orphan_traffic_free`` counts these commits from the copy's head record, the
+redirect point and the commit's pointer, reports the count as a figure and
+fails when it is 0.
 
 The counts that each test states are listed below. The bench adds one
 ``apb_unmapped`` for the unmapped read of every quiet point, which is not
@@ -417,7 +424,9 @@ Test                     Stated counts
 ``orphan_traffic``       ``orphan`` as removed by the model, ``record_set`` one per
                          retired record of an entry outside the commit's set
 ``orphan_rewind_end``    ``orphan`` 180, one per round
-``orphan_far_head``      ``orphan`` as removed by the model
+``orphan_far_head``      ``orphan`` as removed by the model, ``redirect_far`` 16,
+                         ``early_commit`` 12 (the far-point commits after the
+                         redirect cycle, whose blocks the rule squashed)
 ``orphan_traffic_free``  ``orphan`` as removed by the model, ``record_set`` one per
                          retired record of an entry outside the commit's set
 ``cmt_wrong_set``        ``record_set`` 12

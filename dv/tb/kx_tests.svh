@@ -1100,7 +1100,7 @@ task dispatch();
     "orphan_traffic":           cycle_limit = 80000;
     "orphan_rewind_end":        cycle_limit = 80000;
     "orphan_traffic_free":      cycle_limit = 80000;
-    "orphan_far_head":          cycle_limit = 150000;
+    "orphan_far_head":          cycle_limit = 200000;
     default:                    cycle_limit = 40000;
   endcase
   case (test_name)

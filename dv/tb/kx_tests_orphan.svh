@@ -478,34 +478,37 @@ endfunction
 // Record H on entry E is never committed, and blocks without a branch take
 // the thread distance - gap positions on to block C, which logs a record on E.
 // Block P, gap positions after C, and the given number of blocks after P
-// log one record each. With offset -1 there is no redirect, and otherwise a
-// redirect at (P, 0), which removes the records after P, is followed offset
-// cycles later by the commit of (C, 0) on the given lane.
-task far_head_round(int t, int lane, int distance, int gap, int removed, int offset, output int orphans,
-                    output bit differs);
+// log one record each. With redirect set, a redirect at (P, 0) removes the
+// records after P, and the commit of (C, 0), or of (H, 0) with at_head set,
+// comes offset cycles after it on the given lane (before it when offset is
+// negative).
+task far_head_round(int t, int lane, int distance, int gap, int removed, bit redirect, int offset, bit at_head,
+                    output int orphans, output bit differs);
   kx_obs_t         o;
   longint unsigned blk_e = fresh_blk();
   longint unsigned pc_e = make_pc(blk_e, 4);
   longint unsigned blk_n = fresh_blk();
   int              ftq;
+  int              ftq_h;
   int              ftq_c;
   int              ftq_p;
   int              records;
   int              rule;
   int              occ;
   int              orphan_before;
-  int              model_outcome;
-  int              design_outcome;
-  int              commit_k = offset < 0 ? 0 : offset;
-  bit              busy;
+  int              model_outcome = 0;
+  int              design_outcome = 0;
+  int              commit_k = redirect ? offset : 0;
+  int              first_k = commit_k < 0 ? commit_k : 0;
+  bit              busy = 1'b0;
   int unsigned     status;
   string           when = "none";
   string           mark = "";
   string           what;
 
-  if (offset >= 0) when = $sformatf("+%0d removing %0d", offset, removed);
-  what = $sformatf("orphan_far_head t%0d lane %0d commit %0d point %0d redirect %s", t, lane, distance - gap, distance,
-                   when);
+  if (redirect) when = $sformatf("%0s%0d removing %0d", offset < 0 ? "" : "+", offset, removed);
+  what = $sformatf("orphan_far_head t%0d lane %0d commit %0d%0s point %0d redirect %s", t, lane, distance - gap,
+                   at_head ? " at the head" : "", distance, when);
 
   orphans = 0;
   differs = 1'b0;
@@ -514,7 +517,7 @@ task far_head_round(int t, int lane, int distance, int gap, int removed, int off
   expect_alloc(o, $sformatf("%s entry E", what));
 
   // Head, blocks without a branch, C, P and the records after P
-  s_fetch(t, blk_e, 2'b01, 8'h04, 2'b00, ftq);
+  s_fetch(t, blk_e, 2'b01, 8'h04, 2'b00, ftq_h);
   for (int i = 1; i < distance - gap; i++) s_fetch(t, blk_n, 2'b00, 8'h00, 2'b00, ftq);
   s_fetch(t, blk_e, 2'b01, 8'h04, 2'b00, ftq_c);
   ftq_p = ftq_c;
@@ -529,21 +532,22 @@ task far_head_round(int t, int lane, int distance, int gap, int removed, int off
     err($sformatf("%s setup: model log holds %0d records, not %0d", what, kx_model_log_occupancy(t), records));
   orphan_before = int'(kx_model_reg_read(REG_STATUS) >> 24);
 
-  // Redirect in cycle 0, commit in cycle offset
-  for (int k = 0; k <= commit_k; k++) begin
-    if (offset >= 0 && k == 0) s_redirect(t, ftq_p, 1'b0, 1'b0, 1'b0);
-    if (k == commit_k) s_lane(lane, t, ftq_c, 1'b0, pc_e, 1'b0, 1'b1, 1'b0);
+  // Redirect in cycle 0, commit in cycle commit_k, its result two cycles on
+  for (int k = first_k; k <= commit_k + 2; k++) begin
+    if (redirect && k == 0) s_redirect(t, ftq_p, 1'b0, 1'b0, 1'b0);
+    if (k == commit_k) s_lane(lane, t, at_head ? ftq_h : ftq_c, 1'b0, pc_e, 1'b0, 1'b1, 1'b0);
     step();
+    if (k == commit_k) begin
+      busy = sampled_busy;
+      model_outcome = acc_obs[lane].retire != 0 ? 2 : acc_obs[lane].orphan != 0 ? 1 : 0;
+      orphans = acc_obs[lane].orphan;
+    end
+    if (k == commit_k + 2) design_outcome = seen_retire[lane] ? 2 : seen_orphan[lane] ? 1 : 0;
   end
-  busy = sampled_busy;
-  model_outcome = acc_obs[lane].retire != 0 ? 2 : acc_obs[lane].orphan != 0 ? 1 : 0;
-  orphans = acc_obs[lane].orphan;
-  idle(2);
-  design_outcome = seen_retire[lane] ? 2 : seen_orphan[lane] ? 1 : 0;
 
   // The model must follow the pointer order here, so that a failing round
-  // points at the design.
-  rule = far_head_rule(distance - gap);
+  // points at the design. The walk stops at P, so H stays.
+  rule = far_head_rule(at_head ? 0 : distance - gap);
   if (model_outcome != rule)
     err($sformatf("%s: model outcome %0d, pointer order gives %0d", what, model_outcome, rule));
 
@@ -560,6 +564,57 @@ task far_head_round(int t, int lane, int distance, int gap, int removed, int off
                    int'(status[31:24]) - orphan_before, mark));
 endtask
 
+// Record R lies one position after a point P that is more than FTQ_DEPTH
+// positions before the youngest request, whose record T the pointer order
+// finds older than P. The removal stops at T at once, so R stays, and the
+// commit of (R, 0) comes offset cycles after the redirect. Section 12 leaves
+// the outcome of that commit open, and the design is held to the model's,
+// which retires R by the rules of sections 6.2 and 6.3. The rule squashes R,
+// so a commit after the redirect cycle is flagged early_commit.
+task far_point_round(int t, int lane, int offset, output bit differs);
+  kx_obs_t         o;
+  longint unsigned blk_e = fresh_blk();
+  longint unsigned pc_e = make_pc(blk_e, 4);
+  longint unsigned blk_n = fresh_blk();
+  int              ftq;
+  int              ftq_p;
+  int              ftq_r;
+  int              occ;
+  int              model_outcome = 0;
+  int              design_outcome = 0;
+  int unsigned     status;
+  string           mark = "";
+  string           what = $sformatf("orphan_far_head far point t%0d lane %0d commit +%0d", t, lane, offset);
+
+  differs = 1'b0;
+  fresh_start();
+  s_alloc(t, pc_e, o);
+  expect_alloc(o, $sformatf("%s entry E", what));
+  s_fetch(t, blk_n, 2'b00, 8'h00, 2'b00, ftq_p);
+  s_fetch(t, blk_e, 2'b01, 8'h04, 2'b00, ftq_r);
+  for (int i = 0; i < FTQ_DEPTH + 2; i++) s_fetch(t, blk_n, 2'b00, 8'h00, 2'b00, ftq);
+  s_fetch(t, blk_e, 2'b01, 8'h04, 2'b00, ftq);
+  idle(3);
+
+  for (int k = 0; k <= offset + 2; k++) begin
+    if (k == 0) s_redirect(t, ftq_p, 1'b0, 1'b0, 1'b0);
+    if (k == offset) s_lane(lane, t, ftq_r, 1'b0, pc_e, 1'b0, 1'b1, 1'b0);
+    step();
+    if (k == offset) model_outcome = acc_obs[lane].retire != 0 ? 2 : acc_obs[lane].orphan != 0 ? 1 : 0;
+    if (k == offset + 2) design_outcome = seen_retire[lane] ? 2 : seen_orphan[lane] ? 1 : 0;
+  end
+  if (model_outcome != 2) err($sformatf("%s: model outcome %0d, the removal stops at T", what, model_outcome));
+
+  wait_ready();
+  quiet_check();
+  apb_read(REG_STATUS, 1'b1, status);
+  occ = t == 0 ? int'(status[14:8]) : int'(status[22:16]);
+  differs = design_outcome != model_outcome || occ != kx_model_log_occupancy(t);
+  if (differs) mark = " DIFFERS";
+  figure($sformatf("%s: model %s occ %0d, design %s occ %0d%s", what, far_head_name(model_outcome),
+                   kx_model_log_occupancy(t), far_head_name(design_outcome), occ, mark));
+endtask
+
 task test_orphan_far_head();
   int distances [4] = '{FTQ_DEPTH - 1, FTQ_DEPTH, FTQ_DEPTH + 1, FTQ_DEPTH + 4};
   int wraps [3] = '{LOG_DEPTH - 1, LOG_DEPTH, LOG_DEPTH + 1};
@@ -569,6 +624,9 @@ task test_orphan_far_head();
   int orphans = 0;
   int rounds = 0;
   int differing = 0;
+  int far_points = 0;
+  int far_differing = 0;
+  int early = 0;
   int n;
   bit differs;
 
@@ -582,22 +640,58 @@ task test_orphan_far_head();
   for (int t = 0; t < 2; t++)
     for (int lane = 0; lane < 2; lane++) begin
       foreach (distances[i])
-        foreach (gaps[g])
+        foreach (gaps[g]) begin
+          far_head_round(t, lane, distances[i], gaps[g], 1, 1'b0, 0, 1'b0, n, differs);
+          orphans += n;
+          rounds++;
+          if (differs) differing++;
           foreach (removed[r])
             foreach (offsets[k]) begin
-              if (r > 0 && offsets[k] < 0) continue;
-              far_head_round(t, lane, distances[i], gaps[g], removed[r], offsets[k], n, differs);
+              far_head_round(t, lane, distances[i], gaps[g], removed[r], 1'b1, offsets[k], 1'b0, n, differs);
               orphans += n;
               rounds++;
               if (differs) differing++;
             end
+        end
+
+      // The sequence of section 12's first row: H FTQ_DEPTH positions before
+      // the point, C FTQ_DEPTH / 8 before it, and one or 17 records after it
+      foreach (removed[r])
+        foreach (offsets[k]) begin
+          far_head_round(t, lane, FTQ_DEPTH, FTQ_DEPTH / 8 > 0 ? FTQ_DEPTH / 8 : 1, removed[r], 1'b1, offsets[k],
+                         1'b0, n, differs);
+          orphans += n;
+          rounds++;
+          if (differs) differing++;
+        end
+
+      // A commit of H itself, which the walk leaves at the head
+      foreach (distances[i])
+        for (int k = 0; k < 4; k++) begin
+          far_head_round(t, lane, distances[i], gaps[1], 1, 1'b1, k, 1'b1, n, differs);
+          orphans += n;
+          rounds++;
+          if (differs) differing++;
+        end
+
       foreach (wraps[i]) begin
-        far_head_round(t, lane, wraps[i], 0, 1, -1, n, differs);
+        far_head_round(t, lane, wraps[i], 0, 1, 1'b0, 0, 1'b0, n, differs);
         orphans += n;
         rounds++;
         if (differs) differing++;
       end
+
+      for (int k = 0; k < 4; k++) begin
+        far_point_round(t, lane, k, differs);
+        far_points++;
+        if (k > 0) early++;
+        if (differs) far_differing++;
+      end
     end
   expect_protocol("orphan", orphans);
+  expect_protocol("redirect_far", far_points);
+  expect_protocol("early_commit", early);
   figure($sformatf("orphan_far_head rounds=%0d orphans=%0d differing=%0d", rounds, orphans, differing));
+  figure($sformatf("orphan_far_head far_point rounds=%0d differing=%0d", far_points, far_differing));
+  if (differing != 0) err($sformatf("%0d of %0d rounds differ from the model", differing, rounds));
 endtask
