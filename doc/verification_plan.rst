@@ -486,9 +486,11 @@ option builds. ``dir_change_rewind`` keeps 30 blocks in flight and is left
 out at the reduced size. ``alloc_beside_overflow``, ``alloc_beside_invert``,
 ``count_other_dir`` and ``count_wrong_set`` are later than the table. They
 were run alone in all four builds (full and reduced size, with and without
-the observation nets) and passed in each. ``orphan_traffic``, ``orphan_traffic_free``,
-``orphan_rewind_end`` and ``orphan_far_head`` were not run in the option
-builds.
+the observation nets) and passed in each. ``orphan`` (seed 1),
+``orphan_traffic`` (seeds 2, 3 and 6), ``orphan_traffic_free`` (seeds 1, 4
+and 6 to 10), ``orphan_rewind_end`` and ``orphan_far_head`` (seed 1) were run
+at the reduced size on the RTL of this tree and passed. The last four read
+the observation nets and are left out of the ports-only builds.
 
 ====================  =====  ======  ======  ====================================
 Target                Runs   Passed  Failed  Runs left out

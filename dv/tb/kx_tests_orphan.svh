@@ -506,9 +506,9 @@ task far_head_round(int t, int lane, int distance, int gap, int removed, bit red
   string           mark = "";
   string           what;
 
-  if (redirect) when = $sformatf("%0s%0d removing %0d", offset < 0 ? "" : "+", offset, removed);
-  what = $sformatf("orphan_far_head t%0d lane %0d commit %0d%0s point %0d redirect %s", t, lane, distance - gap,
-                   at_head ? " at the head" : "", distance, when);
+  if (redirect) when = $sformatf(offset < 0 ? "%0d removing %0d" : "+%0d removing %0d", offset, removed);
+  what = $sformatf("orphan_far_head t%0d lane %0d commit %s point %0d redirect %s", t, lane,
+                   at_head ? "H" : $sformatf("%0d", distance - gap), distance, when);
 
   orphans = 0;
   differs = 1'b0;
