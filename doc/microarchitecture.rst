@@ -211,10 +211,12 @@ held point and with the redirect pointer of the cycle. The head record is
 removed exactly when no record at or above it is kept, so a head record more
 than ``FTQ_DEPTH`` positions before the point, which the pointer order finds
 younger, stays when an older record above it stops the walk. The records
-that P2 appends in the redirect cycle take part. When a new point replaces
-a held one, the walk still pops its group of that cycle by the held point,
-and a record of that group that is younger than the held point counts as
-removed.
+that P2 appends in the redirect cycle take part. A new point that replaces
+a held one applies after it, so a record counts as removed when either point
+removes it, and the pops of the walk's group by the held point in that
+cycle never reach a record that a commit retires. Each log compares its
+records with a copy of the redirect pointer gated by its own thread, which
+keeps their load off the port net that drives the walk controls.
 
 A second redirect of the running or waiting thread is compared with the
 held point in the order of section 4.2. An older point replaces it and sends

@@ -231,12 +231,18 @@ module kx_spec #(
   wire [`KX_THREADS*FTQ_PTR_W-1:0] hold_ftq;
   wire [`KX_THREADS-1:0] hold_slot;
   wire [`KX_THREADS-1:0] point_new;
-  wire [`KX_THREADS-1:0] walk_read;
 
   genvar log_thread;
   generate
     for (log_thread = 0; log_thread < `KX_THREADS; log_thread = log_thread + 1) begin : gen_log
       wire [`KX_SLOTS-1:0] app_valid = pq_valid_in & {`KX_SLOTS{pq_thread == log_thread}};
+
+      // Every record of the log meets the redirect pointer, so each log takes
+      // a gated copy, which keeps that load off the port net of the walk
+      // controls.
+      wire new_here = rdr_valid_in && (rdr_thread == log_thread);
+      wire [FTQ_PTR_W-1:0] new_ftq = rdr_ftq & {FTQ_PTR_W{new_here}};
+      wire new_slot = rdr_slot && new_here;
 
       kx_spec_log #(
           .THREAD   (log_thread),
@@ -273,9 +279,8 @@ module kx_spec #(
           .hold_ftq     (hold_ftq[log_thread*FTQ_PTR_W+:FTQ_PTR_W]),
           .hold_slot    (hold_slot[log_thread]),
           .new_valid    (point_new[log_thread]),
-          .new_ftq      (rdr_ftq),
-          .new_slot     (rdr_slot),
-          .walk_read    (walk_read[log_thread]),
+          .new_ftq      (new_ftq),
+          .new_slot     (new_slot),
           .top_pos      (log_top[log_thread*POS_W+:POS_W]),
           .occ          (log_occ[log_thread*LOG_CNT_W+:LOG_CNT_W]),
           .free         (log_free[log_thread*LOG_CNT_W+:LOG_CNT_W]),
@@ -315,7 +320,7 @@ module kx_spec #(
     for (cand = 0; cand < CANDS; cand = cand + 1) begin
       rec = hd_rec[cand*REC_W+:REC_W];
       occ = log_occ[(cand/2)*LOG_CNT_W+:LOG_CNT_W];
-      cand_kept[cand] = (occ > {{(LOG_CNT_W - 1) {1'b0}}, cand[0]}) && !hd_removed[cand];
+      cand_kept[cand] = (occ > {{(LOG_CNT_W - 1) {1'b0}}, cand[0]});
       for (lane_index = 0; lane_index < `KX_LANES; lane_index = lane_index + 1) begin
         cand_match[lane_index*CANDS+cand] = cmt_valid_in[lane_index] && cand_kept[cand] &&
             (rec[R_FTQ+:FTQ_PTR_W] == cmt_ftq[lane_index*FTQ_PTR_W+:FTQ_PTR_W]) &&
@@ -332,6 +337,10 @@ module kx_spec #(
   end
 
   // Lane 1 looks one record further when lane 0 took the head of its thread.
+  // The removal test of the rewind arrives last, so every outcome is formed
+  // without it and it only gates the takes. Lane 1 may select its record by
+  // lane 0's outcome without the test, because when the test hides lane 0's
+  // head it hides every record of that thread for lane 1 as well.
   wire lane0_thread = cmt_thread[0];
   wire lane1_thread = cmt_thread[1];
   wire [1:0] lane0_cand = {lane0_thread, 1'b0};
@@ -343,20 +352,24 @@ module kx_spec #(
   wire [CANDS-1:0] lane1_orphans = cand_orphan[CANDS+:CANDS];
   // The valid bits repeat the match terms, so that an unknown thread on an
   // idle lane selects nothing in a 4-state simulation.
-  wire lane0_match = cmt_valid_in[0] && lane0_matches[lane0_cand];
-  wire lane0_orphan = cmt_valid_in[0] && lane0_orphans[lane0_cand];
-  wire lane0_take = lane0_match || lane0_orphan;
+  wire lane0_found = cmt_valid_in[0] && (lane0_matches[lane0_cand] || lane0_orphans[lane0_cand]);
+  wire lane0_gone = hd_removed[lane0_cand];
+  wire lane0_match = cmt_valid_in[0] && lane0_matches[lane0_cand] && !lane0_gone;
+  wire lane0_orphan = cmt_valid_in[0] && lane0_orphans[lane0_cand] && !lane0_gone;
 
-  wire lane1_after = lane0_take && cmt_valid_in[1] && (lane1_thread == lane0_thread);
+  wire lane1_after = lane0_found && cmt_valid_in[1] && (lane1_thread == lane0_thread);
   wire [1:0] lane1_cand = {lane1_thread, lane1_after};
   wire [REC_W-1:0] lane1_rec = hd_rec[lane1_cand*REC_W+:REC_W];
   wire lane1_dead = hd_dead[lane1_cand];
   wire [1:0] lane1_head_cand = {lane1_thread, 1'b0};
   wire [1:0] lane1_next_cand = {lane1_thread, 1'b1};
-  wire lane1_match = cmt_valid_in[1] &&
+  wire lane1_gone = hd_removed[lane1_head_cand] || (lane1_after && hd_removed[lane1_next_cand]);
+  wire lane1_match = cmt_valid_in[1] && !lane1_gone &&
                      (lane1_after ? lane1_matches[lane1_next_cand] : lane1_matches[lane1_head_cand]);
-  wire lane1_orphan = cmt_valid_in[1] &&
+  wire lane1_orphan = cmt_valid_in[1] && !lane1_gone &&
                       (lane1_after ? lane1_orphans[lane1_next_cand] : lane1_orphans[lane1_head_cand]);
+
+  wire lane0_take = lane0_match || lane0_orphan;
   wire lane1_take = lane1_match || lane1_orphan;
 
   assign log_ret[0+:2] = {1'b0, lane0_take && !lane0_thread} + {1'b0, lane1_take && !lane1_thread};
@@ -477,7 +490,6 @@ module kx_spec #(
       .hold_ftq      (hold_ftq),
       .hold_slot     (hold_slot),
       .point_new     (point_new),
-      .walk_read     (walk_read),
       .pop_mask      (pop_mask),
       .fdir_we       (fdir_we),
       .fdir_pos      (fdir_pos),

@@ -44,14 +44,13 @@ module kx_spec_log #(
     input wire [$clog2(LOG_DEPTH)-1:0] fdir_pos,
     input wire                         fdir_value,
 
-    // Held point, new point of this cycle and walk of this log
+    // Held point and new point of this cycle
     input wire                           hold_valid,
     input wire [$clog2(FTQ_DEPTH)+1-1:0] hold_ftq,
     input wire                           hold_slot,
     input wire                           new_valid,
     input wire [$clog2(FTQ_DEPTH)+1-1:0] new_ftq,
     input wire                           new_slot,
-    input wire                           walk_read,
 
     // Pointers and occupancy
     output wire [  $clog2(LOG_DEPTH)-1:0] top_pos,
@@ -409,12 +408,11 @@ module kx_spec_log #(
   // Head records removed by the rewind
   // --------------------------------------------------------------------------
   // The rewind removes records from the top while the pointer order finds
-  // them younger than the point, so a head record goes only when no record at
-  // or above it stays, and a far head below an older record stays although
-  // the order finds it younger. The appends of this cycle lie above every
-  // record. Under a new point the walk still pops its group by the held
-  // point in this cycle, and a held younger record of that group counts as
-  // removed.
+  // them younger than the point, so a record goes only when every record at
+  // or above it is younger, and a far head below an older record stays
+  // although the order finds it younger. The appends of this cycle lie above
+  // every record. A new point applies after the held one, so a record goes
+  // when either point removes it.
   reg [LOG_DEPTH-1:0] held_stays;
   reg [LOG_DEPTH-1:0] new_stays;
   reg                 app_held_stays;
@@ -425,16 +423,14 @@ module kx_spec_log #(
     integer slot_index;
     reg [FTQ_PTR_W-1:0] key_ftq;
     reg key_slot;
-    reg held_younger;
 
     for (pos_index = 0; pos_index < LOG_DEPTH; pos_index = pos_index + 1) begin
       key_ftq = rec_reg[pos_index*REC_W+R_FTQ+:FTQ_PTR_W];
       key_slot = rec_reg[pos_index*REC_W+R_SLOT];
-      held_younger = kx_point_younger(key_ftq, key_slot, hold_ftq, hold_slot);
-      held_stays[pos_index] = fill_reg[pos_index] && !held_younger;
+      held_stays[pos_index] = fill_reg[pos_index] &&
+          !kx_point_younger(key_ftq, key_slot, hold_ftq, hold_slot);
       new_stays[pos_index] = fill_reg[pos_index] &&
-          !kx_point_younger(key_ftq, key_slot, new_ftq, new_slot) &&
-          !(hold_valid && walk_read && window_reg[pos_index] && held_younger);
+          !kx_point_younger(key_ftq, key_slot, new_ftq, new_slot);
     end
 
     app_held_stays = 1'b0;
@@ -452,8 +448,8 @@ module kx_spec_log #(
   wire new_kept0 = (|new_stays) || app_new_stays;
   wire new_kept1 = (|(new_stays & ~head_hot_reg)) || app_new_stays;
 
-  assign hd_removed[0] = new_valid ? !new_kept0 : (hold_valid && !held_kept0);
-  assign hd_removed[1] = new_valid ? !new_kept1 : (hold_valid && !held_kept1);
+  assign hd_removed[0] = (hold_valid && !held_kept0) || (new_valid && !new_kept0);
+  assign hd_removed[1] = (hold_valid && !held_kept1) || (new_valid && !new_kept1);
 
   // --------------------------------------------------------------------------
   // Banked group read

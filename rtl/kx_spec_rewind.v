@@ -70,12 +70,11 @@ module kx_spec_rewind #(
     output wire [          ($clog2(SETS)+2)-1:0] corr_entry,
     output wire [                 `KX_CNT_W-1:0] corr_value,
 
-    // Held redirect points, a new point of this cycle and the walk's log
+    // Held redirect points and a new point of this cycle
     output wire [                      `KX_THREADS-1:0] hold_valid,
     output wire [`KX_THREADS*($clog2(FTQ_DEPTH)+1)-1:0] hold_ftq,
     output wire [                      `KX_THREADS-1:0] hold_slot,
     output wire [                      `KX_THREADS-1:0] point_new,
-    output wire [                      `KX_THREADS-1:0] walk_read,
 
     // Status
     output wire                   rewind_busy,
@@ -651,8 +650,6 @@ module kx_spec_rewind #(
   assign hold_ftq = rdr_ftq_reg;
   assign hold_slot = rdr_slot_reg;
   assign point_new = take_new;
-  assign walk_read[0] = walk_active && !run_thread;
-  assign walk_read[1] = walk_active && run_thread;
 
   assign rewind_busy = busy_reg;
   assign pending[0] = rdr_valid_reg[0] && !(run_reg && !run_thread);
