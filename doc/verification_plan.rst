@@ -609,8 +609,10 @@ Checker               Properties
 ``kx_pred_chk``       Response two cycles after acceptance, squash, slot-1
                       liveness, records only for live hits, isolation in P1
 ``kx_table_chk``      No duplicate triple, write sets in range
-``kx_spec_chk``       Log as a FIFO, rewind bound, count invariant after a rewind,
-                      correction written only on the point record
+``kx_spec_chk``       Log as a FIFO, the bits of the positions in use, no record
+                      both retired and popped in one cycle, rewind bound, count
+                      invariant after a rewind, correction written only on the
+                      point record
 ``kx_train_chk``      Allocation into a candidate within quota, no duplicate in a
                       written row, tokens, observation timing
 ``kx_regs_chk``       APB4 protocol
