@@ -231,6 +231,7 @@ module kx_spec #(
   wire [`KX_THREADS*FTQ_PTR_W-1:0] hold_ftq;
   wire [`KX_THREADS-1:0] hold_slot;
   wire [`KX_THREADS-1:0] point_new;
+  wire [`KX_THREADS-1:0] hold_clear;
 
   genvar log_thread;
   generate
@@ -287,6 +288,7 @@ module kx_spec #(
           .hd_rec       (hd_rec[log_thread*2*REC_W+:2*REC_W]),
           .hd_dead      (hd_dead[log_thread*2+:2]),
           .hd_removed   (hd_removed[log_thread*2+:2]),
+          .hold_clear   (hold_clear[log_thread]),
           .grp_rec      (grp_rec[log_thread*LOG_BANKS*REC_W+:LOG_BANKS*REC_W]),
           .grp_dead     (grp_dead[log_thread*LOG_BANKS+:LOG_BANKS]),
           .bank_key     (bank_key[log_thread*LOG_BANKS*(FTQ_PTR_W+1)+:LOG_BANKS*(FTQ_PTR_W+1)]),
@@ -490,6 +492,7 @@ module kx_spec #(
       .hold_ftq      (hold_ftq),
       .hold_slot     (hold_slot),
       .point_new     (point_new),
+      .hold_clear    (hold_clear),
       .pop_mask      (pop_mask),
       .fdir_we       (fdir_we),
       .fdir_pos      (fdir_pos),

@@ -63,6 +63,9 @@ module kx_spec_log #(
     output wire [        1:0] hd_dead,
     output wire [        1:0] hd_removed,
 
+    // The held point removes every record of the log
+    output wire hold_clear,
+
     // Youngest LOG_BANKS records, youngest first
     output wire [LOG_BANKS*REC_W-1:0] grp_rec,
     output wire [      LOG_BANKS-1:0] grp_dead,
@@ -411,8 +414,14 @@ module kx_spec_log #(
   // them younger than the point, so a record goes only when every record at
   // or above it is younger, and a far head below an older record stays
   // although the order finds it younger. The appends of this cycle lie above
-  // every record. A new point applies after the held one, so a record goes
-  // when either point removes it.
+  // every record. A new point applies to what the held one leaves, and the
+  // rewind takes it only when it is older. When the held point removes every
+  // record (hold_clear), the rewind drops the new one. Otherwise the held
+  // point stops at a record, every record above that one lies nearer to the
+  // latest request than the held point and is younger than the new point
+  // too, so a record goes when either point removes it. Only a record 96 or
+  // more positions before the latest request, which a left-out commit can
+  // leave at the head, breaks that order.
   reg [LOG_DEPTH-1:0] held_stays;
   reg [LOG_DEPTH-1:0] new_stays;
   reg                 app_held_stays;
@@ -442,6 +451,11 @@ module kx_spec_log #(
           (app_valid[slot_index] && !kx_point_younger(app_ftq, slot_index[0], new_ftq, new_slot));
     end
   end
+
+  // While a point is held, ready is low and the requests of its thread in P0
+  // and P1 are squashed, so no record of this log is appended (kx_spec_chk
+  // checks it), and the test of the whole log needs no append term.
+  assign hold_clear = !(|held_stays);
 
   wire held_kept0 = (|held_stays) || app_held_stays;
   wire held_kept1 = (|(held_stays & ~head_hot_reg)) || app_held_stays;

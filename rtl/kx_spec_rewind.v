@@ -56,6 +56,9 @@ module kx_spec_rewind #(
     input wire [             SETS*`KX_WAYS-1:0] ent_gen,
     input wire [             SETS*`KX_WAYS-1:0] ent_dir,
 
+    // The held point of each thread removes every record of its log
+    input wire [`KX_THREADS-1:0] hold_clear,
+
     // Tail removal and corrected direction
     output wire [`KX_THREADS*LOG_BANKS-1:0] pop_mask,
     output wire [          `KX_THREADS-1:0] fdir_we,
@@ -260,7 +263,12 @@ module kx_spec_rewind #(
   // --------------------------------------------------------------------------
   // A redirect replaces the point of its thread when none is held or its
   // point is older, merges flags on an equal point and is dropped when
-  // younger.
+  // younger. An older point applies to the records that the held one leaves,
+  // so it is also dropped when the held point removes every record of the
+  // log: the walk of the held point then removes them all, and none is left
+  // to correct. Otherwise the held point stops at a record, and the older
+  // point removes every record that the held one does.
+  reg [          `KX_THREADS-1:0] older_new;
   reg [          `KX_THREADS-1:0] take_new;
   reg [          `KX_THREADS-1:0] take_equal;
   reg [          `KX_THREADS-1:0] eff_valid;
@@ -271,18 +279,19 @@ module kx_spec_rewind #(
     integer thread;
 
     for (thread = 0; thread < `KX_THREADS; thread = thread + 1) begin
-      take_new[thread]   = 1'b0;
+      older_new[thread]  = 1'b0;
       take_equal[thread] = 1'b0;
       if (rdr_valid && (rdr_thread == thread[0])) begin
         if (!rdr_valid_reg[thread]) begin
-          take_new[thread] = 1'b1;
+          older_new[thread] = 1'b1;
         end else if ((rdr_ftq == rdr_ftq_reg[thread*FTQ_PTR_W+:FTQ_PTR_W]) &&
                      (rdr_slot == rdr_slot_reg[thread])) begin
           take_equal[thread] = 1'b1;
         end else if (new_older[thread]) begin
-          take_new[thread] = 1'b1;
+          older_new[thread] = 1'b1;
         end
       end
+      take_new[thread] = older_new[thread] && !(rdr_valid_reg[thread] && hold_clear[thread]);
       eff_valid[thread] = rdr_valid_reg[thread] || take_new[thread];
       eff_ftq[thread*FTQ_PTR_W+:FTQ_PTR_W] = take_new[thread] ? rdr_ftq :
                                              rdr_ftq_reg[thread*FTQ_PTR_W+:FTQ_PTR_W];
@@ -649,7 +658,9 @@ module kx_spec_rewind #(
   assign hold_valid = rdr_valid_reg;
   assign hold_ftq = rdr_ftq_reg;
   assign hold_slot = rdr_slot_reg;
-  assign point_new = take_new;
+  // The removal test of the commit lanes takes an older point also where the
+  // held one removes every record, which keeps hold_clear off its path.
+  assign point_new = older_new;
 
   assign rewind_busy = busy_reg;
   assign pending[0] = rdr_valid_reg[0] && !(run_reg && !run_thread);

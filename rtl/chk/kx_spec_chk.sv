@@ -207,6 +207,13 @@ module kx_spec_chk #(
       head1, occ1
   )));
 
+  // While a thread holds a redirect point, ready is low and its requests in
+  // P0 and P1 were squashed, so its log takes no record. The rewind's test
+  // of a held point against the whole log (hold_clear) relies on it.
+  a_no_append_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !((|app0) && point_valid[0]) && !((|app1) && point_valid[1]));
+
   a_retire_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n)
       (int'(ret0) + int'(pop0) <= int'(occ0)) && (int'(ret1) + int'(pop1) <= int'(occ1)));
