@@ -211,17 +211,32 @@ held point and with the redirect pointer of the cycle. The head record is
 removed exactly when no record at or above it is kept, so a head record more
 than ``FTQ_DEPTH`` positions before the point, which the pointer order finds
 younger, stays when an older record above it stops the walk. The records
-that P2 appends in the redirect cycle take part. A new point that replaces
-a held one applies after it, so a record counts as removed when either point
-removes it, and the pops of the walk's group by the held point in that
-cycle never reach a record that a commit retires. Each log compares its
+that P2 appends in the redirect cycle take part. A record counts as
+removed when either the held point or an older point of the cycle removes
+it, and the pops of the walk's group by the held point in that cycle never
+reach a record that a commit retires. The test takes the older point also
+where the rewind drops it (see below), which keeps that decision off its
+path and changes no result, because the held point then removes every
+record. Each log compares its
 records with a copy of the redirect pointer gated by its own thread, which
 keeps their load off the port net that drives the walk controls.
 
 A second redirect of the running or waiting thread is compared with the
 held point in the order of section 4.2. An older point replaces it and sends
 the walk back to reading, an equal point adds its mispredict, and a younger
-point is dropped.
+point is dropped. The older point applies to the records that the held one
+leaves, so it is dropped as well when no record of the log stays under the
+held point (``hold_clear`` of kx_spec_log). The walk of the held point then
+removes every record, and no record is left for the older point to remove
+or correct. When a record stays, the held point stops at the first such
+record. Every record above it lies nearer to the youngest pointer than the
+held point and is therefore younger than the older point too, so the older
+point can take over the walk. A record ``2 * FTQ_DEPTH`` or more positions
+before the youngest pointer breaks this order. Only left-out commits can
+leave such a record, at the head. The test needs no append term, because
+ready is low while a point is held and the requests of its thread in P0 and
+P1 were squashed, so the log of that thread takes no record (checked by
+``a_no_append_held`` of kx_spec_chk).
 
 The order is the distance back from the thread's youngest accepted pointer,
 which takes an add and a subtract on the redirect pointer. That arithmetic
