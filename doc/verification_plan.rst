@@ -233,6 +233,14 @@ Test                       Purpose
                            positions back, of a record that the order finds
                            younger than the point below one that it finds
                            older; for both threads and both lanes
+``orphan_far_second``      A head record 48 positions before a redirect point,
+                           which the order finds younger than the point, 9 or
+                           17 records above the point, and a second redirect
+                           naming the block before the point one or two cycles
+                           later, also with the first redirect waiting behind a
+                           rewind of 24 records of the other thread; then a
+                           commit of that block, which finds no record; for
+                           both threads and both lanes
 ``orphan_traffic_free``    ``orphan_traffic`` with commits left out back to back,
                            so head records fall 48 positions or more behind the
                            redirect points, on seeds that must reach at least

@@ -1171,6 +1171,7 @@ task dispatch();
     "orphan_rewind_end":         test_orphan_rewind_end();
     "orphan_traffic_free":       test_orphan_traffic(20000, 1'b1);
     "orphan_far_head":           test_orphan_far_head();
+    "orphan_far_second":         test_orphan_far_second();
     "count_other_dir":           test_count_other_dir();
     "count_wrong_set":           test_count_wrong_set();
     default:                err($sformatf("unknown test %s", test_name));

@@ -695,3 +695,175 @@ task test_orphan_far_head();
   figure($sformatf("orphan_far_head far_point rounds=%0d differing=%0d", far_points, far_differing));
   if (differing != 0) err($sformatf("%0d of %0d rounds differ from the model", differing, rounds));
 endtask
+
+// --------------------------------------------------------------------------
+// Second older redirect during a rewind
+// --------------------------------------------------------------------------
+
+// STATUS at a quiet point as the model gives it
+function int unsigned model_status();
+  int unsigned status = kx_model_reg_read(REG_STATUS) & 32'hFF00_0000;
+  status[14:8]  = 7'(kx_model_log_occupancy(0));
+  status[22:16] = 7'(kx_model_log_occupancy(1));
+  return status;
+endfunction
+
+// Record H on entry E is never committed. Blocks without a branch take
+// thread t on to block B at position FTQ_DEPTH - 1, which misses, and to
+// point P one position later, and the given number of records on E follow
+// P. The pointer order finds H younger than P, so the redirect at (P, 1)
+// removes every record and the redirect at (B, 1), gap cycles later, finds
+// none left. With behind set, the other thread redirects one cycle before
+// P and removes its own records, so the rewind of t waits. A commit of
+// (B, 0) on the given lane then finds no record.
+task far_second_round(int t, int records, int gap, bit behind, int lane, output int orphans, output bit differs);
+  int              u = 1 - t;
+  kx_obs_t         o;
+  longint unsigned blk_e = fresh_blk();
+  longint unsigned pc_e = make_pc(blk_e, 2);
+  longint unsigned blk_b = fresh_blk();
+  longint unsigned blk_f = blk_off_set(set_of(pc_e));
+  longint unsigned blk_n = fresh_blk();
+  longint unsigned pc_b;
+  int              blocks_u = 3 * LOG_BANKS / 2 < FTQ_DEPTH - 2 ? 3 * LOG_BANKS / 2 : FTQ_DEPTH - 2;
+  int              entry;
+  int              ftq;
+  int              ftq_b;
+  int              ftq_p;
+  int              ftq_u;
+  int              first_u;
+  int              requests = FTQ_DEPTH + 1 + records;
+  int              errors_before = errors;
+  int              model_outcome = 0;
+  int              design_outcome = 0;
+  int              spec_rewind;
+  int unsigned     status_rewind = 0;
+  int unsigned     status_commit = 0;
+  int unsigned     expect_rewind = 0;
+  int unsigned     expect_commit = 0;
+  int unsigned     count = 0;
+  int unsigned     data;
+  longint          start;
+  bit              ok;
+  int              v, th, d, tg, tr, cf, ag, g, sp, cm;
+  string           mark = "";
+  string           what;
+
+  what = $sformatf("orphan_far_second thread %0d records %0d second +%0d%s lane %0d", t, records, gap,
+                   behind ? $sformatf(" behind thread %0d", u) : "", lane);
+  orphans = 0;
+  differs = 1'b0;
+  while (set_of(make_pc(blk_b, 2)) == set_of(pc_e)) blk_b = fresh_blk();
+  pc_b = make_pc(blk_b, 2);
+
+  // Entry E, and the next pointer of t at 0x00
+  fresh_start();
+  s_pos[t] = LOG_DEPTH - 1;
+  s_alloc(t, pc_e, o);
+  expect_alloc(o, $sformatf("%s entry E", what));
+  entry = o.alloc_entry;
+
+  // Records of the other thread on its own entry F
+  if (behind) begin
+    s_pos[u] = LOG_DEPTH - 1;
+    s_alloc(u, make_pc(blk_f, 4), o);
+    expect_alloc(o, $sformatf("%s entry F", what));
+    s_fetch(u, blk_n, 2'b00, 8'h00, 2'b00, ftq_u);
+    s_fill(u, blk_f, blocks_u, first_u);
+    idle(3);
+  end
+
+  // H, blocks without a branch, B, P and the records after P, one per cycle
+  start = now;
+  s_fetch(t, blk_e, 2'b01, 8'h02, 2'b01, ftq);
+  for (int i = 1; i < FTQ_DEPTH - 1; i++) s_fetch(t, blk_n, 2'b00, 8'h00, 2'b00, ftq);
+  s_fetch(t, blk_b, 2'b01, 8'h02, 2'b00, ftq_b);
+  s_fetch(t, blk_n, 2'b00, 8'h00, 2'b00, ftq_p);
+  for (int i = 0; i < records; i++) s_fetch(t, blk_e, 2'b01, 8'h02, 2'b01, ftq);
+  if (now - start != longint'(requests))
+    err($sformatf("%s setup: %0d requests took %0d cycles", what, requests, now - start));
+  kx_model_get_entry(entry, v, th, d, tg, tr, cf, ag, g, sp, cm);
+  if (kx_model_log_occupancy(t) != records + 1 || sp != records + 1)
+    err($sformatf("%s setup: model log holds %0d records and E.spec is %0d, not %0d and %0d", what,
+                  kx_model_log_occupancy(t), sp, records + 1, records + 1));
+
+  // Three idle cycles, the other thread's redirect in the last, then P and B
+  idle(2);
+  if (behind) s_redirect(u, ftq_u, 1'b1, 1'b0, 1'b0);
+  step();
+  s_redirect(t, ftq_p, 1'b1, 1'b0, 1'b0);
+  step();
+  idle(gap - 1);
+  s_redirect(t, ftq_b, 1'b1, 1'b0, 1'b0);
+  step();
+
+  // The model must remove H with P, so that a failing round points at the
+  // design rather than at the model.
+  kx_model_get_entry(entry, v, th, d, tg, tr, cf, ag, g, sp, cm);
+  if (kx_model_log_occupancy(t) != 0 || sp != 0 || kx_model_log_occupancy(u) != 0)
+    err($sformatf("%s: model logs hold %0d and %0d records and E.spec is %0d after the redirects, not 0", what,
+                  kx_model_log_occupancy(t), kx_model_log_occupancy(u), sp));
+
+  // Quiet point after the rewind
+  wait_quiet(ok);
+  if (!ok) return;
+  compare_entries();
+  expect_rewind = model_status();
+  apb_read(REG_STATUS, 1'b1, status_rewind);
+  apb_write(REG_DBG_INDEX, entry);
+  apb_read(REG_DBG_ENTRY, 1'b1, data);
+  apb_read(REG_DBG_COUNT, 1'b1, count);
+  spec_rewind = int'(kx_model_reg_read(REG_DBG_COUNT) & 32'h3FFF);
+
+  // Commit of (B, 0), its result two cycles on
+  s_lane(lane, t, ftq_b, 1'b0, pc_b, 1'b0, 1'b0, 1'b0);
+  step();
+  model_outcome = acc_obs[lane].retire != 0 ? 2 : acc_obs[lane].orphan != 0 ? 1 : 0;
+  orphans = acc_obs[lane].orphan;
+  idle(2);
+  design_outcome = seen_retire[lane] ? 2 : seen_orphan[lane] ? 1 : 0;
+  if (model_outcome != 0) err($sformatf("%s: model %s for the commit of B", what, far_head_name(model_outcome)));
+
+  wait_quiet(ok);
+  if (!ok) return;
+  compare_entries();
+  expect_commit = model_status();
+  apb_read(REG_STATUS, 1'b1, status_commit);
+
+  differs = errors != errors_before || status_rewind != expect_rewind || int'(count[13:0]) != spec_rewind ||
+            design_outcome != model_outcome || status_commit != expect_commit;
+  if (differs) mark = " DIFFERS";
+  figure($sformatf("%s: model STATUS 0x%08x spec %0d %s STATUS 0x%08x, design STATUS 0x%08x spec %0d %s STATUS 0x%08x%s",
+                   what, expect_rewind, spec_rewind, far_head_name(model_outcome), expect_commit, status_rewind,
+                   count[13:0], far_head_name(design_outcome), status_commit, mark));
+endtask
+
+task test_orphan_far_second();
+  int counts [2] = '{LOG_BANKS + 1, 2 * LOG_BANKS + 1};
+  int orphans = 0;
+  int rounds = 0;
+  int differing = 0;
+  int n;
+  bit differs;
+
+  if (obs_missing("orphan_far_second")) return;
+
+  // The second point must lie within FTQ_DEPTH positions of the latest
+  // request, and fewer than FTQ_DEPTH blocks with a branch may be in flight,
+  // so the reduced size takes 1 and FTQ_DEPTH - 2 records after P.
+  if (counts[1] > FTQ_DEPTH - 2) counts = '{1, FTQ_DEPTH - 2};
+
+  for (int t = 0; t < 2; t++)
+    foreach (counts[i])
+      for (int gap = 1; gap <= 2; gap++)
+        for (int behind = 0; behind < 2; behind++)
+          for (int lane = 0; lane < 2; lane++) begin
+            far_second_round(t, counts[i], gap, 1'(behind), lane, n, differs);
+            orphans += n;
+            rounds++;
+            if (differs) differing++;
+          end
+  expect_protocol("orphan", orphans);
+  figure($sformatf("orphan_far_second rounds=%0d differing=%0d", rounds, differing));
+  if (differing != 0) err($sformatf("%0d of %0d rounds differ from the model", differing, rounds));
+endtask

@@ -96,8 +96,9 @@ TB_TESTS += rsp_slot0_taken_slot1_hit__1 rsp_both_one_entry_taken__1 dir_exit_ta
             dir_change_next_request__1 dir_both_slots_inverted__1 dir_change_flush__1
 TB_TESTS += toggle_domains__1 toggle_limits__1 toggle_owner__1 toggle_overflow_pair__1 toggle_age__1
 TB_TESTS += orphan_traffic__2 orphan_traffic__3 orphan_traffic__6 orphan_rewind_end__1
-TB_TESTS += orphan_far_head__1 orphan_traffic_free__1 orphan_traffic_free__4 orphan_traffic_free__6 \
-            orphan_traffic_free__7 orphan_traffic_free__8 orphan_traffic_free__9 orphan_traffic_free__10
+TB_TESTS += orphan_far_head__1 orphan_far_second__1 orphan_traffic_free__1 orphan_traffic_free__4 \
+            orphan_traffic_free__6 orphan_traffic_free__7 orphan_traffic_free__8 orphan_traffic_free__9 \
+            orphan_traffic_free__10
 TB_TESTS += count_other_dir__1 count_wrong_set__1
 
 # --------------------------------------------------------------------------
@@ -117,9 +118,10 @@ TB_SKIP_SMALL_SETS := quota_drop quota_lower idle_reach4 quota_flush mode_same_c
 # Checks that read the observation nets, which the ports-only build does not
 # have: quota per set at every step, the entries of the idle thread, the
 # design's allocation attempts per token, the end of a rewind on obs_busy,
-# and the commit results that each far-head round reports
+# and the commit results and entry counts that each far-head and far-second
+# round reports
 TB_SKIP_PORTS := quota_drop quota_lower idle_reach4 quota_flush mode_same_cycle tokens orphan_traffic \
-                 orphan_rewind_end orphan_far_head orphan_traffic_free
+                 orphan_rewind_end orphan_far_head orphan_far_second orphan_traffic_free
 
 TB_SKIP_SMALL := $(TB_SKIP_SMALL_FTQ) $(TB_SKIP_SMALL_SETS)
 
