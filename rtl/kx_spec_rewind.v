@@ -299,7 +299,10 @@ module kx_spec_rewind #(
     end
   end
 
-  wire merge_now = run_reg && (take_new[run_thread] || take_equal[run_thread]);
+  // Every redirect of the running thread counts, also one that is dropped,
+  // so that a redirect in the finishing cycle keeps ready low in the cycle
+  // after it.
+  wire merge_now = run_reg && rdr_valid && (rdr_thread == run_thread);
 
   // --------------------------------------------------------------------------
   // Walk read and compare
@@ -461,8 +464,8 @@ module kx_spec_rewind #(
   // --------------------------------------------------------------------------
   // Finish
   // --------------------------------------------------------------------------
-  // A merge in the finishing cycle sends the walk back to reading, and the
-  // correction waits for the merged flags.
+  // A redirect in the finishing cycle sends the walk back to reading, and
+  // the correction waits for its flags.
   wire finish_now = run_reg && !read_reg && !merge_now;
   wire fin_live = cur_has && !cur_dead && !kill_hit(
       cur_entry, run_thread, cur_domain
