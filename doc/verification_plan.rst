@@ -591,6 +591,10 @@ Test                  Purpose
 ``merge_older``       Older point merged into a walk
 ``younger_ignored``   Younger point during a walk
 ``equal_point``       Equal point with and without mispredict, both orders
+``older_cleared``     Older point after a held point that removes every record,
+                      also behind the other thread, with no second correction
+``older_kept``        Older point after a held point that keeps records, also
+                      behind the other thread and beside the commit of the head
 ``pending_other``     Redirect of the other thread waiting, back-to-back figure
 ``correction``        Hand-off by the walk and by a commit at several distances
 ``kill_walk``         Kills by entry during a walk, reset beside a walk write

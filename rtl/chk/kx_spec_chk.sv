@@ -63,6 +63,8 @@ module kx_spec_chk #(
     input logic [`KX_THREADS-1:0] point_slot,
     input logic [`KX_THREADS-1:0] point_misp,
     input logic [`KX_THREADS-1:0] point_taken,
+    input logic [`KX_THREADS-1:0] point_older,
+    input logic [`KX_THREADS-1:0] hold_clear,
 
     // Commit pipeline and kills
     input logic [`KX_LANES-1:0] cmt_valid,
@@ -295,6 +297,19 @@ module kx_spec_chk #(
   a_rewind_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
       (rewind_busy && alone && !rdr_valid) |-> (busy_cycles < budget));
+
+  // --------------------------------------------------------------------------
+  // Older second redirect
+  // --------------------------------------------------------------------------
+  // point_older is set for a first point as well, so both covers require a
+  // held point. The rewind drops the older point under hold_clear.
+  c_older_dropped_clear :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rdr_valid && point_valid[rdr_thread] && point_older[rdr_thread] && hold_clear[rdr_thread]);
+
+  c_older_taken_kept :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rdr_valid && point_valid[rdr_thread] && point_older[rdr_thread] && !hold_clear[rdr_thread]);
 
   // --------------------------------------------------------------------------
   // Corrected direction
@@ -632,6 +647,8 @@ bind kx_top kx_spec_chk #(
     .point_slot    (u_spec.u_rewind.rdr_slot_reg),
     .point_misp    (u_spec.u_rewind.rdr_misp_reg),
     .point_taken   (u_spec.u_rewind.rdr_taken_reg),
+    .point_older   (u_spec.point_new),
+    .hold_clear    (u_spec.hold_clear),
     .t1_retire     (u_spec.t1_retire),
     .t1_orphan     (u_spec.t1_orphan),
     .t1_rec_entry  (u_spec.t1_rec_entry),

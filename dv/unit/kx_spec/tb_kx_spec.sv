@@ -1772,6 +1772,171 @@ module tb_kx_spec;
     wrap_case(0, 1, "exception while waiting");
   endtask
 
+  // Thread 1 fills its log, so that its full rewind, started by
+  // other_rewind_start(), holds a redirect of thread 0 in the waiting
+  // register.
+  task automatic other_log_fill(ref int list1[$]);
+    entry_range(ENTRIES / 2, min_int(ENTRIES / 2, 8), list1);
+    setup_entries(list1[0], list1.size(), 1, 0);
+    fill(1, 5, FTQ_DEPTH, list1);
+  endtask
+
+  task automatic other_rewind_start();
+    int ptr;
+    int slot;
+    point_keeping(5, 0, ptr, slot);
+    rdr(1, ptr, slot, 0, 0);
+    tick();
+  endtask
+
+  function automatic int record_index(int t, int ptr, int slot);
+    foreach (model.log[t][i]) begin
+      if ((model.log[t][i].ftq == ptr) && (model.log[t][i].slot == slot)) return i;
+    end
+    return -1;
+  endfunction
+
+  // Thread 0 holds far blocks, more than FTQ_DEPTH before its latest block,
+  // then block A exactly FTQ_DEPTH before it and slot 1 of the latest block.
+  // The first point, slot 0 of the latest block, finds every record younger
+  // in the modulo order and removes them all. The second point, slot 0 of A,
+  // is older by its distance from the latest block. It applies to the empty
+  // log that the first point leaves, so A is undone and not corrected,
+  // although A is not younger than the second point.
+  task automatic clear_case(int gap, bit behind_other, string label);
+    int list1[$];
+    int latest;
+    int point_a;
+    int far_blocks;
+    int index_a;
+    int old_a;
+    int corrections;
+    reset_unit();
+    setup_entries(0, 4, 0, 0);
+
+    // Far blocks on entries 0 and 1, A alone on entry 2
+    latest     = model.ptr_at(2 * FTQ_DEPTH - 3);
+    point_a    = model.ptr_step(latest, -FTQ_DEPTH);
+    far_blocks = min_int(10, FTQ_DEPTH - 2);
+    for (int k = far_blocks; k >= 1; k--) begin
+      pred(0, model.ptr_step(point_a, -k), 0, 1, 0, 1);
+      tick();
+    end
+    pred(0, point_a, 2, 3, 0, 1);
+    tick();
+    pred(0, latest, -1, 0, 0, 1);
+    tick();
+    if (behind_other) other_log_fill(list1);
+    idle(2);
+    index_a = record_index(0, point_a, 0);
+    if (index_a < 0) fail($sformatf("%s: no record of A", label));
+    else old_a = model.log[0][index_a].old;
+
+    // First point
+    if (behind_other) other_rewind_start();
+    rdr(0, latest, 0, 1, 1);
+    tick();
+    idle(gap);
+    if (model.log[0].size() != 0) fail($sformatf("%s: first point keeps %0d records", label,
+                                                 model.log[0].size()));
+    if (behind_other && (pending[0] !== 1'b1)) fail($sformatf("%s: thread 0 is not waiting", label));
+    if (!rewind_busy) fail($sformatf("%s: first rewind over before the second point", label));
+
+    // Second, older point with a mispredict at A
+    corrections = model.corrections;
+    rdr(0, point_a, 0, 1, 1);
+    tick();
+    settle();
+    figure($sformatf("%s: ready low %0d cycles for %0d records in %0d redirects", label,
+                     last_low_cycles, last_removed, last_redirects));
+    if (log_occ_of(0) != 0) fail($sformatf("%s: log_occ %0d after the rewind", label, log_occ_of(0)));
+    if (model.corrections != corrections) fail($sformatf("%s: second point corrected", label));
+    if (ent_spec_of(2) != old_a) begin
+      fail($sformatf("%s: spec of A's entry %0d, expected its old count %0d", label, ent_spec_of(2),
+                     old_a));
+    end
+  endtask
+
+  task automatic test_older_cleared();
+    clear_case(0, 0, "cleared, older point one cycle later");
+    clear_case(1, 0, "cleared, older point two cycles later");
+    clear_case(0, 1, "cleared while waiting, older point one cycle later");
+    clear_case(1, 1, "cleared while waiting, older point two cycles later");
+  endtask
+
+  // Thread 0 fills its log. The first point keeps the oldest three records
+  // and the second point, the oldest record, is older, so the walk goes on
+  // to it. The two records above it are undone, and only the second
+  // correction stands. With commit_head set, the first point keeps the
+  // oldest record alone, the second point lies before it, and the commit of
+  // that record comes in the cycle of the second point. The redirect is
+  // ordered first and removes the record, so the commit finds none.
+  task automatic keep_case(int gap, bit behind_other, bit commit_head, string label);
+    int list0[$];
+    int list1[$];
+    int ptr;
+    int slot;
+    int keep;
+    spec_record head;
+    reset_unit();
+    entry_range(0, 4, list0);
+    setup_entries(0, list0.size(), 0, 0);
+    fill(0, 7, LOG_DEPTH / 2, list0);
+    if (behind_other) other_log_fill(list1);
+    idle(2);
+    head = model.log[0][0];
+
+    // First point
+    if (behind_other) other_rewind_start();
+    keep = commit_head ? 1 : 3;
+    point_keeping(7, keep, ptr, slot);
+    rdr(0, ptr, slot, 1, 0);
+    tick();
+    idle(gap);
+    if (model.log[0].size() != keep) fail($sformatf("%s: first point keeps %0d records", label,
+                                                    model.log[0].size()));
+    if (behind_other && (pending[0] !== 1'b1)) fail($sformatf("%s: thread 0 is not waiting", label));
+    if (!rewind_busy) fail($sformatf("%s: first rewind over before the second point", label));
+
+    // Second, older point
+    if (commit_head) begin
+      point_keeping(7, 0, ptr, slot);
+      rdr(0, ptr, slot, 0, 0);
+      cmt(0, 0, head.ftq, head.slot);
+    end else begin
+      rdr(0, head.ftq, head.slot, 1, 1);
+    end
+    tick();
+    settle();
+    figure($sformatf("%s: ready low %0d cycles for %0d records in %0d redirects", label,
+                     last_low_cycles, last_removed, last_redirects));
+    if (commit_head) begin
+      if (log_occ_of(0) != 0) fail($sformatf("%s: log_occ %0d after the rewind", label, log_occ_of(0)));
+      if (ent_spec_of(head.entry) != head.old) begin
+        fail($sformatf("%s: spec of the head entry %0d, expected its old count %0d", label,
+                       ent_spec_of(head.entry), head.old));
+      end
+    end else begin
+      if (log_occ_of(0) != 1) fail($sformatf("%s: log_occ %0d after the rewind", label, log_occ_of(0)));
+      if (ent_spec_of(head.entry) != model.adv(head.old, 1)) begin
+        fail($sformatf("%s: spec of the head entry %0d, expected the second correction %0d", label,
+                       ent_spec_of(head.entry), model.adv(head.old, 1)));
+      end
+    end
+
+    // retire what is left, so the corrected direction reaches the committed count
+    drain_logs();
+  endtask
+
+  task automatic test_older_kept();
+    keep_case(0, 0, 0, "kept, older point one cycle later");
+    keep_case(1, 0, 0, "kept, older point two cycles later");
+    keep_case(0, 1, 0, "kept while waiting, older point one cycle later");
+    keep_case(1, 1, 0, "kept while waiting, older point two cycles later");
+    keep_case(0, 0, 1, "kept head, older point beside its commit");
+    keep_case(1, 1, 1, "kept head while waiting, older point beside its commit");
+  endtask
+
   task automatic test_pending_other();
     int list0[$];
     int list1[$];
@@ -2016,6 +2181,8 @@ module tb_kx_spec;
       "equal_point":     test_equal_point();
       "pending_other":   test_pending_other();
       "wrap_merge":      test_wrap_merge();
+      "older_cleared":   test_older_cleared();
+      "older_kept":      test_older_kept();
       "reset_inputs":    test_reset_inputs();
       "correction":      test_correction();
       "kill_walk":       test_kill_walk();
