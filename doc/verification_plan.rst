@@ -1266,6 +1266,12 @@ the draw, the rows have followed their text to the files and lines it moved
 to, among them the files that kx_train was split into, and each row gives
 the file and line of its text in the current tree.
 
+Row 31 was not drawn. It was added with the rule that drops an older second
+redirect when the held point removes every record of its log
+(``hold_clear``), and it removes that gate from ``take_new`` in
+kx_spec_rewind. It runs like the drawn rows, and the checks of the draw
+count rows 1 to 30 only.
+
 ``dv/mutants/kx_mutants.py`` builds the testbench once per build flavour
 named in the table, from a schema copy that holds every row of that
 flavour. The flavours are the top-level testbench at full size or at
@@ -1329,8 +1335,8 @@ build 132 s, the 37 runs 30 s together and the equivalence proof of row 3
 A fault is killed only when its test fails by its own check, which is a
 model mismatch, a bound assertion or the cycle watchdog. A build error, a
 wall-clock time-out, a crash or an exit without a verdict is no kill. The
-target fails when the table does not hold 30 rows, half of them control
-logic, from all seven units, when a row's old text is not found exactly once
+target fails when the table does not hold 30 drawn rows, half of them
+control logic, from all seven units, when a row's old text is not found exactly once
 on its line of the product, when a named test fails on the unmodified copy,
 when a row is neither killed, proved equivalent nor waived, when more than
 two rows are waived, or on any runner error.
@@ -1356,6 +1362,7 @@ Test and size                   Rows   Row numbers
 ``mut_conf_limit``, reduced     2      7, 19
 ``mut_lane1_full``, reduced     1      12
 ``mut_orphan``, reduced         1      30
+``orphan_far_second``, reduced  1      31
 ``random``, reduced, waived     2      18, 25
 ==============================  =====  =====================================
 

@@ -16,6 +16,9 @@ import sys
 import threading
 import time
 
+# Rows 1 to REQUIRED_ROWS hold the draw. A row with a higher id holds a fault
+# added for a later RTL change, which runs like the others and counts in none
+# of the draw checks.
 REQUIRED_ROWS = 30
 MAX_WAIVED = 2
 COLUMNS = ["id", "file", "line", "control", "test", "old", "new", "waiver", "proof"]
@@ -88,6 +91,8 @@ def read_table(name, root):
     for row in reader:
         if None in row or any(row[key] is None for key in COLUMNS):
             raise SystemExit("FAIL mutants unparsed row %s" % row)
+        if not row["id"].isdigit() or any(row["id"] == other["id"] for other in rows):
+            raise SystemExit("FAIL mutants row %s: id must be a number of its own" % row["id"])
         if row["control"] not in ("yes", "no") or not row["line"].isdigit():
             raise SystemExit("FAIL mutants row %s: control must be yes or no and line a number" % row["id"])
         if not re.fullmatch(TEST_FORMAT, row["test"]):
@@ -799,20 +804,23 @@ def main():
                    (verdict, row["id"], row["unit"], row["file"], row["line"], row["test"], path,
                     build_time, run_time, why))
 
-    control = sum(1 for row in rows if row["control"] == "yes")
-    units = sorted(set(row["unit"] for row in rows))
+    drawn = [row for row in rows if int(row["id"]) <= REQUIRED_ROWS]
+    control = sum(1 for row in drawn if row["control"] == "yes")
+    units = sorted(set(row["unit"] for row in drawn))
     elapsed = time.time() - start
-    summary = ("mutants: %d rows in %d units, %d in control logic, %d killed, %d proved equivalent, "
-               "%d waived, %d not killed, %d rows on the schema and %d on their own copies, "
-               "%.0f s wall and %.0f s CPU (%.0f s builds, %.0f s runs, %.0f s proofs) at %d jobs with %s" %
-               (len(rows), len(units), control, counts["KILLED"], counts["EQUIVALENT"], counts["WAIVED"],
-                counts["SURVIVED"] + counts["INVALID"], paths["schema"], paths["copy"], elapsed, cpu_seconds(),
-                CPU["build"], CPU["run"], CPU["proof"], args.jobs, cache))
+    summary = ("mutants: %d rows, %d of them drawn, in %d units with %d drawn in control logic, %d killed, "
+               "%d proved equivalent, %d waived, %d not killed, %d rows on the schema and %d on their own "
+               "copies, %.0f s wall and %.0f s CPU (%.0f s builds, %.0f s runs, %.0f s proofs) at %d jobs "
+               "with %s" %
+               (len(rows), len(drawn), len(units), control, counts["KILLED"], counts["EQUIVALENT"],
+                counts["WAIVED"], counts["SURVIVED"] + counts["INVALID"], paths["schema"], paths["copy"],
+                elapsed, cpu_seconds(), CPU["build"], CPU["run"], CPU["proof"], args.jobs, cache))
     verdicts = []
-    if len(rows) != REQUIRED_ROWS:
-        verdicts.append("FAIL mutants table has %d rows, %d are required" % (len(rows), REQUIRED_ROWS))
-    if 2 * control != len(rows):
-        verdicts.append("FAIL mutants %d of %d rows in control logic, half are required" % (control, len(rows)))
+    if len(drawn) != REQUIRED_ROWS:
+        verdicts.append("FAIL mutants table has %d drawn rows, %d are required" % (len(drawn), REQUIRED_ROWS))
+    if 2 * control != len(drawn):
+        verdicts.append("FAIL mutants %d of %d drawn rows in control logic, half are required" %
+                        (control, len(drawn)))
     if len(units) != len(UNITS):
         verdicts.append("FAIL mutants rows cover %d of %d units" % (len(units), len(UNITS)))
     if counts["WAIVED"] > MAX_WAIVED:
