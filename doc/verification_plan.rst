@@ -580,28 +580,37 @@ output known in all 517 cycles after reset.
 Each test below runs at full size and at the small size, with the random
 tests on three seeds.
 
-====================  ==========================================================
-Test                  Purpose
-====================  ==========================================================
-``append_retire``     Appends and retires on both lanes in order
-``orphan``            Head record older than the commit
-``both_slots``        Both slots of one block on one entry
-``rewind_full``       96 records, low-ready cycles against 14
-``rewind_n``          Rewinds of 0, 1, 7, 8, 9 and 95 records against the bound
-``merge_older``       Older point merged into a walk
-``younger_ignored``   Younger point during a walk
-``equal_point``       Equal point with and without mispredict, both orders
-``older_cleared``     Older point after a held point that removes every record,
-                      also behind the other thread, with no second correction
-``older_kept``        Older point after a held point that keeps records, also
-                      behind the other thread and beside the commit of the head
-``pending_other``     Redirect of the other thread waiting, back-to-back figure
-``correction``        Hand-off by the walk and by a commit at several distances
-``kill_walk``         Kills by entry during a walk, reset beside a walk write
-``flush_walk``        Flush at the start, middle and end of a walk
-``random``            Mixed traffic with a cycle watchdog
-``random_quiet``      Mixed traffic with quiet points
-====================  ==========================================================
+========================  ==========================================================
+Test                      Purpose
+========================  ==========================================================
+``append_retire``         Appends and retires on both lanes in order
+``orphan``                Head record older than the commit
+``both_slots``            Both slots of one block on one entry
+``rewind_full``           96 records, low-ready cycles against 14
+``rewind_n``              Rewinds of 0, 1, 7, 8, 9 and 95 records against the bound
+``merge_older``           Older point merged into a walk
+``younger_ignored``       Younger point during a walk
+``equal_point``           Equal point with and without mispredict, both orders
+``older_cleared``         Older point after a held point that removes every record,
+                          also behind the other thread, with no second correction
+``older_kept``            Older point after a held point that keeps records, also
+                          behind the other thread and beside the commit of the head
+``younger_far_stop``      Younger point at a squashed block while a held point
+                          stops at a record more than ``FTQ_DEPTH`` positions
+                          back, one and two cycles later and after the rewind.
+                          The delayed cases fail on the present RTL, and the
+                          test is listed as a known failure.
+``equal_after_retire``    Mispredicting equal point during the walk after the
+                          point record retired, the first point with and
+                          without mispredict. It fails on the present RTL and
+                          is listed as a known failure.
+``pending_other``         Redirect of the other thread waiting, back-to-back figure
+``correction``            Hand-off by the walk and by a commit at several distances
+``kill_walk``             Kills by entry during a walk, reset beside a walk write
+``flush_walk``            Flush at the start, middle and end of a walk
+``random``                Mixed traffic with a cycle watchdog
+``random_quiet``          Mixed traffic with quiet points
+========================  ==========================================================
 
 5 Bound checkers
 ================

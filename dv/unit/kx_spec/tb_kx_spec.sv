@@ -1157,14 +1157,19 @@ module tb_kx_spec;
     repeat (cycles) tick();
   endtask
 
-  // Wait for the end of every rewind, then a few quiet cycles.
-  task automatic settle();
+  // Wait for the end of every rewind and of the learning of earlier commits.
+  task automatic rewind_end();
     int guard;
     guard = 0;
     do begin
       tick();
       guard++;
     end while ((rewind_busy || (rewind_mask != 0) || (t2_plan.size() != 0)) && (guard < 400));
+  endtask
+
+  // Wait for the end of every rewind, then a few quiet cycles.
+  task automatic settle();
+    rewind_end();
     idle(6);
   endtask
 
@@ -1937,6 +1942,118 @@ module tb_kx_spec;
     keep_case(1, 1, 1, "kept head while waiting, older point beside its commit");
   endtask
 
+  // Thread 0 holds a taken stop record S on entry 0, FTQ_DEPTH + 2 positions
+  // before its latest block, and both slots of the latest block. The first
+  // point lies 5 positions before the latest block (3 at the small size), so
+  // it removes that block and stops at S, which the modulo order finds older.
+  // The second point, slot 1 of the squashed latest block, finds S younger
+  // and removes it. While the first rewind runs, the RTL orders the second
+  // point by its distance from the latest request and drops it as younger,
+  // so S stays and the test is a listed known failure. With after_rewind
+  // set, the second point comes after the first rewind and must pass.
+  task automatic far_stop_case(int gap, bit after_rewind, string label);
+    int latest;
+    int point_stop;
+    int point_first;
+    spec_record stop;
+    reset_unit();
+    setup_entries(0, 4, 0, 0);
+
+    // Stop record, then the latest block
+    latest      = model.ptr_at(FTQ_DEPTH + 2);
+    point_stop  = model.ptr_step(latest, -(FTQ_DEPTH + 2));
+    point_first = model.ptr_step(latest, -min_int(5, FTQ_DEPTH));
+    pred(0, point_stop, 0, -1, 1, 0);
+    tick();
+    pred(0, latest, 1, 2, 0, 1);
+    tick();
+    idle(2);
+    stop = model.log[0][0];
+
+    // First point
+    rdr(0, point_first, 1, 0, 0);
+    tick();
+    if (after_rewind) rewind_end();
+    else idle(gap);
+    if (model.log[0].size() != 1) begin
+      fail($sformatf("%s: first point keeps %0d records, expected the stop record alone", label,
+                     model.log[0].size()));
+    end
+    if (!after_rewind && !rewind_busy) fail($sformatf("%s: first rewind over before the second point", label));
+
+    // Second point at the squashed latest block
+    rdr(0, latest, 1, 0, 0);
+    tick();
+    rewind_end();
+    if (model.log[0].size() != 0) fail($sformatf("%s: model keeps %0d records", label, model.log[0].size()));
+    if (log_occ_of(0) != model.log[0].size()) begin
+      fail($sformatf("%s: log_occ %0d after the rewind, expected %0d from the model", label,
+                     log_occ_of(0), model.log[0].size()));
+    end
+    if (ent_spec_of(stop.entry) != model.spec[stop.entry]) begin
+      fail($sformatf("%s: spec of the stop entry %0d, expected %0d from the model", label,
+                     ent_spec_of(stop.entry), model.spec[stop.entry]));
+    end
+  endtask
+
+  task automatic test_younger_far_stop();
+    far_stop_case(0, 0, "far stop, younger point one cycle later");
+    far_stop_case(1, 0, "far stop, younger point two cycles later");
+    far_stop_case(0, 1, "far stop, younger point after the first rewind");
+    settle();
+  endtask
+
+  // Thread 0 fills its log, and a redirect at the head record, with or
+  // without a taken mispredict, starts a full rewind. The head commits in
+  // the next cycle, and a mispredict at the head against its final direction
+  // follows one cycle later while the walk runs. That is not taken after the
+  // taken correction, and taken after a plain redirect, because the head of
+  // a fill is not taken and a not-taken correction would leave the same
+  // count. The second redirect finds an empty log, so the count left by the
+  // first redirect stands. The RTL merges the second point into the walk and
+  // corrects the entry through its own copy of the point record, so the
+  // test is a listed known failure. A mispredict at a branch that has
+  // already committed is a protocol error.
+  task automatic retired_point_case(bit mispredict_first, string label);
+    int list[$];
+    spec_record head;
+    bit taken_second;
+    reset_unit();
+    entry_range(0, 4, list);
+    setup_entries(0, list.size(), 0, 0);
+    fill(0, 4, LOG_DEPTH / 2, list);
+    idle(2);
+    head = model.log[0][0];
+
+    // First point, then the commit of its record
+    rdr(0, head.ftq, head.slot, mispredict_first, 1);
+    tick();
+    cmt(0, 0, head.ftq, head.slot);
+    tick();
+    if (model.log[0].size() != 0) fail($sformatf("%s: model keeps %0d records", label, model.log[0].size()));
+    if (!rewind_busy) fail($sformatf("%s: first rewind over before the second point", label));
+
+    // Second point at the retired record
+    taken_second = !head.final_dir;
+    rdr(0, head.ftq, head.slot, 1, taken_second);
+    tick();
+    rewind_end();
+    if (ent_spec_of(head.entry) != model.spec[head.entry]) begin
+      fail($sformatf("%s: spec of the head entry %0d, expected %0d from the model", label,
+                     ent_spec_of(head.entry), model.spec[head.entry]));
+    end
+    if (log_occ_of(0) != model.log[0].size()) begin
+      fail($sformatf("%s: log_occ %0d after the rewind, expected %0d from the model", label,
+                     log_occ_of(0), model.log[0].size()));
+    end
+  endtask
+
+  task automatic test_equal_after_retire();
+    retired_point_case(1, "equal point after retire, first point mispredicts");
+    retired_point_case(0, "equal point after retire, first point without mispredict");
+    settle();
+  endtask
+
   task automatic test_pending_other();
     int list0[$];
     int list1[$];
@@ -2171,25 +2288,27 @@ module tb_kx_spec;
     reset_unit();
 
     case (test_name)
-      "append_retire":   test_append_retire();
-      "orphan":          test_orphan();
-      "both_slots":      test_both_slots();
-      "rewind_full":     test_rewind_full();
-      "rewind_n":        test_rewind_n();
-      "merge_older":     test_merge_older();
-      "younger_ignored": test_younger_ignored();
-      "equal_point":     test_equal_point();
-      "pending_other":   test_pending_other();
-      "wrap_merge":      test_wrap_merge();
-      "older_cleared":   test_older_cleared();
-      "older_kept":      test_older_kept();
-      "reset_inputs":    test_reset_inputs();
-      "correction":      test_correction();
-      "kill_walk":       test_kill_walk();
-      "flush_walk":      test_flush_walk();
-      "random":          test_random();
-      "random_quiet":    test_random_quiet();
-      default:           fail($sformatf("unknown test %s", test_name));
+      "append_retire":      test_append_retire();
+      "orphan":             test_orphan();
+      "both_slots":         test_both_slots();
+      "rewind_full":        test_rewind_full();
+      "rewind_n":           test_rewind_n();
+      "merge_older":        test_merge_older();
+      "younger_ignored":    test_younger_ignored();
+      "equal_point":        test_equal_point();
+      "pending_other":      test_pending_other();
+      "wrap_merge":         test_wrap_merge();
+      "older_cleared":      test_older_cleared();
+      "older_kept":         test_older_kept();
+      "younger_far_stop":   test_younger_far_stop();
+      "equal_after_retire": test_equal_after_retire();
+      "reset_inputs":       test_reset_inputs();
+      "correction":         test_correction();
+      "kill_walk":          test_kill_walk();
+      "flush_walk":         test_flush_walk();
+      "random":             test_random();
+      "random_quiet":       test_random_quiet();
+      default:              fail($sformatf("unknown test %s", test_name));
     endcase
     if (invariant_on && (invariant_checks == 0)) fail("no quiet point reached for the count invariant");
     finish_test();

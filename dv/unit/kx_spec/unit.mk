@@ -18,7 +18,8 @@ SPEC_SRCS      := $(SPEC_RTL) $(SPEC_CHK) $(SPEC_DIR)/tb_kx_spec.sv
 
 SPEC_TESTS     := reset_inputs append_retire orphan both_slots rewind_full rewind_n \
                   merge_older younger_ignored equal_point wrap_merge older_cleared older_kept \
-                  pending_other correction kill_walk flush_walk random random_quiet
+                  younger_far_stop equal_after_retire pending_other correction kill_walk \
+                  flush_walk random random_quiet
 SPEC_SEEDS     := 1 2 3
 SPEC_TIMEOUT   ?= 300
 SPEC_MK        := $(abspath $(lastword $(MAKEFILE_LIST)))
