@@ -748,3 +748,62 @@ pointers below ``FTQ_DEPTH`` at FTQ depths 2 to 8, 12, 16, 24, 32, 48 and
        ``random`` at the small size, and the eighth is equivalent because an
        allocated way has trip 0.
      - ``random`` (small build)
+
+10 Review of the second redirect rule
+=====================================
+
+An older second redirect of a thread is dropped when no record of its log
+stays under the held point (``hold_clear``), and every redirect of the
+running thread defers the finish of the walk (microarchitecture section
+2.3). The change was reviewed against the sequential rule of interface
+section 6.3 for chains of redirects, waits behind the other thread, commits
+in the same and later cycles, equal points, flushes and kills. For records
+fewer than 96 positions before the latest request, the review found the
+held point's stop record between 0 and 47 positions older than the held
+point and every record above it nearer than the held point, so an older
+legal point removes it too, and the removal test of the commit lanes agrees
+with the rule. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 12 28 18
+
+   * - No.
+     - Finding
+     - Severity
+     - Fix or reason for none
+     - Cover
+   * - 56
+     - An older redirect dropped in the finishing cycle of the walk let the
+       walk finish, so ready rose in the cycle after that redirect against
+       interface section 5.4. A younger point in that cycle took the same
+       path.
+     - Serious
+     - Fixed. Every redirect of the running thread sends the finishing walk
+       back to reading.
+     - ``random`` (kx_spec unit), ``older_cleared``
+   * - 57
+     - A second redirect younger than the held point is dropped, while the
+       rule removes a stop record that lies 48 or more positions before the
+       younger point, as the RTL does once the first rewind has ended. The
+       point names a squashed block (``redirect_undelivered``), and the
+       record needs more than 48 blocks in flight or a left-out commit.
+     - Minor
+     - Not fixed. Listed as a known issue.
+     - ``younger_far_stop`` (kx_spec unit, listed failure)
+   * - 58
+     - An equal mispredicting redirect after the commit of its point's
+       record corrects the count through the saved point record while the
+       rewind runs, and not after it ended. Interface section 6.4 does not
+       allow such a redirect.
+     - Minor
+     - Not fixed. Listed as a known issue.
+     - ``equal_after_retire`` (kx_spec unit, listed failure)
+   * - 59
+     - A record 96 or more positions before the latest request, which only
+       left-out commits leave at the head, can stop the held point below a
+       record that an older point does not remove, and the older point then
+       takes over the walk and keeps that record.
+     - Minor
+     - Not fixed. Listed as a known issue.
+     - None
