@@ -78,6 +78,7 @@ class kx_bench;
   // Results
   int            errors;
   string         first_error;
+  string         round_error;
   int            ready_low_cycles;
   int            quiet_checks;
 
@@ -167,6 +168,7 @@ class kx_bench;
   function void err(string msg);
     errors++;
     if (first_error == "") first_error = msg;
+    if (round_error == "") round_error = msg;
     if (errors <= 25) $display("ERROR cycle %0d: %s", now, msg);
   endfunction
 
@@ -1214,6 +1216,7 @@ class kx_bench;
   `include "kx_tests_dir.svh"
   `include "kx_tests_toggle.svh"
   `include "kx_tests_orphan.svh"
+  `include "kx_tests_chain.svh"
   `include "kx_tests_count.svh"
 
   // ------------------------------------------------------------------------

@@ -1101,6 +1101,7 @@ task dispatch();
     "orphan_rewind_end":        cycle_limit = 80000;
     "orphan_traffic_free":      cycle_limit = 80000;
     "orphan_far_head":          cycle_limit = 200000;
+    "orphan_far_chain":         cycle_limit = 400000;
     default:                    cycle_limit = 40000;
   endcase
   case (test_name)
@@ -1172,6 +1173,7 @@ task dispatch();
     "orphan_traffic_free":       test_orphan_traffic(20000, 1'b1);
     "orphan_far_head":           test_orphan_far_head();
     "orphan_far_second":         test_orphan_far_second();
+    "orphan_far_chain":          test_orphan_far_chain(250);
     "count_other_dir":           test_count_other_dir();
     "count_wrong_set":           test_count_wrong_set();
     default:                err($sformatf("unknown test %s", test_name));

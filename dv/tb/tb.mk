@@ -100,6 +100,7 @@ TB_TESTS += orphan_far_head__1 orphan_far_second__1 orphan_traffic_free__1 orpha
             orphan_traffic_free__6 orphan_traffic_free__7 orphan_traffic_free__8 orphan_traffic_free__9 \
             orphan_traffic_free__10
 TB_TESTS += count_other_dir__1 count_wrong_set__1
+TB_TESTS += orphan_far_chain__1 orphan_far_chain__2 orphan_far_chain__3
 
 # --------------------------------------------------------------------------
 # Tests left out of the option runs, by name, with their reasons
@@ -118,10 +119,10 @@ TB_SKIP_SMALL_SETS := quota_drop quota_lower idle_reach4 quota_flush mode_same_c
 # Checks that read the observation nets, which the ports-only build does not
 # have: quota per set at every step, the entries of the idle thread, the
 # design's allocation attempts per token, the end of a rewind on obs_busy,
-# and the commit results and entry counts that each far-head and far-second
-# round reports
+# and the commit results and entry counts that each far-head, far-second
+# and far-chain round reports
 TB_SKIP_PORTS := quota_drop quota_lower idle_reach4 quota_flush mode_same_cycle tokens orphan_traffic \
-                 orphan_rewind_end orphan_far_head orphan_far_second orphan_traffic_free
+                 orphan_rewind_end orphan_far_head orphan_far_second orphan_traffic_free orphan_far_chain
 
 TB_SKIP_SMALL := $(TB_SKIP_SMALL_FTQ) $(TB_SKIP_SMALL_SETS)
 
@@ -157,7 +158,7 @@ TB_SRCS := $(TB_ROOT)/dv/tb/kx_tb_pkg.sv $(TB_ROOT)/dv/tb/kx_bench.svh \
            $(TB_ROOT)/dv/tb/kx_tests_work.svh $(TB_ROOT)/dv/tb/kx_tests_mut.svh \
            $(TB_ROOT)/dv/tb/kx_tests_err.svh $(TB_ROOT)/dv/tb/kx_tests_dir.svh \
            $(TB_ROOT)/dv/tb/kx_tests_toggle.svh $(TB_ROOT)/dv/tb/kx_tests_orphan.svh \
-           $(TB_ROOT)/dv/tb/kx_tests_count.svh \
+           $(TB_ROOT)/dv/tb/kx_tests_chain.svh $(TB_ROOT)/dv/tb/kx_tests_count.svh \
            $(TB_ROOT)/dv/tb/tb_top.sv
 TB_RTL  := $(wildcard $(TB_ROOT)/rtl/*.v $(TB_ROOT)/rtl/*.vh $(TB_ROOT)/rtl/chk/*.sv) \
            $(TB_ROOT)/rtl/kx.f $(TB_ROOT)/rtl/kx_chk.f
