@@ -241,6 +241,14 @@ Test                       Purpose
                            rewind of 24 records of the other thread; then a
                            commit of that block, which finds no record; for
                            both threads and both lanes
+``orphan_far_chain``       250 random rounds per seed: 2 to 5 left-out far
+                           records 48 to 95 positions back under up to 42 near
+                           ones, then a chain of 2 to 4 redirects of one
+                           thread 0 to 3 cycles apart at older, equal or
+                           younger points, with redirects of the other thread
+                           before and inside the chain, requests in the squash
+                           window and commits on both lanes; every entry,
+                           ``STATUS`` and the debug counts at a quiet point
 ``orphan_traffic_free``    ``orphan_traffic`` with commits left out back to back,
                            so head records fall 48 positions or more behind the
                            redirect points, on seeds that must reach at least
@@ -376,7 +384,9 @@ Commit whose record is not the oldest           ``orphan``, ``mut_orphan``,
                                                 ``orphan_traffic``,
                                                 ``orphan_traffic_free``,
                                                 ``orphan_rewind_end``,
-                                                ``orphan_far_head``, and
+                                                ``orphan_far_head``,
+                                                ``orphan_far_second``,
+                                                ``orphan_far_chain``, and
                                                 ``commit_early`` (last ending)
 Commit accepted before its block's response     ``commit_early``
 More than 48 blocks of a thread in flight       ``rdr_far_point``, and the full
@@ -437,6 +447,8 @@ Test                     Stated counts
                          redirect cycle, whose blocks the rule squashed)
 ``orphan_traffic_free``  ``orphan`` as removed by the model, ``record_set`` one per
                          retired record of an entry outside the commit's set
+``orphan_far_second``    ``orphan`` as removed by the model (0)
+``orphan_far_chain``     ``orphan`` as removed by the model
 ``cmt_wrong_set``        ``record_set`` 12
 ``count_wrong_set``      ``record_set`` 12
 ``rdr_far_point``        ``redirect_far`` 4, ``in_flight`` 4
@@ -483,8 +495,8 @@ in flight than its 8 FTQ entries (``equal_point``, ``corr_retire``,
 from 64 (``quota_drop``, ``quota_lower``, ``idle_reach4``, ``quota_flush``,
 ``mode_same_cycle``). The ports-only build leaves out the tests whose checks
 read the observation nets (the same five sharing tests, ``tokens``,
-``orphan_traffic``, ``orphan_traffic_free``, ``orphan_rewind_end`` and
-``orphan_far_head``).
+``orphan_traffic``, ``orphan_traffic_free``, ``orphan_rewind_end``,
+``orphan_far_head``, ``orphan_far_second`` and ``orphan_far_chain``).
 ``orphan`` runs as many rounds of a full log as take ``STATUS.ORPHAN`` past
 255 at either size, and ``rand_init`` checks VALID and GEN after reset
 through the debug registers alone in the ports-only build. The outcome of
@@ -496,9 +508,10 @@ out at the reduced size. ``alloc_beside_overflow``, ``alloc_beside_invert``,
 were run alone in all four builds (full and reduced size, with and without
 the observation nets) and passed in each. ``orphan`` (seed 1),
 ``orphan_traffic`` (seeds 2, 3 and 6), ``orphan_traffic_free`` (seeds 1, 4
-and 6 to 10), ``orphan_rewind_end`` and ``orphan_far_head`` (seed 1) were run
-at the reduced size on the RTL of this tree and passed. The last four read
-the observation nets and are left out of the ports-only builds.
+and 6 to 10), ``orphan_rewind_end``, ``orphan_far_head`` and
+``orphan_far_second`` (seed 1) and ``orphan_far_chain`` (seeds 1 to 3) were
+run at the reduced size on the RTL of this tree and passed. The last six
+read the observation nets and are left out of the ports-only builds.
 
 ====================  =====  ======  ======  ====================================
 Target                Runs   Passed  Failed  Runs left out
@@ -1538,16 +1551,17 @@ The checks below are partial or skipped, each for the stated reason.
 * The ports-only build compares no commit result. The tests whose checks
   read the observation nets (``quota_drop``, ``quota_lower``,
   ``idle_reach4``, ``quota_flush``, ``mode_same_cycle``, ``tokens``,
-  ``orphan_traffic``, ``orphan_traffic_free``, ``orphan_rewind_end`` and
-  ``orphan_far_head``) are left out of ``test-ports`` and
-  ``test-small-ports``.
+  ``orphan_traffic``, ``orphan_traffic_free``, ``orphan_rewind_end``,
+  ``orphan_far_head``, ``orphan_far_second`` and ``orphan_far_chain``) are
+  left out of ``test-ports`` and ``test-small-ports``.
 * ``orphan_traffic`` leaves out no further commit of a thread until a
   commit of that thread retires a record again. Every commit that removes
   an orphan leaves its own record behind, so without this the stale records
   at the head of the log would fall more than 48 positions behind the
   redirect points, where the pointer order of interface section 4.2 no
   longer holds. ``orphan_traffic`` drives no such records, while
-  ``orphan_traffic_free`` and ``orphan_far_head`` do.
+  ``orphan_traffic_free``, ``orphan_far_head``, ``orphan_far_second`` and
+  ``orphan_far_chain`` do.
 * ``test-small`` and ``test-small-ports`` leave out the tests whose scripts
   keep more blocks of one thread in flight than 8 FTQ entries or place loops
   in sets drawn from 64 (section 3.2). Their scripts were not rewritten for
