@@ -882,24 +882,25 @@ Test                      Nets it drives
 ``toggle_age``            An age above 3 in the last way, and its ageing down
 ========================  ==================================================================
 
-The figures below were measured by ``make coverage-report`` on the RTL of
-this tree, after ``make test-toggle`` ran the short form. The full form of
-``make coverage-toggle-full`` gives the same toggle figures, and expression
-figures of 98.7% for kx_spec, 99.4% for kx_train and 98.6% for the block.
+The figures below were measured by ``make coverage`` on the RTL of this
+tree, after ``make test-toggle`` ran the short form. The full form of
+``make coverage-toggle-full`` was not run on this tree. On an earlier tree
+it gave the same toggle figures as the short form, and expression figures
+of 98.7% for kx_spec, 99.4% for kx_train and 98.6% for the block.
 
 ==========  ========  ========  ========  ===========  ===========
 Unit        Toggle    Toggled   Excluded  Expression   Expression
             points                        points       points hit
 ==========  ========  ========  ========  ===========  ===========
 kx_table    4,242     100%      2,432     31           100%
-kx_spec     14,256    100%      4,626     540          98.5%
+kx_spec     14,564    100%      4,626     717          98.9%
 kx_pred     3,580     100%      6,432     484          98.8%
 kx_train    19,230    100%      30,020    469          99.1%
 kx_share    1,094     100%      64        38           100%
 kx_iso      356       100%      4         55           96.4%
 kx_regs     1,556     100%      1,646     122          100%
-kx_top      4,304     100%      2,820     22           72.7%
-block       48,618    100%      48,044    1,761        98.5%
+kx_top      4,304     100%      2,820     27           77.8%
+block       48,926    100%      48,044    1,943        98.7%
 ==========  ========  ========  ========  ===========  ===========
 
 The toggle and expression figures hold at the reduced size. Nets that only a
