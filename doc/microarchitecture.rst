@@ -224,7 +224,9 @@ keeps their load off the port net that drives the walk controls.
 A second redirect of the running or waiting thread is compared with the
 held point in the order of section 4.2. An older point replaces it and sends
 the walk back to reading, an equal point adds its mispredict, and a younger
-point is dropped. The older point applies to the records that the held one
+point is dropped. Every redirect of the running thread sends a walk in its
+last cycle back to reading, also one that is dropped, so that ready stays
+low in the cycle after it. The older point applies to the records that the held one
 leaves, so it is dropped as well when no record of the log stays under the
 held point (``hold_clear`` of kx_spec_log). The walk of the held point then
 removes every record, and no record is left for the older point to remove
