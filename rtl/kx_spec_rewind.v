@@ -265,9 +265,10 @@ module kx_spec_rewind #(
   // point is older, merges flags on an equal point and is dropped when
   // younger. An older point applies to the records that the held one leaves,
   // so it is also dropped when the held point removes every record of the
-  // log: the walk of the held point then removes them all, and none is left
+  // log. The walk of the held point then removes them all, and none is left
   // to correct. Otherwise the held point stops at a record, and the older
-  // point removes every record that the held one does.
+  // point removes every record that the held one does, unless a record lies
+  // 96 or more positions before the latest request of its thread.
   reg [          `KX_THREADS-1:0] older_new;
   reg [          `KX_THREADS-1:0] take_new;
   reg [          `KX_THREADS-1:0] take_equal;
