@@ -581,7 +581,7 @@ Output                Rule
 ``s_req_ready`` to x from the rise of ``rst_n`` to the next rising edge, and
 passes only when the copy fails with the two errors of the first cycle after
 reset and no other. It was run on the synthesis-step netlist of a layout run
-of this RTL (commit 38fad7c, 42,413 cells). The copy reported ``control
+of this RTL (commit e7e97b8, 42,118 cells). The copy reported ``control
 output unknown`` and ``s_req_ready not low after reset`` in cycle 1 and
 failed with 2 errors, and ``gl-reset`` on the same netlist passed with
 ``s_req_ready`` low in the 4 reset cycles and cycle 1 and every control
